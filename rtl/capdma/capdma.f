@@ -1,0 +1,1 @@
+rtl/capdma/jm_capdma.sv

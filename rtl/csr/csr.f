@@ -1,0 +1,1 @@
+rtl/csr/jm_csr.sv

@@ -1,0 +1,1 @@
+rtl/dispatch/jm_dispatch.sv

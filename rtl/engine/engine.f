@@ -1,0 +1,1 @@
+rtl/engine/jm_engine.sv

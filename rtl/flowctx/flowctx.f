@@ -1,0 +1,1 @@
+rtl/flowctx/jm_flowctx.sv

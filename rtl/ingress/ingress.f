@@ -1,0 +1,1 @@
+rtl/ingress/jm_ingress.sv

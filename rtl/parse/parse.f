@@ -1,0 +1,1 @@
+rtl/parse/jm_parse.sv

@@ -1,0 +1,1 @@
+rtl/pktbuf/jm_pktbuf.sv

@@ -1,0 +1,1 @@
+rtl/tcam/jm_tcam.sv

@@ -1,0 +1,1 @@
+rtl/verdict/jm_verdict.sv

@@ -1,0 +1,1 @@
+rtl/window/jm_window.sv
