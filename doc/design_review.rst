@@ -1,0 +1,232 @@
+==============================
+Jember-DPI design review table
+==============================
+
+1 Scope
+=======
+
+The architecture plan was reviewed against the requirements before any design
+work. The reviewers worked concrete cases through the plan, including
+operations meeting on one state, full queues, errors and resets in
+mid-operation, and they recomputed its budgets. A second review of the plan
+added six cases. Each finding below gives the failing case, its severity, the
+fix now in the design and the test or run that covers it. The rules the fixes
+rely on are stated in the interface specification, and the section numbers in
+the table refer to it.
+
+Test names are the intended names. Top-level tests start with ``top_``, unit
+testbench cases are named after their testbench (``tb_flowctx``,
+``tb_engine``, ``tb_tcam``, ``tb_capdma``), and model and proof runs after
+their make target. None of the tests in the table has been written yet, so
+every row is planned. The message model of the flow cache exists, but its
+result is not recorded here.
+
+2 First review
+==============
+
+The table below holds the findings of the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Indexing the table by the symmetric hash puts both directions of a
+       conversation into the two ways of one bucket. Any other conversation
+       in that bucket has no way left, loses its state after each packet and
+       misses on every packet, which hits about 21% of conversations at half
+       load.
+     - high
+     - The bucket comes from a hash of the ordered key. The symmetric hash is
+       kept for ring selection only. The remaining insert failures of one
+       hash and two ways are stated (sections 4.4, 7.3, 12.3).
+     - ``top_bidir_conversations`` (no transient line while buckets have
+       room), ``top_insert_failure_curve``. Planned.
+   * - R2
+     - A lookup reads a set, a fill return or a retirement changes a line of
+       it, and the lookup then writes its stale copy back. The line stays
+       pending with no fill, or its reference count never reaches zero.
+       After four such leaks the set, and then the slice, stall for good.
+     - high
+     - Every writer of a set (lookup, fill resolution, retirement, flush,
+       scanner) goes through one set-update pipeline per slice with
+       forwarding between them. No other path writes set state.
+     - ``make model`` (set-update pipeline model), ``tb_flowctx`` case
+       ``set_collision_offsets`` (lookup against fill return, fill error and
+       retirement on one set at every cycle offset). Planned.
+   * - R3
+     - A packet joins the wait list of a locked line in the cycle the holder
+       retires. The retirement sees an empty list and unlocks, and the packet
+       waits on an unlocked line for ever.
+     - high
+     - Arrivals, retirements, fill completions and fill errors of a line pass
+       through one per-line event pipeline with a same-line bypass. A
+       retirement hands the lock to the head of the list, a same-cycle
+       arrival included.
+     - ``make formal`` property ``no_wait_on_unlocked_line``,
+       ``top_retire_arrival_offsets`` (next packet of a flow at every cycle
+       offset around its predecessor's retirement). Planned.
+   * - R4
+     - A packet that ends inside a called layer saves only its state and
+       channel. The next packet starts in that layer with an empty stack,
+       skips the outer layers and fails at its return.
+     - high
+     - Every packet starts at its class entry. A call to the flow channel
+       resumes the saved channel, state and frames, and leaving the flow
+       layer or ending inside it saves them (section 6.4).
+     - ``top_pattern2_called_layer`` (pattern split over two packets while
+       the scan runs in a called layer), ``tb_engine`` case
+       ``flow_channel_resume``. Planned.
+   * - R5
+     - Expiry depended on cache residency, scanner phase and two clocks (MAC
+       timestamps against a counter that starts at zero). One capture gave
+       different verdicts from run to run, and microsecond timeouts were
+       unusable.
+     - medium
+     - Packets are stamped with the block time at acceptance. One expiry rule
+       applies whenever a packet takes a context. The scanner skips
+       referenced lines and ages against the oldest packet not yet looked up.
+       The block time has an atomic 64-bit write (sections 7.2, 7.7, 9.3).
+     - ``top_expiry_resident_evicted`` (gap across the timeout, with the line
+       resident and evicted, same result), ``top_aged_during_fill`` (flow
+       ages out while its next packet waits on a fill). Planned.
+   * - R6
+     - The 12-cycle search loop held only inside 64 prefetched bytes. A seek
+       computed from IPv4 and TCP options (payload up to byte 142) needed a
+       packet buffer read and took 15 cycles or more.
+     - high
+     - Each engine keeps the first 256 bytes of every thread's packet, loaded
+       at hand-off. A window there or in the prefetched beats closes the loop
+       in 12 cycles. Other seeks read the packet buffer, and their latency is
+       measured and stated (section 12.1).
+     - ``top_search_loop`` in ``make test`` over every search of the
+       reference programs, ``tb_engine`` case ``seek_regions``. A far seek
+       above 12 cycles goes into the known issues with its figure. Planned.
+   * - R7
+     - Admission checked ring room only. A keep-all program at 64-byte line
+       rate backed up the per-port release, the packet ID pools ran dry in
+       about 7 us, and the ports dropped frames.
+     - high
+     - Admission also checks on-chip staging room. A record that does not fit
+       is dropped and counted as overload and its cells are freed, so verdicts
+       never wait on the host bus. Admission and post-discard take two packets
+       per cycle (section 8.4).
+     - ``top_keep_all_line_rate`` (4 x 100 Gb/s of 64-byte frames, no ingress
+       drop, overload drops counted, every delivered record intact). Planned.
+   * - R8
+     - Capture read one 256-bit beat per cycle (123 Gb/s), short of 200 Gb/s,
+       and the host bandwidth figure left out the descriptors.
+     - medium
+     - Capture reads two beats per cycle over a 512-bit path, and descriptors
+       go four to a beat (0.87 of the host bus at the target).
+     - ``top_capture_200g`` in ``make test``, reporting write-data
+       utilization. Planned.
+   * - R9
+     - Software disabled a ring and reconfigured it while a block and a
+       descriptor were in flight. The late descriptor landed in the new ring
+       with a stale index, or in freed host memory.
+     - high
+     - Disabling a ring drains it before it reports idle. Configuration
+       writes to a ring that is enabled or not idle are rejected and flagged.
+       Enabling restarts pointers and phase (sections 8.8, 9.5).
+     - ``tb_capdma`` case ``reconfigure_under_traffic``,
+       ``top_ring_reconfigure`` (host memory outside the new ring untouched).
+       Planned.
+   * - R10
+     - A reset in mid-frame left the MAC sending the frame's tail, which was
+       taken as a new frame with a good FCS, parsed from payload bytes and
+       delivered.
+     - high
+     - After reset, and whenever the block is enabled, each port discards
+       beats up to and including the first ``tlast`` and counts a
+       resynchronization drop (sections 3.1, 11.1).
+     - ``top_reset_mid_frame`` (each port), ``top_first_cycle_access``
+       (ingress frame and register access in the first cycle after reset).
+       Planned.
+
+3 Second review
+===============
+
+The table below holds the six cases of the second review, each with the fix
+adopted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - Nothing initializes the table in external memory. If it reads as all
+       ones after power-up, every record looks valid and unexpired, so every
+       new flow is transient and no state spans packets. Random contents also
+       give false flow-end records. A testbench memory that starts at zero
+       hides this.
+     - high
+     - A table clear command writes every record of the configured table
+       empty and reports completion. Software must run it before the first
+       enable and after any change of table base or size (sections 7.5 and
+       11.4).
+     - ``tb_flowctx`` case ``clear_all_ones_memory`` (memory model starts
+       all ones), ``top_table_bringup``. Planned.
+   * - S2
+     - A packet ends inside a layer B called from the flow layer A, with
+       return state A7 on the stack. Saving B loses the return to A7, and
+       saving A7 loses B's partial match. The RTL and the model could pick
+       differently.
+     - high
+     - The context saves up to three stack frames above the flow call and
+       their depth, and a call to the flow channel pushes them back
+       (sections 6.4, 7.1).
+     - ``tb_engine`` case ``flow_call_nested_end``,
+       ``top_pattern2_nested_call``. Planned.
+   * - S3
+     - A record spans blocks 0 and 1 of a ring, and the host answers block 1
+       first. The descriptor was written on the response of the block that
+       ends the record, so the host read the record while its first part was
+       still old data.
+     - high
+     - A descriptor is written only after the responses of every block write
+       of the ring that carries its record or an earlier one (section 8.6).
+     - ``tb_capdma`` case ``block_response_reorder`` (host model answers out
+       of order). Planned.
+   * - S4
+     - A cached, changed, unreferenced flow E expires and the scanner deletes
+       it while a fill of its bucket is out for another flow. E's next packet
+       shares that fill, which returns E's old record with its old timeout,
+       and the packet resumes stale state.
+     - high
+     - No cached line of a bucket is removed for any reason while a fill of
+       that bucket is outstanding, and a scanner delete counts as a write
+       under the fill rule (section 7.4, rules M1 and M2).
+     - ``make model`` (message model with scanner and flush),
+       ``tb_flowctx`` case ``scanner_vs_shared_fill``. Planned.
+   * - S5
+     - A full set stalls a slice and fills port 0's queue for that slice.
+       Port 0's parser then holds the next packet of flow F, bound for
+       another slice, while port 1 delivers F's later packet, which is looked
+       up first.
+     - high
+     - Each port and slice queue holds every packet ID of its port (512), so
+       a parser never stalls and each slice sees its packets in arrival order
+       under any stall (section 10).
+     - ``top_slice_stall_order``, ``make formal`` property
+       ``flow_dispatch_order``. Planned.
+   * - S6
+     - An entry update cleared the valid bit while engines kept searching. A
+       search meant for the entry hit a lower-priority catch-all, or missed,
+       though both the old and the new program keep the packet.
+     - medium
+     - An entry write holds search issue in every engine, lets the searches
+       in flight read their actions, writes the entry and releases the hold
+       (section 5.6).
+     - ``tb_tcam`` case ``update_under_search``,
+       ``top_program_rewrite_ring_full``. Planned.
