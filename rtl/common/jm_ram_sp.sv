@@ -1,0 +1,239 @@
+// =============================================================================
+// jm_ram_sp.sv : single-port RAM wrapper
+// =============================================================================
+
+module jm_ram_sp #(
+    parameter  int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH = 32,
+    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic             clk,
+    input  logic             req,
+    input  logic             we,
+    input  logic [   AW-1:0] addr,
+    input  logic [WIDTH-1:0] wdata,
+    output logic [WIDTH-1:0] rdata
+);
+
+  // ===========================================================================
+  // Macro selection
+  // ===========================================================================
+
+  localparam int unsigned MACRO_KINDS = 6;
+
+  // Candidates: depth, width and area with the 2 um placement halo (0.01 um2)
+  localparam int unsigned MACRO_DEPTH[MACRO_KINDS] = '{256, 64, 256, 256, 2048, 512};
+  localparam int unsigned MACRO_WIDTH[MACRO_KINDS] = '{256, 256, 128, 64, 39, 8};
+  localparam longint unsigned MACRO_AREA[MACRO_KINDS] = '{
+      327800,
+      189230,
+      182336,
+      95312,
+      415070,
+      37628
+  };
+
+  function automatic int unsigned best_macro();
+    longint unsigned best_area;
+    longint unsigned area;
+    int unsigned     rows;
+    int unsigned     columns;
+    int unsigned     best;
+    best      = 0;
+    best_area = '1;
+    for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
+      rows    = (DEPTH + MACRO_DEPTH[kind] - 1) / MACRO_DEPTH[kind];
+      columns = (WIDTH + MACRO_WIDTH[kind] - 1) / MACRO_WIDTH[kind];
+      area    = {32'd0, rows} * {32'd0, columns} * MACRO_AREA[kind];
+      if (area < best_area) begin
+        best_area = area;
+        best      = kind;
+      end
+    end
+    return best;
+  endfunction
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+
+`ifdef SYNTHESIS
+  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_LIMIT_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (!USE_MACRO) begin : g_flops
+
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk) begin
+      if (req && we) begin
+        mem_q[addr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (req && !we) begin
+        rdata_q <= mem_q[addr];
+      end
+    end
+
+    assign rdata = rdata_q;
+
+  end else begin : g_macro
+
+    localparam int unsigned KIND = best_macro();
+    localparam int unsigned TILE_DEPTH = MACRO_DEPTH[KIND];
+    localparam int unsigned TILE_WIDTH = MACRO_WIDTH[KIND];
+    localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned PADDED_WIDTH = COLUMNS * TILE_WIDTH;
+    localparam int unsigned ROW_SLOTS = 1 << ROW_W;
+
+    logic [     TILE_AW-1:0]                   tile_addr;
+    logic [       ROW_W-1:0]                   row_select;
+    logic [PADDED_WIDTH-1:0]                   wdata_padded;
+    logic [   ROW_SLOTS-1:0][PADDED_WIDTH-1:0] row_rdata;
+    logic                                      read_q;
+    logic [       ROW_W-1:0]                   row_q;
+    logic [       WIDTH-1:0]                   hold_q;
+
+    always_comb begin
+      wdata_padded            = '0;
+      wdata_padded[WIDTH-1:0] = wdata;
+    end
+
+    if (ROWS > 1) begin : g_rows
+      assign tile_addr  = addr[TILE_AW-1:0];
+      assign row_select = addr[AW-1:TILE_AW];
+    end else begin : g_one_row
+      always_comb begin
+        tile_addr         = '0;
+        tile_addr[AW-1:0] = addr;
+      end
+      assign row_select = '0;
+    end
+
+    // Row slots past the last row are never selected by an address in range
+    for (genvar slot = ROWS; slot < ROW_SLOTS; slot++) begin : g_unused_row
+      assign row_rdata[slot] = '0;
+    end
+
+    // Tiles
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+
+      logic row_enable;
+
+      assign row_enable = req && (row_select == ROW_W'(row));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+
+        logic [TILE_WIDTH-1:0] tile_wdata;
+        logic [TILE_WIDTH-1:0] tile_rdata;
+
+        assign tile_wdata = wdata_padded[column*TILE_WIDTH+:TILE_WIDTH];
+        assign row_rdata[row][column*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+        case (KIND)
+          0: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          1: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          2: begin : g_256x128
+            fakeram_256x128 u_macro (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          3: begin : g_256x64
+            fakeram_256x64 u_macro (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          4: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+          default:
+          begin : g_512x8
+            fakeram_512x8 u_macro (
+                .clk    (clk),
+                .ce_in  (row_enable),
+                .we_in  (we),
+                .addr_in(tile_addr),
+                .wd_in  (tile_wdata),
+                .rd_out (tile_rdata)
+            );
+          end
+        endcase
+
+      end
+    end
+
+    // Read hold
+    // The macros give no defined output after an idle or write cycle, so the
+    // last word read is kept here. read_q needs no reset because rdata is
+    // undefined until the first read.
+    always_ff @(posedge clk) begin
+      read_q <= req && !we;
+      if (req && !we) begin
+        row_q <= row_select;
+      end
+      hold_q <= rdata;
+    end
+
+    assign rdata = read_q ? row_rdata[row_q][WIDTH-1:0] : hold_q;
+
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  address_in_range :
+  assert property (@(posedge clk) req |-> (32'(addr) < DEPTH))
+  else $error("%m: address %0d past depth %0d", addr, DEPTH);
+
+  write_known :
+  assert property (@(posedge clk) req |-> !$isunknown({we, addr}))
+  else $error("%m: write enable or address unknown");
+`endif
+
+endmodule
