@@ -2,6 +2,9 @@
 // jm_parse.sv : header parsers and arrival-ordered slice queues
 // =============================================================================
 
+// FIFO levels are left open where only the handshake is used
+/* verilator lint_off PINCONNECTEMPTY */
+
 module jm_parse
   import jm_pkg::*;
 #(
@@ -9,28 +12,528 @@ module jm_parse
     parameter type     end_t = frame_end_t,
     parameter type     req_t = lookup_req_t
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // From ingress
-    input  logic         [CFG.num_ports-1:0]       header_valid,
-    input  header_beat_t [CFG.num_ports-1:0]       header,
-    input  logic         [CFG.num_ports-1:0]       frame_end_valid,
-    input  end_t         [CFG.num_ports-1:0]       frame_end,
+    input logic         [CFG.num_ports-1:0] header_valid,
+    input header_beat_t [CFG.num_ports-1:0] header,
+    input logic         [CFG.num_ports-1:0] frame_end_valid,
+    input end_t         [CFG.num_ports-1:0] frame_end,
 
     // Flow lookups, one queue head per slice
-    output logic         [CFG.num_slices-1:0]      lookup_valid,
-    input  logic         [CFG.num_slices-1:0]      lookup_ready,
-    output req_t         [CFG.num_slices-1:0]      lookup,
+    output logic [CFG.num_slices-1:0] lookup_valid,
+    input  logic [CFG.num_slices-1:0] lookup_ready,
+    output req_t [CFG.num_slices-1:0] lookup,
 
     // Packets without a flow, per port
-    output logic         [CFG.num_ports-1:0]       bypass_valid,
-    input  logic         [CFG.num_ports-1:0]       bypass_ready,
-    output pkt_t         [CFG.num_ports-1:0]       bypass,
+    output logic [CFG.num_ports-1:0] bypass_valid,
+    input  logic [CFG.num_ports-1:0] bypass_ready,
+    output pkt_t [CFG.num_ports-1:0] bypass,
 
     // Oldest arrival not yet looked up, per slice
-    output logic         [CFG.num_slices-1:0]      oldest_valid,
-    output time_t        [CFG.num_slices-1:0]      oldest_time
+    output logic  [CFG.num_slices-1:0] oldest_valid,
+    output time_t [CFG.num_slices-1:0] oldest_time
 );
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned NS = CFG.num_slices;
+  localparam int unsigned IDS = CFG.ids_per_port;
+  localparam int unsigned ID_W = (IDS > 1) ? $clog2(IDS) : 1;
+  localparam int unsigned SLICE_BITS = (NS > 1) ? $clog2(NS) : 1;
+  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned QUEUE_LEVEL_W = $clog2(IDS + 1);
+  localparam int unsigned REQUESTERS = NS + 1;
+  localparam int unsigned REQ_IW = (REQUESTERS > 1) ? $clog2(REQUESTERS) : 1;
+  localparam int unsigned PORT_IW = (NP > 1) ? $clog2(NP) : 1;
+  localparam int unsigned DESC_W = $bits(lookup_req_t);
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  // Queue entry: the packet's place in the port table and its arrival
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    stamp_t          stamp;
+    time_t           arrival_time;
+  } entry_t;
+
+  typedef struct packed {
+    lookup_req_t request;
+    stamp_t      stamp;
+  } slice_out_t;
+
+  // Stamps are compared by their wrapped difference. Fewer than 2^15
+  // packets are ever in flight, so the sign is exact.
+  function automatic logic older(stamp_t first, stamp_t second);
+    stamp_t difference;
+    difference = first - second;
+    return difference[STAMP_W-1];
+  endfunction
+
+  // ===========================================================================
+  // Arrival stamps
+  // ===========================================================================
+
+  stamp_t          stamp_q;
+  stamp_t [NP-1:0] port_stamp;
+  logic   [NP-1:0] accepted_end;
+
+  always_comb begin
+    stamp_t next;
+    next = stamp_q;
+    for (int unsigned port = 0; port < NP; port++) begin
+      accepted_end[port] = frame_end_valid[port] && frame_end[port].accepted;
+      port_stamp[port]   = next;
+      next               = next + stamp_t'(accepted_end[port]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else begin
+      stamp_q <= port_stamp[NP-1] + stamp_t'(accepted_end[NP-1]);
+    end
+  end
+
+  // ===========================================================================
+  // Parsers, port tables and queues
+  // ===========================================================================
+
+  logic        [NP-1:0]                            desc_valid;
+  lookup_req_t [NP-1:0]                            desc;
+  stamp_t      [NP-1:0]                            desc_stamp;
+  logic        [NP-1:0]                            pipe_busy;
+  stamp_t      [NP-1:0]                            pipe_stamp;
+  time_t       [NP-1:0]                            pipe_time;
+  logic        [NP-1:0][         NS-1:0]           queue_valid;
+  logic        [NP-1:0][         NS-1:0]           queue_pop;
+  entry_t      [NP-1:0][         NS-1:0]           queue_head;
+  logic        [NP-1:0][         NS-1:0]           queue_hidden;
+  logic        [NP-1:0][         NS-1:0]           queue_in_ready;
+  logic        [NP-1:0]                            bypass_queue_valid;
+  logic        [NP-1:0]                            bypass_queue_pop;
+  logic        [NP-1:0][       ID_W-1:0]           bypass_queue_head;
+  logic        [NP-1:0]                            bypass_queue_in_ready;
+  logic        [NP-1:0][ REQUESTERS-1:0]           table_request;
+  logic        [NP-1:0][ REQUESTERS-1:0]           table_grant;
+  logic        [NP-1:0]                            table_read;
+  logic        [NP-1:0][       ID_W-1:0]           table_address;
+  logic        [NP-1:0][     DESC_W-1:0]           table_data;
+  logic        [NP-1:0]                            read_pending_q;
+  logic        [NP-1:0][     REQ_IW-1:0]           read_owner_q;
+  logic        [NP-1:0][     REQ_IW-1:0]           grant_index;
+  logic        [NP-1:0][         NS-1:0][ID_W-1:0] slice_read_id;
+  logic        [NP-1:0]                            bypass_out_room;
+  logic        [NP-1:0][OUT_LEVEL_W-1:0]           bypass_out_level;
+
+  for (genvar port = 0; port < NP; port++) begin : g_port
+
+    logic   [SLICE_BITS-1:0] slice;
+    entry_t                  entry;
+    logic                    grant_valid;
+
+    jm_parse_port #(
+        .end_t  (end_t),
+        .STAMP_W(STAMP_W)
+    ) u_parser (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .header_valid   (header_valid[port]),
+        .header         (header[port]),
+        .frame_end_valid(frame_end_valid[port]),
+        .frame_end      (frame_end[port]),
+        .stamp          (port_stamp[port]),
+        .desc_valid     (desc_valid[port]),
+        .desc           (desc[port]),
+        .desc_stamp     (desc_stamp[port]),
+        .busy           (pipe_busy[port]),
+        .busy_stamp     (pipe_stamp[port]),
+        .busy_time      (pipe_time[port])
+    );
+
+    assign slice = (NS > 1) ? SLICE_BITS'(desc[port].packet.parse.table_hash) : '0;
+    assign entry = '{
+            id: desc[port].packet.id[ID_W-1:0],
+            stamp: desc_stamp[port],
+            arrival_time: desc[port].packet.arrival_time
+        };
+
+    // Every queue holds a whole ID pool, so the parser never waits
+    for (genvar index = 0; index < NS; index++) begin : g_slice_queue
+      logic [QUEUE_LEVEL_W-1:0] level;
+
+      jm_fifo #(
+          .T    (entry_t),
+          .DEPTH(IDS)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid (desc_valid[port] && desc[port].packet.parse.flow_valid
+                     && (32'(slice) == index)),
+          .in_ready(queue_in_ready[port][index]),
+          .in_data(entry),
+          .out_valid(queue_valid[port][index]),
+          .out_ready(queue_pop[port][index]),
+          .out_data(queue_head[port][index]),
+          .level(level)
+      );
+
+      // The head of a RAM queue can be in flight for a cycle
+      assign queue_hidden[port][index] = (level != '0) && !queue_valid[port][index];
+    end
+
+    jm_fifo #(
+        .T    (logic [ID_W-1:0]),
+        .DEPTH(IDS)
+    ) u_bypass_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (desc_valid[port] && !desc[port].packet.parse.flow_valid),
+        .in_ready (bypass_queue_in_ready[port]),
+        .in_data  (desc[port].packet.id[ID_W-1:0]),
+        .out_valid(bypass_queue_valid[port]),
+        .out_ready(bypass_queue_pop[port]),
+        .out_data (bypass_queue_head[port]),
+        .level    ()
+    );
+
+    // One table read per cycle: the slices and the bypass take turns
+    jm_rr_arb #(
+        .N(REQUESTERS)
+    ) u_read_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (table_request[port]),
+        .advance    (1'b1),
+        .grant      (table_grant[port]),
+        .grant_valid(grant_valid),
+        .grant_index(grant_index[port])
+    );
+
+    assign table_read[port] = grant_valid;
+
+    always_comb begin
+      table_address[port] = bypass_queue_head[port];
+      for (int unsigned index = 0; index < NS; index++) begin
+        if (table_grant[port][index]) begin
+          table_address[port] = slice_read_id[port][index];
+        end
+      end
+    end
+
+    jm_ram_1r1w #(
+        .DEPTH(IDS),
+        .WIDTH(DESC_W)
+    ) u_table (
+        .clk  (clk),
+        .we   (desc_valid[port]),
+        .waddr(desc[port].packet.id[ID_W-1:0]),
+        .wdata(desc[port]),
+        .re   (table_read[port]),
+        .raddr(table_address[port]),
+        .rdata(table_data[port])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_pending_q[port] <= 1'b0;
+        read_owner_q[port]   <= '0;
+      end else begin
+        read_pending_q[port] <= table_read[port];
+        read_owner_q[port]   <= grant_index[port];
+      end
+    end
+
+`ifndef SYNTHESIS
+    for (genvar index = 0; index < NS; index++) begin : g_queue_checks
+      slice_queue_never_full :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          desc_valid[port] && desc[port].packet.parse.flow_valid && (32'(slice) == index)
+          |-> queue_in_ready[port][index])
+      else $error("%m: slice queue overflow");
+    end
+
+    bypass_queue_never_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        desc_valid[port] && !desc[port].packet.parse.flow_valid |-> bypass_queue_in_ready[port])
+    else $error("%m: bypass queue overflow");
+
+    descriptor_of_own_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        desc_valid[port] |-> (32'(desc[port].packet.id[PKT_ID_W-1-:PORT_W]) == port))
+    else $error("%m: descriptor of another port");
+`endif
+
+  end
+
+  // ===========================================================================
+  // Slice merge: oldest head first
+  // ===========================================================================
+
+  logic       [NS-1:0]                  slice_out_in_ready;
+  logic       [NS-1:0]                  slice_out_push;
+  slice_out_t [NS-1:0]                  slice_out_in;
+  logic       [NS-1:0][OUT_LEVEL_W-1:0] slice_out_level;
+  slice_out_t [NS-1:0]                  slice_out_head;
+  logic       [NS-1:0]                  slice_pending_q;
+  time_t      [NS-1:0]                  slice_pending_time_q;
+  stamp_t     [NS-1:0]                  slice_pending_stamp_q;
+  logic       [NS-1:0]                  slice_pick_valid;
+  logic       [NS-1:0][    PORT_IW-1:0] slice_pick;
+  logic       [NS-1:0]                  slice_blocked;
+  time_t      [NP-1:0][         NS-1:0] popped_time_q;
+  stamp_t     [NP-1:0][         NS-1:0] popped_stamp_q;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NS; index++) begin
+      slice_pick_valid[index] = 1'b0;
+      slice_pick[index]       = '0;
+      slice_blocked[index]    = 1'b0;
+      for (int unsigned port = 0; port < NP; port++) begin
+        slice_blocked[index] |= queue_hidden[port][index];
+        if (queue_valid[port][index] && (!slice_pick_valid[index] || older(
+                queue_head[port][index].stamp, queue_head[slice_pick[index]][index].stamp
+            ))) begin
+          slice_pick_valid[index] = 1'b1;
+          slice_pick[index]       = PORT_IW'(port);
+        end
+      end
+    end
+  end
+
+  // Requests toward the port tables
+  always_comb begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      for (int unsigned index = 0; index < NS; index++) begin
+        table_request[port][index] = slice_pick_valid[index] && !slice_blocked[index]
+            && (32'(slice_pick[index]) == port)
+            && ((32'(slice_out_level[index]) + 32'(slice_pending_q[index])) < OUT_DEPTH);
+        slice_read_id[port][index] = queue_head[port][index].id;
+        queue_pop[port][index] = table_grant[port][index];
+      end
+      table_request[port][NS] = bypass_queue_valid[port] && bypass_out_room[port];
+      bypass_queue_pop[port]  = table_grant[port][NS];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_pending_q <= '0;
+      popped_time_q   <= '0;
+      popped_stamp_q  <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NS; index++) begin
+        slice_pending_q[index] <= 1'b0;
+        for (int unsigned port = 0; port < NP; port++) begin
+          if (queue_pop[port][index]) begin
+            slice_pending_q[index]       <= 1'b1;
+            slice_pending_time_q[index]  <= queue_head[port][index].arrival_time;
+            slice_pending_stamp_q[index] <= queue_head[port][index].stamp;
+            popped_time_q[port][index]   <= queue_head[port][index].arrival_time;
+            popped_stamp_q[port][index]  <= queue_head[port][index].stamp;
+          end
+        end
+      end
+    end
+  end
+
+  // Read data to the slice outputs
+  always_comb begin
+    for (int unsigned index = 0; index < NS; index++) begin
+      slice_out_push[index] = 1'b0;
+      slice_out_in[index]   = '0;
+      for (int unsigned port = 0; port < NP; port++) begin
+        if (read_pending_q[port] && (32'(read_owner_q[port]) == index)) begin
+          slice_out_push[index]       = 1'b1;
+          slice_out_in[index].request = table_data[port];
+        end
+      end
+      slice_out_in[index].stamp = slice_pending_stamp_q[index];
+    end
+  end
+
+  for (genvar index = 0; index < NS; index++) begin : g_slice_out
+    logic out_valid;
+
+    jm_fifo #(
+        .T    (slice_out_t),
+        .DEPTH(OUT_DEPTH)
+    ) u_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (slice_out_push[index]),
+        .in_ready (slice_out_in_ready[index]),
+        .in_data  (slice_out_in[index]),
+        .out_valid(out_valid),
+        .out_ready(lookup_ready[index]),
+        .out_data (slice_out_head[index]),
+        .level    (slice_out_level[index])
+    );
+
+    assign lookup_valid[index] = out_valid;
+    assign lookup[index]       = slice_out_head[index].request;
+
+`ifndef SYNTHESIS
+    stamp_t last_stamp_q;
+    logic   last_valid_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_valid_q <= 1'b0;
+        last_stamp_q <= '0;
+      end else if (lookup_valid[index] && lookup_ready[index]) begin
+        last_valid_q <= 1'b1;
+        last_stamp_q <= slice_out_head[index].stamp;
+      end
+    end
+
+    lookups_in_arrival_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[index] && lookup_ready[index] && last_valid_q
+        |-> older(
+        last_stamp_q, slice_out_head[index].stamp
+    ))
+    else $error("%m: slice %0d lookups out of arrival order", index);
+
+    slice_output_never_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slice_out_push[index] |-> slice_out_in_ready[index])
+    else $error("%m: slice output overflow");
+
+    lookup_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[index] && !lookup_ready[index] |=> lookup_valid[index] && $stable(
+        lookup[index]
+    ))
+    else $error("%m: lookup changed before it was taken");
+
+    lookup_has_flow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[index] |-> lookup[index].packet.parse.flow_valid)
+    else $error("%m: lookup without a flow");
+`endif
+  end
+
+  // ===========================================================================
+  // Bypass outputs
+  // ===========================================================================
+
+  for (genvar port = 0; port < NP; port++) begin : g_bypass
+    pkt_t read_packet;
+    logic in_ready;
+
+    // The packet is the leading field of the table word
+    assign read_packet = table_data[port][DESC_W-1-:$bits(pkt_t)];
+    assign bypass_out_room[port] = (32'(bypass_out_level[port]) + 32'(read_pending_q[port]))
+        < OUT_DEPTH;
+
+    jm_fifo #(
+        .T    (pkt_t),
+        .DEPTH(OUT_DEPTH)
+    ) u_out (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (read_pending_q[port] && (32'(read_owner_q[port]) == NS)),
+        .in_ready (in_ready),
+        .in_data  (read_packet),
+        .out_valid(bypass_valid[port]),
+        .out_ready(bypass_ready[port]),
+        .out_data (bypass[port]),
+        .level    (bypass_out_level[port])
+    );
+
+`ifndef SYNTHESIS
+    bypass_output_never_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_pending_q[port] && (32'(read_owner_q[port]) == NS) |-> in_ready)
+    else $error("%m: bypass output overflow");
+`endif
+  end
+
+  // ===========================================================================
+  // Oldest packet per slice
+  // ===========================================================================
+
+  // In age order: the slice output, a table read, the queue heads, then the
+  // parse pipelines. A hidden queue head is stood in for by the last entry
+  // taken from that queue, which is older.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_valid <= '0;
+      oldest_time  <= '0;
+    end else begin
+      logic   pipe_found;
+      stamp_t pipe_best_stamp;
+      time_t  pipe_best_time;
+      pipe_found      = 1'b0;
+      pipe_best_stamp = '0;
+      pipe_best_time  = '0;
+      for (int unsigned port = 0; port < NP; port++) begin
+        if (pipe_busy[port] && (!pipe_found || older(pipe_stamp[port], pipe_best_stamp))) begin
+          pipe_found      = 1'b1;
+          pipe_best_stamp = pipe_stamp[port];
+          pipe_best_time  = pipe_time[port];
+        end
+      end
+
+      for (int unsigned index = 0; index < NS; index++) begin
+        logic   queue_found;
+        stamp_t queue_best_stamp;
+        time_t  queue_best_time;
+        queue_found      = 1'b0;
+        queue_best_stamp = '0;
+        queue_best_time  = '0;
+        for (int unsigned port = 0; port < NP; port++) begin
+          if (queue_valid[port][index]) begin
+            if (!queue_found || older(queue_head[port][index].stamp, queue_best_stamp)) begin
+              queue_found      = 1'b1;
+              queue_best_stamp = queue_head[port][index].stamp;
+              queue_best_time  = queue_head[port][index].arrival_time;
+            end
+          end else if (queue_hidden[port][index]) begin
+            if (!queue_found || older(popped_stamp_q[port][index], queue_best_stamp)) begin
+              queue_found      = 1'b1;
+              queue_best_stamp = popped_stamp_q[port][index];
+              queue_best_time  = popped_time_q[port][index];
+            end
+          end
+        end
+
+        if (lookup_valid[index]) begin
+          oldest_valid[index] <= 1'b1;
+          oldest_time[index]  <= lookup[index].packet.arrival_time;
+        end else if (slice_pending_q[index]) begin
+          oldest_valid[index] <= 1'b1;
+          oldest_time[index]  <= slice_pending_time_q[index];
+        end else if (queue_found) begin
+          oldest_valid[index] <= 1'b1;
+          oldest_time[index]  <= queue_best_time;
+        end else begin
+          oldest_valid[index] <= pipe_found;
+          oldest_time[index]  <= pipe_best_time;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NP <= MAX_PORTS)
+    else $fatal(1, "%m: %0d ports exceed the ID field", NP);
+    assert ((NS & (NS - 1)) == 0)
+    else $fatal(1, "%m: slice count %0d is not a power of two", NS);
+  end
+`endif
 
 endmodule

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/parse/parse.f
+dv/unit/parse/tb_parse.sv
