@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/capdma/capdma.f
+dv/unit/capdma/tb_capdma.sv

@@ -1,0 +1,792 @@
+// =============================================================================
+// tb_capdma.sv : capture ring writer testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_capdma;
+  import jm_pkg::*;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+`ifdef TB_PROOF
+  localparam jm_cfg_t CFG = JM_CFG_PROOF;
+`else
+  localparam jm_cfg_t CFG = JM_CFG_FULL;
+`endif
+
+  localparam int unsigned NR = CFG.num_rings;
+  localparam int unsigned NE = CFG.num_engines;
+  localparam int unsigned IDS = CFG.num_ports * CFG.ids_per_port;
+  localparam int unsigned SEED = 32'h5EED_C0DE;
+  localparam int unsigned TRAFFIC_CYCLES = 60000;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam longint unsigned DATA_REGION = 64'h0000_0010_0000_0000;
+  localparam longint unsigned DESC_REGION = 64'h0000_0020_0000_0000;
+
+  // ===========================================================================
+  // Signals
+  // ===========================================================================
+
+  logic                                 clk = 1'b0;
+  logic                                 rst_n = 1'b0;
+
+  block_cfg_t                           cfg;
+  ring_cfg_t        [           NR-1:0] ring_cfg;
+  ring_status_t     [           NR-1:0] ring_status;
+  logic             [           NR-1:0] ring_irq;
+  logic             [           NR-1:0] ring_irq_clear;
+  logic             [CAPTURE_LANES-1:0] capture_valid;
+  logic             [CAPTURE_LANES-1:0] capture_ready;
+  capture_req_t     [CAPTURE_LANES-1:0] capture;
+  logic                                 read_valid;
+  logic                                 read_ready;
+  buf_pair_read_t                       read_req;
+  logic                                 read_data_valid;
+  logic             [     2*BEAT_W-1:0] read_data;
+  logic             [CAPTURE_LANES-1:0] release_valid;
+  logic             [CAPTURE_LANES-1:0] release_ready;
+  release_t         [CAPTURE_LANES-1:0] release_req;
+  logic             [           NE-1:0] event_valid;
+  logic             [           NE-1:0] event_ready;
+  event_record_t    [           NE-1:0] event_record;
+  logic                                 flow_end_valid;
+  logic                                 flow_end_ready;
+  flow_end_record_t                     flow_end;
+  logic             [    HOST_ID_W-1:0] awid;
+  logic             [   AXI_ADDR_W-1:0] awaddr;
+  logic             [              7:0] awlen;
+  logic             [              2:0] awsize;
+  logic             [              1:0] awburst;
+  logic                                 awvalid;
+  logic                                 awready;
+  logic             [   AXI_DATA_W-1:0] wdata;
+  logic             [ AXI_DATA_W/8-1:0] wstrb;
+  logic                                 wlast;
+  logic                                 wvalid;
+  logic                                 wready;
+  logic             [    HOST_ID_W-1:0] bid;
+  logic             [              1:0] bresp;
+  logic                                 bvalid;
+  logic                                 bready;
+  ring_stats_t      [           NR-1:0] stats;
+  logic                                 bus_error;
+
+  always #1 clk = !clk;
+
+  jm_capdma #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .ring_cfg       (ring_cfg),
+      .ring_status    (ring_status),
+      .ring_irq       (ring_irq),
+      .ring_irq_clear (ring_irq_clear),
+      .capture_valid  (capture_valid),
+      .capture_ready  (capture_ready),
+      .capture        (capture),
+      .read_valid     (read_valid),
+      .read_ready     (read_ready),
+      .read_req       (read_req),
+      .read_data_valid(read_data_valid),
+      .read_data      (read_data),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_req    (release_req),
+      .event_valid    (event_valid),
+      .event_ready    (event_ready),
+      .event_record   (event_record),
+      .flow_end_valid (flow_end_valid),
+      .flow_end_ready (flow_end_ready),
+      .flow_end       (flow_end),
+      .m_host_awid    (awid),
+      .m_host_awaddr  (awaddr),
+      .m_host_awlen   (awlen),
+      .m_host_awsize  (awsize),
+      .m_host_awburst (awburst),
+      .m_host_awvalid (awvalid),
+      .m_host_awready (awready),
+      .m_host_wdata   (wdata),
+      .m_host_wstrb   (wstrb),
+      .m_host_wlast   (wlast),
+      .m_host_wvalid  (wvalid),
+      .m_host_wready  (wready),
+      .m_host_bid     (bid),
+      .m_host_bresp   (bresp),
+      .m_host_bvalid  (bvalid),
+      .m_host_bready  (bready),
+      .stats          (stats),
+      .bus_error      (bus_error)
+  );
+
+  // ===========================================================================
+  // Reference records
+  // ===========================================================================
+
+  typedef struct {
+    int unsigned  serial;
+    int unsigned  ring;
+    record_kind_e kind;
+    int unsigned  id;
+    int unsigned  generation;
+    int unsigned  captured_length;
+    int unsigned  size;
+    logic [511:0] payload;
+  } expect_t;
+
+  expect_t         expected            [int unsigned];
+  int unsigned     serial_next = 1;
+  int unsigned     cycle = 0;
+  bit              traffic_on = 1'b0;
+  int unsigned     errors_injected = 0;
+  int unsigned     errors_seen = 0;
+  int unsigned     submitted           [ NR];
+  int unsigned     counted             [ NR]          [4];
+  int unsigned     delivered           [ NR];
+  int unsigned     last_capture_serial [ NR];
+  int unsigned     last_misc_serial    [ NR];
+  int unsigned     irq_seen            [ NR];
+  int unsigned     generation          [IDS];
+  bit              id_busy             [IDS];
+  bit              id_copied           [IDS];
+  int unsigned     releases = 0;
+  int unsigned     captures_sent = 0;
+  int unsigned     reconfigs = 0;
+  int unsigned     delivered_total = 0;
+
+  // Host model state per ring
+  longint unsigned host_data_read      [ NR];
+  longint unsigned host_desc_read      [ NR];
+  longint unsigned next_desc_pos       [ NR];
+  bit              draining            [ NR];
+  int unsigned     consume_rate        [ NR];
+
+  task automatic fail(input string reason);
+    $display("FAIL: %s (cycle %0d)", reason, cycle);
+    $fatal(1, "FAIL: %s", reason);
+  endtask
+
+  function automatic logic [7:0] packet_byte(int unsigned id, int unsigned gen, int unsigned index);
+    int unsigned value;
+    value = (id * 32'd2654435761) ^ (gen * 32'd40503) ^ (index * 32'd2246822519);
+    value = value ^ (value >> 13) ^ (index >> 8);
+    return value[7:0];
+  endfunction
+
+  // ===========================================================================
+  // Host memory with write responses
+  // ===========================================================================
+
+  logic [7:0] memory[longint unsigned];
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     id;
+  } aw_item_t;
+
+  typedef struct {
+    int unsigned     id;
+    longint unsigned addr;
+    logic [511:0]    data[$];
+    logic [63:0]     strb[$];
+    int unsigned     due;
+    logic [1:0]      resp;
+  } burst_item_t;
+
+  aw_item_t    aw_queue           [$];
+  burst_item_t open_burst;
+  bit          open_active = 1'b0;
+  int unsigned open_beats = 0;
+  burst_item_t waiting            [$];
+
+  function automatic bit inside_rings(longint unsigned addr);
+    for (int ring = 0; ring < NR; ring++) begin
+      longint unsigned data_size = 64'd1 << ring_cfg[ring].data_size_log2;
+      longint unsigned desc_size = 64'd1 << ring_cfg[ring].desc_size_log2;
+      if (!ring_status[ring].idle || ring_cfg[ring].enable) begin
+        if (addr >= ring_cfg[ring].data_base && addr < ring_cfg[ring].data_base + data_size)
+          return 1'b1;
+        if (addr >= ring_cfg[ring].desc_base && addr < ring_cfg[ring].desc_base + desc_size)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Apply a burst once its response is sent
+  task automatic apply_burst(burst_item_t item);
+    for (int beat = 0; beat < item.data.size(); beat++) begin
+      for (int lane = 0; lane < 64; lane++) begin
+        if (item.strb[beat][lane]) begin
+          memory[item.addr+64*beat+lane] = item.data[beat][8*lane+:8];
+        end
+      end
+    end
+  endtask
+
+  function automatic logic [7:0] read_byte(longint unsigned addr);
+    if (memory.exists(addr)) return memory[addr];
+    return 8'hxx;
+  endfunction
+
+  // Expected record bytes
+  function automatic logic [7:0] record_byte(expect_t item, int unsigned index);
+    int unsigned frame_bytes;
+    if (item.kind != KIND_CAPTURE) return item.payload[8*index+:8];
+    frame_bytes = ((item.captured_length + 31) / 32) * 32;
+    if (index < item.captured_length) return packet_byte(item.id, item.generation, index);
+    if (index < frame_bytes) return 8'h00;
+    return item.payload[8*(index-frame_bytes)+:8];
+  endfunction
+
+  // A descriptor beat: each descriptor must find its whole record acknowledged
+  task automatic check_descriptors(longint unsigned addr, logic [511:0] data, logic [63:0] strb);
+    int ring;
+    ring = -1;
+    for (int index = 0; index < NR; index++) begin
+      longint unsigned desc_size = 64'd1 << ring_cfg[index].desc_size_log2;
+      if (addr >= ring_cfg[index].desc_base && addr < ring_cfg[index].desc_base + desc_size)
+        ring = index;
+    end
+    if (ring < 0) fail("descriptor beat outside every descriptor area");
+    for (int lane = 0; lane < 4; lane++) begin
+      if (strb[16*lane+:16] == 16'hFFFF) begin
+        descriptor_t             descriptor;
+        longint unsigned         position;
+        longint unsigned         data_size;
+        longint unsigned         record_addr;
+        logic            [255:0] tail;
+        int unsigned             serial;
+        expect_t                 item;
+        bit                      expected_phase;
+        descriptor = data[128*lane+:128];
+        position   = addr - ring_cfg[ring].desc_base + 16 * lane;
+        data_size  = 64'd1 << ring_cfg[ring].data_size_log2;
+        if (position != (next_desc_pos[ring] & ((64'd1 << ring_cfg[ring].desc_size_log2) - 1)))
+          fail($sformatf(
+               "ring %0d descriptor at %0d, expected %0d", ring, position, next_desc_pos[ring]));
+        expected_phase = !next_desc_pos[ring][ring_cfg[ring].desc_size_log2];
+        if (descriptor.phase != expected_phase)
+          fail($sformatf("ring %0d descriptor phase %0d", ring, descriptor.phase));
+        next_desc_pos[ring] += 16;
+        if (64'(descriptor.data_offset) + 64'(descriptor.record_length) > data_size)
+          fail("record past the end of its data area");
+        record_addr = ring_cfg[ring].data_base + 64'(descriptor.data_offset);
+        for (int index = 0; index < 32; index++) begin
+          tail[8*index+:8] = read_byte(record_addr + descriptor.record_length - 32 + index);
+        end
+        if ($isunknown(tail))
+          fail($sformatf("ring %0d descriptor before its record's last unit", ring));
+        case (descriptor.kind)
+          KIND_CAPTURE: serial = tail[255-:32];
+          KIND_EVENT: begin
+            event_record_t event_copy;
+            event_copy = tail;
+            serial     = event_copy.value;
+          end
+          default: begin
+            flow_end_record_t flow_copy;
+            for (int index = 0; index < 64; index++) begin
+              flow_copy[8*index+:8] = read_byte(record_addr + index);
+            end
+            serial = flow_copy.reg0;
+          end
+        endcase
+        if (!expected.exists(serial))
+          fail($sformatf("ring %0d descriptor names unknown record %0d", ring, serial));
+        item = expected[serial];
+        if (item.ring != ring) fail("record in the wrong ring");
+        if (item.kind != descriptor.kind) fail("record kind mismatch");
+        if (item.size != descriptor.record_length)
+          fail($sformatf(
+               "record %0d length %0d, expected %0d", serial, descriptor.record_length, item.size));
+        for (int index = 0; index < item.size; index++) begin
+          logic [7:0] got;
+          got = read_byte(record_addr + index);
+          if (got !== record_byte(item, index))
+            fail($sformatf(
+                 "record %0d byte %0d: %02x, expected %02x",
+                 serial,
+                 index,
+                 got,
+                 record_byte(
+                     item, index
+                 )
+                 ));
+        end
+        if (item.kind == KIND_CAPTURE) begin
+          if (serial <= last_capture_serial[ring]) fail("capture records out of order");
+          last_capture_serial[ring] = serial;
+        end
+        expected.delete(serial);
+        delivered[ring]++;
+        delivered_total++;
+      end else if (strb[16*lane+:16] != 16'h0000) begin
+        fail("partial descriptor strobe");
+      end
+    end
+  endtask
+
+  // AXI slave
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+    end else begin
+      // Address
+      if (awvalid && awready) begin
+        aw_item_t item;
+        if (awsize != 3'd6 || awburst != 2'b01) fail("unexpected burst size or type");
+        item.addr  = awaddr;
+        item.beats = 32'(awlen) + 1;
+        item.id    = awid;
+        aw_queue.push_back(item);
+      end
+
+      // Data
+      if (wvalid && wready) begin
+        if (!open_active) begin
+          if (aw_queue.size() == 0) fail("write data before its address");
+          open_burst.id   = aw_queue[0].id;
+          open_burst.addr = aw_queue[0].addr;
+          open_burst.data.delete();
+          open_burst.strb.delete();
+          open_beats = aw_queue[0].beats;
+          void'(aw_queue.pop_front());
+          open_active = 1'b1;
+        end
+        for (int lane = 0; lane < 64; lane++) begin
+          if (wstrb[lane] && !inside_rings(open_burst.addr + 64 * open_burst.data.size() + lane))
+            fail($sformatf(
+                 "write outside every ring at %h",
+                 open_burst.addr + 64 * open_burst.data.size() + lane
+                 ));
+        end
+        if (wstrb != '0 && (open_burst.addr >= DESC_REGION))
+          check_descriptors(open_burst.addr + 64 * open_burst.data.size(), wdata, wstrb);
+        open_burst.data.push_back(wdata);
+        open_burst.strb.push_back(wstrb);
+        if (wlast != (open_burst.data.size() == open_beats)) fail("wlast misplaced");
+        if (wlast) begin
+          open_burst.due  = cycle + 2 + $urandom_range(0, 120);
+          open_burst.resp = ($urandom_range(0, 199) == 0) ? 2'b10 : 2'b00;
+          if (open_burst.resp != 2'b00) errors_injected++;
+          waiting.push_back(open_burst);
+          open_active = 1'b0;
+        end
+      end
+
+      // Responses, any order across IDs
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+      end
+      if (!bvalid || bready) begin
+        int candidates[$];
+        candidates.delete();
+        bvalid <= 1'b0;
+        for (int index = 0; index < waiting.size(); index++) begin
+          if (waiting[index].due <= cycle) candidates.push_back(index);
+        end
+        if (candidates.size() != 0 && $urandom_range(0, 3) != 0) begin
+          int pick;
+          pick = candidates[$urandom_range(0, candidates.size()-1)];
+          apply_burst(waiting[pick]);
+          bid    <= HOST_ID_W'(waiting[pick].id);
+          bresp  <= waiting[pick].resp;
+          bvalid <= 1'b1;
+          waiting.delete(pick);
+        end
+      end
+
+      awready <= ($urandom_range(0, 3) != 0);
+      // Data is taken only once its address has been seen
+      if (aw_queue.size() == 0 && !open_active) begin
+        wready <= 1'b0;
+      end else if (cycle % 2000 < 1500) begin
+        wready <= ($urandom_range(0, 4) != 0);
+      end else begin
+        wready <= ($urandom_range(0, 7) == 0);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && bus_error) errors_seen++;
+  end
+
+  // ===========================================================================
+  // Packet buffer model
+  // ===========================================================================
+
+  typedef struct {
+    int unsigned id;
+    int unsigned pair;
+    int unsigned due;
+  } read_item_t;
+
+  read_item_t reads[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_ready      <= 1'b0;
+      read_data_valid <= 1'b0;
+    end else begin
+      if (read_valid && read_ready) begin
+        read_item_t item;
+        if (!id_busy[read_req.id]) fail($sformatf("read of released packet %0d", read_req.id));
+        item.id   = read_req.id;
+        item.pair = read_req.pair;
+        item.due  = cycle + 3 + $urandom_range(0, 6);
+        if (reads.size() != 0 && reads[$].due > item.due) item.due = reads[$].due;
+        reads.push_back(item);
+      end
+      read_data_valid <= 1'b0;
+      if (reads.size() != 0 && reads[0].due <= cycle) begin
+        logic [511:0] data;
+        for (int index = 0; index < 64; index++) begin
+          data[8*index+:8] =
+              packet_byte(reads[0].id, generation[reads[0].id], 64 * reads[0].pair + index);
+        end
+        read_data       <= data;
+        read_data_valid <= 1'b1;
+        void'(reads.pop_front());
+      end
+      read_ready <= ($urandom_range(0, 4) != 0);
+    end
+  end
+
+  // Releases
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_ready <= '0;
+    end else begin
+      for (int lane = 0; lane < CAPTURE_LANES; lane++) begin
+        if (release_valid[lane] && release_ready[lane]) begin
+          int unsigned id;
+          id = release_req[lane].id;
+          if (!id_busy[id]) fail($sformatf("packet %0d released twice", id));
+          for (int index = 0; index < reads.size(); index++) begin
+            if (reads[index].id == id) fail("packet released with reads outstanding");
+          end
+          if (release_req[lane].first_cell != cell_t'(id * 3)) fail("release of wrong cells");
+          id_busy[id] = 1'b0;
+          releases++;
+        end
+        release_ready[lane] <= ($urandom_range(0, 5) != 0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Traffic
+  // ===========================================================================
+
+  int unsigned capture_rate = 40;
+  int unsigned free_cursor = 0;
+
+  function automatic int unsigned pick_ring();
+    return $urandom_range(0, NR - 1);
+  endfunction
+
+  function automatic int unsigned pick_length();
+    int unsigned choice;
+    choice = $urandom_range(0, 9);
+    if (choice < 5) return $urandom_range(60, 200);
+    if (choice < 8) return $urandom_range(200, 1600);
+    return $urandom_range(1600, 9600);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      capture_valid  <= '0;
+      event_valid    <= '0;
+      flow_end_valid <= 1'b0;
+    end else begin
+      capture_valid  <= '0;
+      event_valid    <= '0;
+      flow_end_valid <= 1'b0;
+      if (traffic_on) begin
+        for (int lane = 0; lane < CAPTURE_LANES; lane++) begin
+          if ($urandom_range(0, 99) < capture_rate) begin
+            int unsigned id;
+            bit          found;
+            found = 1'b0;
+            for (int step = 0; step < 8 && !found; step++) begin
+              id = $urandom_range(0, IDS - 1);
+              if (!id_busy[id]) found = 1'b1;
+            end
+            if (found) begin
+              expect_t      item;
+              capture_req_t request;
+              trailer_t     trailer;
+              int unsigned  length;
+              int unsigned  snap;
+              id_busy[id] = 1'b1;
+              generation[id]++;
+              length = pick_length();
+              snap   = ($urandom_range(0, 3) == 0) ? $urandom_range(64, length) : length;
+              for (int word = 0; word < 8; word++) trailer[32*word+:32] = $urandom();
+              trailer.globals[3]      = serial_next;
+              trailer.wire_length     = len_t'(length);
+              trailer.captured_length = len_t'(snap);
+              request.id              = pkt_id_t'(id);
+              request.first_cell      = cell_t'(id * 3);
+              request.cell_count      = CELL_IDX_W'((length + 255) / 256);
+              request.ring            = ring_t'(pick_ring());
+              request.captured_length = len_t'(snap);
+              request.trailer         = trailer;
+              item.serial             = serial_next;
+              item.ring               = request.ring;
+              item.kind               = KIND_CAPTURE;
+              item.id                 = id;
+              item.generation         = generation[id];
+              item.captured_length    = snap;
+              item.size               = ((snap + 31) / 32) * 32 + 32;
+              item.payload            = {256'd0, trailer};
+              expected[serial_next]   = item;
+              submitted[item.ring]++;
+              serial_next++;
+              captures_sent++;
+              capture_valid[lane] <= 1'b1;
+              capture[lane]       <= request;
+            end
+          end
+        end
+        for (int engine = 0; engine < NE; engine++) begin
+          if ($urandom_range(0, 99) < 3) begin
+            event_record_t record;
+            expect_t       item;
+            for (int word = 0; word < 8; word++) record[32*word+:32] = $urandom();
+            record.value = serial_next;
+            item.serial = serial_next;
+            item.ring = cfg.event_ring;
+            item.kind = KIND_EVENT;
+            item.size = 32;
+            item.payload = {256'd0, record};
+            expected[serial_next] = item;
+            submitted[item.ring]++;
+            serial_next++;
+            event_valid[engine]  <= 1'b1;
+            event_record[engine] <= record;
+          end
+        end
+        if ($urandom_range(0, 99) < 2) begin
+          flow_end_record_t record;
+          expect_t          item;
+          for (int word = 0; word < 16; word++) record[32*word+:32] = $urandom();
+          record.reg0 = serial_next;
+          item.serial = serial_next;
+          item.ring = cfg.flow_end_ring;
+          item.kind = KIND_FLOW_END;
+          item.size = 64;
+          item.payload = record;
+          expected[serial_next] = item;
+          submitted[item.ring]++;
+          serial_next++;
+          flow_end_valid <= 1'b1;
+          flow_end       <= record;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Statistics and interrupts
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int ring = 0; ring < NR; ring++) begin
+        if (stats[ring].record) counted[ring][0]++;
+        if (stats[ring].ring_full) counted[ring][1]++;
+        if (stats[ring].overload) counted[ring][2]++;
+        if (stats[ring].disabled) counted[ring][3]++;
+        if (ring_irq[ring] && !ring_irq_clear[ring]) irq_seen[ring]++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_irq_clear <= '0;
+    end else begin
+      for (int ring = 0; ring < NR; ring++) begin
+        ring_irq_clear[ring] <= ring_irq[ring] && ($urandom_range(0, 3) == 0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Host software: consume descriptors, reconfigure rings
+  // ===========================================================================
+
+  task automatic configure_ring(int ring);
+    int unsigned data_log2;
+    int unsigned desc_log2;
+    data_log2 = $urandom_range(12, 17);
+    desc_log2 = $urandom_range(8, 12);
+    ring_cfg[ring].data_base <= DATA_REGION + (longint'(ring) << 24) + (longint'($urandom_range(
+        0, 3
+    )) << 20);
+    ring_cfg[ring].data_size_log2 <= 5'(data_log2);
+    ring_cfg[ring].desc_base <= DESC_REGION + (longint'(ring) << 20) + (longint'($urandom_range(
+        0, 3
+    )) << 16);
+    ring_cfg[ring].desc_size_log2 <= 5'(desc_log2);
+    ring_cfg[ring].data_read <= '0;
+    ring_cfg[ring].desc_read <= '0;
+    ring_cfg[ring].irq_count <= 16'($urandom_range(0, 8));
+    ring_cfg[ring].irq_timer <= $urandom_range(0, 1) ? 32'd500 : 32'd0;
+    host_data_read[ring]      = 0;
+    host_desc_read[ring]      = 0;
+    next_desc_pos[ring]       = 0;
+    consume_rate[ring]        = $urandom_range(2, 40);
+    last_capture_serial[ring] = 0;
+  endtask
+
+  // Consume one descriptor of a ring when its phase shows it written
+  task automatic consume(int ring);
+    longint unsigned desc_size;
+    longint unsigned data_size;
+    longint unsigned position;
+    descriptor_t     descriptor;
+    bit              phase;
+    desc_size = 64'd1 << ring_cfg[ring].desc_size_log2;
+    data_size = 64'd1 << ring_cfg[ring].data_size_log2;
+    position  = host_desc_read[ring] & (desc_size - 1);
+    for (int index = 0; index < 16; index++) begin
+      descriptor[8*index+:8] = read_byte(ring_cfg[ring].desc_base + position + index);
+    end
+    phase = !host_desc_read[ring][ring_cfg[ring].desc_size_log2];
+    if ($isunknown(descriptor) || descriptor.phase != phase) return;
+    if (64'(descriptor.data_offset) < (host_data_read[ring] & (data_size - 1))) begin
+      host_data_read[ring] = (host_data_read[ring] | (data_size - 1)) + 1;
+    end
+    host_data_read[ring] = (host_data_read[ring] & ~(data_size - 1))
+        + 64'(descriptor.data_offset) + 64'(descriptor.record_length);
+    host_desc_read[ring] += 16;
+    ring_cfg[ring].data_read <= 32'(host_data_read[ring]);
+    ring_cfg[ring].desc_read <= 32'(host_desc_read[ring]);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int ring = 0; ring < NR; ring++) begin
+        if ($urandom_range(0, 99) < consume_rate[ring]) consume(ring);
+
+        // Disable under traffic, then reconfigure once idle
+        if (traffic_on && ring_cfg[ring].enable && $urandom_range(0, 19999) == 0) begin
+          ring_cfg[ring].enable <= 1'b0;
+          draining[ring] = 1'b1;
+        end else if (draining[ring] && !ring_cfg[ring].enable && ring_status[ring].idle) begin
+          configure_ring(ring);
+          ring_cfg[ring].enable <= 1'b1;
+          draining[ring] = 1'b0;
+          reconfigs++;
+        end
+      end
+      if ((cycle % 5000) == 0) begin
+        cfg.block_idle_cycles <= $urandom_range(0, 1) ? 32'd20 : 32'd300;
+        capture_rate = ($urandom_range(0, 3) == 0) ? $urandom_range(30, 95) : $urandom_range(1, 6);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) fail("watchdog: cycle limit reached");
+  end
+
+  initial begin
+    process::self().srandom(SEED);
+    cfg                   = '0;
+    cfg.event_ring        = ring_t'(NR - 1);
+    cfg.flow_end_ring     = ring_t'(0);
+    cfg.block_idle_cycles = 32'd50;
+    ring_irq_clear        = '0;
+    capture               = '0;
+    event_record          = '0;
+    flow_end              = '0;
+    bid                   = '0;
+    bresp                 = '0;
+    read_data             = '0;
+    for (int ring = 0; ring < NR; ring++) begin
+      configure_ring(ring);
+      ring_cfg[ring].enable <= 1'b1;
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    traffic_on = 1'b1;
+    repeat (TRAFFIC_CYCLES) @(posedge clk);
+    traffic_on = 1'b0;
+
+    // Drain: fast consumers, then disable every ring and wait for idle
+    for (int ring = 0; ring < NR; ring++) consume_rate[ring] = 100;
+    repeat (20000) @(posedge clk);
+    for (int ring = 0; ring < NR; ring++) ring_cfg[ring].enable <= 1'b0;
+    for (int ring = 0; ring < NR; ring++) draining[ring] = 1'b0;
+    wait (ring_status[0].idle);
+    for (int step = 0; step < 50000; step++) begin
+      @(posedge clk);
+      if (&{ring_status[NR-1].idle, ring_status[0].idle}) begin
+        bit all_idle;
+        all_idle = 1'b1;
+        for (int ring = 0; ring < NR; ring++) all_idle &= ring_status[ring].idle;
+        if (all_idle && waiting.size() == 0 && !bvalid) break;
+      end
+    end
+    repeat (50) @(posedge clk);
+
+    // Final accounting
+    for (int ring = 0; ring < NR; ring++) begin
+      int unsigned total;
+      if (!ring_status[ring].idle) fail($sformatf("ring %0d never reported idle", ring));
+      total = counted[ring][0] + counted[ring][1] + counted[ring][2] + counted[ring][3];
+      if (total != submitted[ring])
+        fail($sformatf("ring %0d: %0d records submitted, %0d counted", ring, submitted[ring], total
+             ));
+      if (counted[ring][0] != delivered[ring])
+        fail($sformatf(
+             "ring %0d: %0d admitted, %0d delivered", ring, counted[ring][0], delivered[ring]));
+    end
+    for (int id = 0; id < IDS; id++) begin
+      if (id_busy[id]) fail($sformatf("packet %0d never released", id));
+    end
+    if (releases != captures_sent) fail("release count mismatch");
+    if (errors_seen != errors_injected)
+      fail($sformatf("%0d error responses, %0d bus errors", errors_injected, errors_seen));
+    begin
+      automatic int unsigned full = 0;
+      automatic int unsigned overload = 0;
+      automatic int unsigned disabled = 0;
+      automatic int unsigned irqs = 0;
+      for (int ring = 0; ring < NR; ring++) begin
+        full += counted[ring][1];
+        overload += counted[ring][2];
+        disabled += counted[ring][3];
+        irqs += irq_seen[ring];
+      end
+      if (full == 0) fail("ring-full case never reached");
+      if (reconfigs == 0) fail("no ring was disabled under traffic");
+      if (errors_injected == 0) fail("no error response injected");
+      if (irqs == 0) fail("no ring interrupt");
+      $display(
+          "capdma: %0d records delivered, %0d captures, %0d full, %0d overload, %0d disabled, %0d reconfigurations, %0d error responses",
+          delivered_total, captures_sent, full, overload, disabled, reconfigs, errors_injected);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,716 @@
+// =============================================================================
+// jm_capdma_host.sv : host bursts, descriptors and ring completion
+// =============================================================================
+
+// FIFO levels are left open where only the handshake is used
+/* verilator lint_off PINCONNECTEMPTY */
+
+module jm_capdma_host
+  import jm_pkg::*;
+  import jm_capdma_pkg::*;
+#(
+    parameter jm_cfg_t CFG = JM_CFG_FULL,
+    localparam int unsigned NR = CFG.num_rings,
+    localparam int unsigned STAGE_AW = $clog2(CFG.staging_blocks * BEATS_PER_BLOCK)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ring configuration and restart on enable
+    input ring_cfg_t [NR-1:0] ring_cfg,
+    input logic      [NR-1:0] ring_restart,
+
+    // Requests from the copy engine
+    input  logic         burst_valid,
+    output logic         burst_ready,
+    input  block_burst_t burst,
+    input  logic         desc_valid,
+    output logic         desc_ready,
+    input  desc_entry_t  desc,
+
+    // Staging reads
+    output logic                  staging_read,
+    output logic [  STAGE_AW-1:0] staging_read_addr,
+    input  logic [AXI_DATA_W-1:0] staging_rdata,
+
+    // Completion
+    output logic                     block_retire_valid,
+    output block_id_t                block_retire,
+    output logic                     desc_retire_valid,
+    output ring_t                    desc_retire_ring,
+    output logic      [   2:0]       desc_retire_count,
+    output logic      [NR-1:0]       ring_bursts_busy,
+    output logic      [NR-1:0][31:0] data_write,
+    output logic      [NR-1:0][31:0] desc_write,
+    output logic      [NR-1:0]       ring_irq,
+    input  logic      [NR-1:0]       ring_irq_clear,
+    output logic                     bus_error,
+
+    // Host AXI4 master, writes only
+    output logic [   HOST_ID_W-1:0] m_host_awid,
+    output logic [  AXI_ADDR_W-1:0] m_host_awaddr,
+    output logic [             7:0] m_host_awlen,
+    output logic [             2:0] m_host_awsize,
+    output logic [             1:0] m_host_awburst,
+    output logic                    m_host_awvalid,
+    input  logic                    m_host_awready,
+    output logic [  AXI_DATA_W-1:0] m_host_wdata,
+    output logic [AXI_DATA_W/8-1:0] m_host_wstrb,
+    output logic                    m_host_wlast,
+    output logic                    m_host_wvalid,
+    input  logic                    m_host_wready,
+    input  logic [   HOST_ID_W-1:0] m_host_bid,
+    input  logic [             1:0] m_host_bresp,
+    input  logic                    m_host_bvalid,
+    output logic                    m_host_bready
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned MB = CFG.max_bursts;
+  localparam int unsigned SLOT_W = (MB > 1) ? $clog2(MB) : 1;
+  localparam int unsigned SLOT_COUNT_W = $clog2(MB + 1);
+  localparam int unsigned DESC_DEPTH = 2 * CFG.max_bursts;
+  localparam int unsigned BURST_DEPTH = 4;
+  localparam int unsigned WOUT_DEPTH = 4;
+  localparam int unsigned WOUT_LEVEL_W = $clog2(WOUT_DEPTH + 1);
+  localparam int unsigned DESC_BYTES = 16;
+  localparam int unsigned BEAT_BYTES_HOST = AXI_DATA_W / 8;
+  localparam int unsigned RING_IW = (NR > 1) ? $clog2(NR) : 1;
+  localparam int unsigned BUSY_W = 8;
+
+  typedef struct packed {
+    logic         is_desc;
+    ring_t        ring;
+    block_id_t    block;
+    ring_offset_t end_offset;
+    logic [2:0]   count;
+  } slot_t;
+
+  typedef struct packed {
+    logic                   is_desc;
+    block_id_t              block;
+    logic [SLOT_UNIT_W-1:0] first_unit;
+    logic [FILL_W-1:0]      end_unit;
+  } wjob_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]   data;
+    logic [AXI_DATA_W/8-1:0] strb;
+  } desc_beat_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]   data;
+    logic [AXI_DATA_W/8-1:0] strb;
+    logic                    last;
+  } wbeat_t;
+
+  typedef struct packed {
+    logic [HOST_ID_W-1:0]  id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+  } aw_t;
+
+  // ===========================================================================
+  // Data burst queue
+  // ===========================================================================
+
+  logic         burst_head_valid;
+  logic         burst_head_pop;
+  block_burst_t burst_head;
+
+  jm_fifo #(
+      .T    (block_burst_t),
+      .DEPTH(BURST_DEPTH)
+  ) u_bursts (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (burst_valid),
+      .in_ready (burst_ready),
+      .in_data  (burst),
+      .out_valid(burst_head_valid),
+      .out_ready(burst_head_pop),
+      .out_data (burst_head),
+      .level    ()
+  );
+
+  // ===========================================================================
+  // Descriptor queues, one per ring
+  // ===========================================================================
+
+  logic         [NR-1:0] dq_in_ready;
+  logic         [NR-1:0] dq_valid;
+  logic         [NR-1:0] dq_pop;
+  desc_entry_t  [NR-1:0] dq_head;
+  logic         [NR-1:0] dq_ready;
+  ring_offset_t [NR-1:0] durable_q;
+  ring_offset_t [NR-1:0] desc_pos_q;
+
+  assign desc_ready = dq_in_ready[desc.ring[RING_IW-1:0]];
+
+  for (genvar index = 0; index < NR; index++) begin : g_desc_queue
+    jm_fifo #(
+        .T    (desc_entry_t),
+        .DEPTH(DESC_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (desc_valid && (32'(desc.ring) == index)),
+        .in_ready (dq_in_ready[index]),
+        .in_data  (desc),
+        .out_valid(dq_valid[index]),
+        .out_ready(dq_pop[index]),
+        .out_data (dq_head[index]),
+        .level    ()
+    );
+
+    // A descriptor waits for every block up to its record's end
+    assign dq_ready[index] = dq_valid[index] && ($signed(
+        durable_q[index] - dq_head[index].end_offset
+    ) >= 0);
+  end
+
+  // ===========================================================================
+  // Descriptor beat assembly
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    ASSEMBLE_IDLE,
+    ASSEMBLE_GATHER,
+    ASSEMBLE_EMIT
+  } assemble_e;
+
+  assemble_e                  assemble_q;
+  ring_t                      assemble_ring_q;
+  logic         [        2:0] assemble_count_q;
+  ring_offset_t               assemble_group_q;
+  ring_offset_t               assemble_end_q;
+  desc_beat_t                 assemble_beat_q;
+  // Only the grant index is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [     NR-1:0] pick_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       pick_valid;
+  logic         [RING_IW-1:0] pick_index;
+  logic                       pick_take;
+  logic                       gather_pop;
+  ring_offset_t               gather_pos;
+  logic         [        1:0] gather_lane;
+  descriptor_t                gather_desc;
+  // Ring configurations are read in part
+  /* verilator lint_off UNUSEDSIGNAL */
+  ring_cfg_t                  assemble_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       desc_aw_valid;
+  logic                       desc_aw_take;
+  logic                       desc_beat_in_ready;
+  logic                       desc_beat_valid;
+  logic                       desc_beat_pop;
+  desc_beat_t                 desc_beat_head;
+  logic         [       23:0] desc_mask;
+
+  jm_rr_arb #(
+      .N(NR)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (dq_ready),
+      .advance    (pick_take),
+      .grant      (pick_grant),
+      .grant_valid(pick_valid),
+      .grant_index(pick_index)
+  );
+
+  assign pick_take = (assemble_q == ASSEMBLE_IDLE) && pick_valid;
+  assign assemble_cfg = ring_cfg[assemble_ring_q[RING_IW-1:0]];
+  assign gather_pos = desc_pos_q[assemble_ring_q[RING_IW-1:0]];
+  assign gather_lane = gather_pos[5:4];
+  assign gather_pop   = (assemble_q == ASSEMBLE_GATHER) && dq_ready[assemble_ring_q[RING_IW-1:0]]
+      && ((assemble_count_q == '0) || (gather_lane != 2'd0));
+  assign desc_mask = 24'((32'd1 << assemble_cfg.desc_size_log2) - 1);
+
+  always_comb begin
+    dq_pop = '0;
+    dq_pop[assemble_ring_q[RING_IW-1:0]] = gather_pop;
+  end
+
+  // The phase bit starts at one and flips on every pass through the area
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    desc_entry_t entry;
+    /* verilator lint_on UNUSEDSIGNAL */
+    entry = dq_head[assemble_ring_q[RING_IW-1:0]];
+    gather_desc.data_offset   = entry.start
+        & ((32'd1 << ring_cfg[assemble_ring_q[RING_IW-1:0]].data_size_log2) - 1);
+    gather_desc.record_length = entry.length;
+    gather_desc.kind = entry.kind;
+    gather_desc.phase = !gather_pos[assemble_cfg.desc_size_log2];
+    gather_desc.reserved_a = '0;
+    gather_desc.reserved_b = '0;
+  end
+
+  assign desc_aw_valid = (assemble_q == ASSEMBLE_EMIT) && desc_beat_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assemble_q       <= ASSEMBLE_IDLE;
+      assemble_ring_q  <= '0;
+      assemble_count_q <= '0;
+    end else begin
+      case (assemble_q)
+        ASSEMBLE_IDLE: begin
+          if (pick_valid) begin
+            assemble_q       <= ASSEMBLE_GATHER;
+            assemble_ring_q  <= ring_t'(pick_index);
+            assemble_count_q <= '0;
+          end
+        end
+        ASSEMBLE_GATHER: begin
+          if (gather_pop) begin
+            assemble_count_q <= assemble_count_q + 1'b1;
+            if (gather_lane == 2'd3) begin
+              assemble_q <= ASSEMBLE_EMIT;
+            end
+          end else begin
+            assemble_q <= (assemble_count_q == '0) ? ASSEMBLE_IDLE : ASSEMBLE_EMIT;
+          end
+        end
+        default: begin
+          if (desc_aw_take) begin
+            assemble_q <= ASSEMBLE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      assemble_beat_q <= '0;
+    end
+    if (gather_pop) begin
+      if (assemble_count_q == '0) begin
+        assemble_group_q <= {gather_pos[31:6], 6'd0};
+      end
+      assemble_end_q <= dq_head[assemble_ring_q[RING_IW-1:0]].end_offset;
+      assemble_beat_q.data[gather_lane*DESC_BYTES*8+:DESC_BYTES*8] <= gather_desc;
+      assemble_beat_q.strb[gather_lane*DESC_BYTES+:DESC_BYTES] <= '1;
+    end
+  end
+
+  jm_fifo #(
+      .T    (desc_beat_t),
+      .DEPTH(2)
+  ) u_desc_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_aw_take),
+      .in_ready (desc_beat_in_ready),
+      .in_data  (assemble_beat_q),
+      .out_valid(desc_beat_valid),
+      .out_ready(desc_beat_pop),
+      .out_data (desc_beat_head),
+      .level    ()
+  );
+
+  // ===========================================================================
+  // Write address issue
+  // ===========================================================================
+
+  logic      [      SLOT_W-1:0] issue_slot_q;
+  logic      [      SLOT_W-1:0] retire_slot_q;
+  logic      [SLOT_COUNT_W-1:0] slots_used_q;
+  slot_t                        slot_q          [MB];
+  logic      [          MB-1:0] done_q;
+  logic                         aw_in_valid;
+  logic                         aw_in_ready;
+  aw_t                          aw_in;
+  aw_t                          aw_out;
+  logic                         issue;
+  logic                         issue_desc;
+  slot_t                        issue_entry;
+  wjob_t                        issue_job;
+  logic                         wjob_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ring_cfg_t                    burst_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [             5:0] first_beat;
+  logic      [             5:0] last_beat;
+  logic      [  AXI_ADDR_W-1:0] burst_area_mask;
+
+  assign burst_cfg = ring_cfg[burst_head.ring[RING_IW-1:0]];
+  assign first_beat = 6'(burst_head.first_unit >> 1);
+  assign last_beat = 6'((burst_head.end_unit - 1'b1) >> 1);
+  assign burst_area_mask = (AXI_ADDR_W'(1) << burst_cfg.data_size_log2) - 1'b1;
+
+  // Descriptor beats go first, they hold back the host's view of the ring
+  assign issue_desc = desc_aw_valid;
+  assign aw_in_valid = (desc_aw_valid || burst_head_valid) && (32'(slots_used_q) < MB)
+      && wjob_in_ready;
+  assign issue = aw_in_valid && aw_in_ready;
+  assign desc_aw_take = issue && issue_desc;
+  assign burst_head_pop = issue && !issue_desc;
+
+  always_comb begin
+    aw_in.id = HOST_ID_W'(issue_slot_q);
+    if (issue_desc) begin
+      aw_in.addr = assemble_cfg.desc_base + AXI_ADDR_W'(assemble_group_q & {8'd0, desc_mask});
+      aw_in.len = '0;
+      issue_entry = '{
+          is_desc: 1'b1,
+          ring: assemble_ring_q,
+          block: '0,
+          end_offset: assemble_end_q,
+          count: assemble_count_q
+      };
+      issue_job = '{is_desc: 1'b1, block: '0, first_unit: '0, end_unit: '0};
+    end else begin
+      aw_in.addr = burst_cfg.data_base
+          + ((AXI_ADDR_W'(burst_head.region_start) & burst_area_mask)
+          | AXI_ADDR_W'({first_beat, 6'd0}));
+      aw_in.len = 8'(last_beat - first_beat);
+      issue_entry = '{
+          is_desc: 1'b0,
+          ring: burst_head.ring,
+          block: burst_head.block,
+          end_offset: burst_head.end_offset,
+          count: '0
+      };
+      issue_job = '{
+          is_desc: 1'b0,
+          block: burst_head.block,
+          first_unit: burst_head.first_unit,
+          end_unit: burst_head.end_unit
+      };
+    end
+  end
+
+  jm_reg_slice #(
+      .T(aw_t)
+  ) u_aw (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_in_valid),
+      .in_ready (aw_in_ready),
+      .in_data  (aw_in),
+      .out_valid(m_host_awvalid),
+      .out_ready(m_host_awready),
+      .out_data (aw_out)
+  );
+
+  assign m_host_awid    = aw_out.id;
+  assign m_host_awaddr  = aw_out.addr;
+  assign m_host_awlen   = aw_out.len;
+  assign m_host_awsize  = 3'd6;
+  assign m_host_awburst = 2'b01;
+
+  // ===========================================================================
+  // Write data
+  // ===========================================================================
+
+  logic                      wjob_valid;
+  logic                      wjob_pop;
+  wjob_t                     wjob;
+  logic   [             5:0] wbeat_q;
+  logic                      wbeat_started_q;
+  logic   [             5:0] wjob_first_beat;
+  logic   [             5:0] wjob_last_beat;
+  logic   [             5:0] wbeat;
+  logic                      wstep;
+  logic                      wstage_valid_q;
+  logic                      wstage_staging_q;
+  logic   [AXI_DATA_W/8-1:0] wstage_strb_q;
+  logic                      wstage_last_q;
+  logic   [  AXI_DATA_W-1:0] wstage_desc_q;
+  logic                      wout_in_ready;
+  logic   [WOUT_LEVEL_W-1:0] wout_level;
+  wbeat_t                    wout_in;
+  wbeat_t                    wout_head;
+  logic   [             6:0] unit_low;
+  logic   [AXI_DATA_W/8-1:0] wstrb;
+
+  jm_fifo #(
+      .T    (wjob_t),
+      .DEPTH(MB)
+  ) u_wjobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (issue),
+      .in_ready (wjob_in_ready),
+      .in_data  (issue_job),
+      .out_valid(wjob_valid),
+      .out_ready(wjob_pop),
+      .out_data (wjob),
+      .level    ()
+  );
+
+  assign wjob_first_beat = 6'(wjob.first_unit >> 1);
+  assign wjob_last_beat = 6'((wjob.end_unit - 1'b1) >> 1);
+  assign wbeat = wbeat_started_q ? wbeat_q : wjob_first_beat;
+  assign unit_low = {wbeat, 1'b0};
+
+  // A beat is issued only when the output queue has room for it
+  assign wstep = wjob_valid && ((32'(wout_level) + 32'(wstage_valid_q)) < WOUT_DEPTH)
+      && (!wjob.is_desc || desc_beat_valid);
+  assign wjob_pop = wstep && (wjob.is_desc || (wbeat == wjob_last_beat));
+  assign desc_beat_pop = wstep && wjob.is_desc;
+
+  assign staging_read = wstep && !wjob.is_desc;
+  assign staging_read_addr = STAGE_AW'({wjob.block, wbeat});
+
+  // Strobes cover the units [first_unit, end_unit) of the block
+  always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      wstrb[half*UNIT_BYTES+:UNIT_BYTES] =
+          ((FILL_W'(unit_low) + FILL_W'(half)) >= FILL_W'(wjob.first_unit))
+          && ((FILL_W'(unit_low) + FILL_W'(half)) < wjob.end_unit) ? '1 : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbeat_started_q <= 1'b0;
+      wstage_valid_q  <= 1'b0;
+    end else begin
+      if (wstep) begin
+        wbeat_started_q <= !wjob_pop;
+      end
+      wstage_valid_q <= wstep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wstep) begin
+      wbeat_q          <= wbeat + 1'b1;
+      wstage_staging_q <= !wjob.is_desc;
+      wstage_strb_q    <= wjob.is_desc ? desc_beat_head.strb : wstrb;
+      wstage_last_q    <= wjob_pop;
+      wstage_desc_q    <= desc_beat_head.data;
+    end
+  end
+
+  assign wout_in = '{
+          data: wstage_staging_q ? staging_rdata : wstage_desc_q,
+          strb: wstage_strb_q,
+          last: wstage_last_q
+      };
+
+  jm_fifo #(
+      .T    (wbeat_t),
+      .DEPTH(WOUT_DEPTH)
+  ) u_wout (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wstage_valid_q),
+      .in_ready (wout_in_ready),
+      .in_data  (wout_in),
+      .out_valid(m_host_wvalid),
+      .out_ready(m_host_wready),
+      .out_data (wout_head),
+      .level    (wout_level)
+  );
+
+  assign m_host_wdata = wout_head.data;
+  assign m_host_wstrb = wout_head.strb;
+  assign m_host_wlast = wout_head.last;
+
+  // ===========================================================================
+  // Write responses and in-order retirement
+  // ===========================================================================
+
+  logic  retire;
+  slot_t retire_entry;
+
+  assign m_host_bready = 1'b1;
+  assign retire        = (slots_used_q != '0) && done_q[retire_slot_q];
+  assign retire_entry  = slot_q[retire_slot_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_slot_q  <= '0;
+      retire_slot_q <= '0;
+      slots_used_q  <= '0;
+      done_q        <= '0;
+      bus_error     <= 1'b0;
+    end else begin
+      if (issue) begin
+        issue_slot_q <= (32'(issue_slot_q) == MB - 1) ? '0 : issue_slot_q + 1'b1;
+      end
+      if (retire) begin
+        retire_slot_q         <= (32'(retire_slot_q) == MB - 1) ? '0 : retire_slot_q + 1'b1;
+        done_q[retire_slot_q] <= 1'b0;
+      end
+      if (m_host_bvalid) begin
+        done_q[SLOT_W'(m_host_bid)] <= 1'b1;
+      end
+      slots_used_q <= slots_used_q + SLOT_COUNT_W'(issue) - SLOT_COUNT_W'(retire);
+      bus_error    <= m_host_bvalid && ((m_host_bresp == 2'b10) || (m_host_bresp == 2'b11));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      slot_q[issue_slot_q] <= issue_entry;
+    end
+  end
+
+  assign block_retire_valid = retire && !retire_entry.is_desc;
+  assign block_retire       = retire_entry.block;
+  assign desc_retire_valid  = retire && retire_entry.is_desc;
+  assign desc_retire_ring   = retire_entry.ring;
+  assign desc_retire_count  = retire_entry.count;
+
+  // ===========================================================================
+  // Ring progress and interrupts
+  // ===========================================================================
+
+  logic [NR-1:0][BUSY_W-1:0] busy_q;
+  logic [NR-1:0][      31:0] desc_done_q;
+  logic [NR-1:0][      31:0] data_done_q;
+  logic [NR-1:0][      15:0] unreported_q;
+  logic [NR-1:0][      31:0] timer_q;
+  logic [NR-1:0]             irq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q       <= '0;
+      durable_q    <= '0;
+      desc_pos_q   <= '0;
+      desc_done_q  <= '0;
+      data_done_q  <= '0;
+      unreported_q <= '0;
+      timer_q      <= '0;
+      irq_q        <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NR; index++) begin
+        logic [15:0] unreported;
+        logic [31:0] timer;
+        unreported = unreported_q[index];
+        timer      = (unreported_q[index] != '0) ? timer_q[index] + 1'b1 : '0;
+
+        busy_q[index] <= busy_q[index]
+            + BUSY_W'(burst_valid && burst_ready && (32'(burst.ring) == index))
+            - BUSY_W'(retire && !retire_entry.is_desc && (32'(retire_entry.ring) == index));
+
+        if (retire && (32'(retire_entry.ring) == index)) begin
+          if (retire_entry.is_desc) begin
+            desc_done_q[index] <= desc_done_q[index] + (32'(retire_entry.count) << 4);
+            data_done_q[index] <= retire_entry.end_offset;
+            unreported = unreported + 16'(retire_entry.count);
+          end else begin
+            durable_q[index] <= retire_entry.end_offset;
+          end
+        end
+        if (gather_pop && (32'(assemble_ring_q) == index)) begin
+          desc_pos_q[index] <= desc_pos_q[index] + DESC_BYTES;
+        end
+
+        // Moderation: a descriptor count or a timer since the first unreported
+        if (((ring_cfg[index].irq_count != '0) && (unreported >= ring_cfg[index].irq_count))
+            || ((ring_cfg[index].irq_timer != '0) && (unreported_q[index] != '0)
+            && (timer >= ring_cfg[index].irq_timer))) begin
+          irq_q[index] <= 1'b1;
+          unreported = '0;
+          timer      = '0;
+        end else if (ring_irq_clear[index]) begin
+          irq_q[index] <= 1'b0;
+        end
+        unreported_q[index] <= unreported;
+        timer_q[index]      <= timer;
+
+        if (ring_restart[index]) begin
+          durable_q[index]    <= '0;
+          desc_pos_q[index]   <= '0;
+          desc_done_q[index]  <= '0;
+          data_done_q[index]  <= '0;
+          unreported_q[index] <= '0;
+          timer_q[index]      <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NR; index++) begin : g_status
+    assign ring_bursts_busy[index] = (busy_q[index] != '0);
+    assign data_write[index]       = data_done_q[index];
+    assign desc_write[index]       = desc_done_q[index];
+  end
+
+  assign ring_irq = irq_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (MB <= (1 << HOST_ID_W))
+    else $fatal(1, "%m: %0d bursts exceed the AXI ID width", MB);
+  end
+
+  response_for_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_host_bvalid |-> !done_q[SLOT_W'(m_host_bid)]
+      && (((SLOT_COUNT_W'(SLOT_W'(m_host_bid) - retire_slot_q) & SLOT_COUNT_W'(MB - 1))
+      < slots_used_q) || (MB == 1)))
+  else $error("%m: write response for an idle ID %0d", m_host_bid);
+
+  bid_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) m_host_bvalid |-> (32'(m_host_bid) < MB))
+  else $error("%m: write response ID out of range");
+
+  slots_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slots_used_q) <= MB)
+  else $error("%m: more bursts than slots");
+
+  wdata_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) wstage_valid_q |-> wout_in_ready)
+  else $error("%m: write data queue overflow");
+
+  desc_not_before_data :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_pop |-> ($signed(
+      durable_q[assemble_ring_q[RING_IW-1:0]] - dq_head[assemble_ring_q[RING_IW-1:0]].end_offset
+  ) >= 0))
+  else $error("%m: descriptor before its data was acknowledged");
+
+  data_burst_inside_area :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && !issue_desc |-> (aw_in.addr >= burst_cfg.data_base)
+      && ((aw_in.addr + ((AXI_ADDR_W'(aw_in.len) + 1) << 6))
+      <= (burst_cfg.data_base + (AXI_ADDR_W'(1) << burst_cfg.data_size_log2))))
+  else $error("%m: data burst outside the ring area");
+
+  desc_beat_inside_area :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && issue_desc |-> (aw_in.addr >= assemble_cfg.desc_base)
+      && ((aw_in.addr + AXI_ADDR_W'(BEAT_BYTES_HOST))
+      <= (assemble_cfg.desc_base + (AXI_ADDR_W'(1) << assemble_cfg.desc_size_log2))))
+  else $error("%m: descriptor write outside the ring area");
+
+  aw_within_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_host_awvalid |-> ((32'(m_host_awaddr[11:0]) + ((32'(m_host_awlen) + 1) << 6)) <= 32'h1000))
+  else $error("%m: burst crosses a 4 KB boundary");
+
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_host_awvalid && !m_host_awready |=> m_host_awvalid && $stable(
+      m_host_awaddr
+  ))
+  else $error("%m: write address changed before it was taken");
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_host_wvalid && !m_host_wready |=> m_host_wvalid && $stable(
+      m_host_wdata
+  ) && $stable(
+      m_host_wstrb
+  ) && $stable(
+      m_host_wlast
+  ))
+  else $error("%m: write data changed before it was taken");
+`endif
+
+endmodule
