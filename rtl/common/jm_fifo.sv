@@ -41,13 +41,14 @@ module jm_fifo #(
 
   if (!USE_RAM) begin : g_flops
 
-    T                     entry_q         [DEPTH];
+    T                     entry_q         [       DEPTH];
     logic [POINTER_W-1:0] write_pointer_q;
     logic [POINTER_W-1:0] read_pointer_q;
     logic [  LEVEL_W-1:0] level_q;
     logic [  LEVEL_W-1:0] level_next;
+    T                     view            [1<<POINTER_W];
 
-    assign level_next = level_q + LEVEL_W'(push) - LEVEL_W'(pop);
+    assign level_next = LEVEL_W'(32'(level_q) + 32'(push) - 32'(pop));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -73,8 +74,15 @@ module jm_fifo #(
       end
     end
 
+    // Reads see a power-of-two view, whose entries past DEPTH read as zero
+    always_comb begin
+      for (int unsigned index = 0; index < (1 << POINTER_W); index++) begin
+        view[index] = (index < DEPTH) ? entry_q[index] : '0;
+      end
+    end
+
     assign out_valid = (level_q != '0);
-    assign out_data  = entry_q[read_pointer_q];
+    assign out_data  = view[read_pointer_q];
     assign level     = level_q;
 
   end else begin : g_ram
@@ -110,7 +118,7 @@ module jm_fifo #(
     assign bypass = push && (stored_q == '0) && !in_flight_q && (queue_after_pop < 2'(QUEUE_DEPTH));
     assign ram_write = push && !bypass;
     assign ram_read = (stored_q != '0) && (queue_after_pop < 2'(QUEUE_DEPTH));
-    assign level_next = level + LEVEL_W'(push) - LEVEL_W'(pop);
+    assign level_next = LEVEL_W'(32'(level) + 32'(push) - 32'(pop));
     assign ram_word = T'(ram_rdata);
 
     jm_ram_1r1w #(
@@ -143,7 +151,7 @@ module jm_fifo #(
         if (ram_read) begin
           read_pointer_q <= (read_pointer_q == LAST) ? '0 : read_pointer_q + 1'b1;
         end
-        stored_q    <= stored_q + LEVEL_W'(ram_write) - LEVEL_W'(ram_read);
+        stored_q    <= LEVEL_W'(32'(stored_q) + 32'(ram_write) - 32'(ram_read));
         in_flight_q <= ram_read;
         if (pop) begin
           queue_head_q <= !queue_head_q;
@@ -170,8 +178,8 @@ module jm_fifo #(
     end
 
     assign out_valid = (queue_count_q != '0);
-    assign out_data  = queue_q[queue_head_q];
-    assign level     = stored_q + LEVEL_W'(in_flight_q) + LEVEL_W'(queue_count_q);
+    assign out_data = queue_q[queue_head_q];
+    assign level = LEVEL_W'(32'(stored_q) + 32'(in_flight_q) + 32'(queue_count_q));
 
   end
 
@@ -192,9 +200,11 @@ module jm_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> (level != '0))
   else $error("%m: pop from an empty FIFO");
 
-  level_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) level <= FULL)
-  else $error("%m: level %0d past depth %0d", level, DEPTH);
+  if (DEPTH + 1 < (1 << LEVEL_W)) begin : g_level_check
+    level_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) level <= FULL)
+    else $error("%m: level %0d past depth %0d", level, DEPTH);
+  end
 
   ready_only_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> (level != FULL))

@@ -75,9 +75,18 @@ module jm_ram_sp #(
       end
     end
 
+    logic [WIDTH-1:0] view[1<<AW];
+
+    // Reads see a power-of-two view, whose words past DEPTH read as zero
+    always_comb begin
+      for (int unsigned index = 0; index < (1 << AW); index++) begin
+        view[index] = (index < DEPTH) ? mem_q[index] : '0;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (req && !we) begin
-        rdata_q <= mem_q[addr];
+        rdata_q <= view[addr];
       end
     end
 

@@ -1,0 +1,201 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of the block
+# =============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -o pipefail -c
+BUILD         := build
+JOBS          ?= $(shell nproc)
+SEED          ?= 1
+TEST_TIMEOUT  ?= 1800
+VL_BUILD_JOBS ?= 2
+BUILDS        := jm_top jm_top_proof
+
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+-include dv/murphi/model.mk
+
+.PHONY: all lint test test-results elab clean FORCE
+
+# Build status files are kept for the next run to read
+.SECONDARY:
+all: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+# slang waivers: parameterized code casts to a parameter width that equals
+# the source width in some configurations (useless-cast), and unique cases
+# keep a default so that an unexpected value still has a defined outcome
+# (case-redundant-default).
+VERILATOR_LINT := verilator --lint-only -Wall rtl/lint_waivers.vlt
+SLANG_LINT     := slang --quiet -Wextra -Wno-useless-cast -Wno-case-redundant-default -Werror
+
+lint:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "lint: verilator $$build"; \
+	  $(VERILATOR_LINT) -f rtl/$$build.f --top-module $$build || status=1; \
+	  echo "lint: slang $$build"; \
+	  $(SLANG_LINT) -f rtl/$$build.f --top $$build || status=1; \
+	done; \
+	exit $$status
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+# Test names are unit/<unit> for dv/unit/<unit>/tb.f (top tb_<unit>) and
+# top/<name> for dv/top/tb.f (top tb_top, run with +TEST=<name>). A missing
+# list becomes a failing entry of its own so that it cannot pass unseen.
+read_list   = $(shell sed -e 's/#.*//' $(1))
+UNIT_LIST   := dv/unit/tests.txt
+TOP_LIST    := dv/top/tests.txt
+KNOWN_LIST  := dv/known_issues.txt
+UNIT_TESTS  := $(if $(wildcard $(UNIT_LIST)),$(addprefix unit/,$(call read_list,$(UNIT_LIST))),list/unit)
+TOP_TESTS   := $(if $(wildcard $(TOP_LIST)),$(addprefix top/,$(call read_list,$(TOP_LIST))),list/top)
+TESTS       := $(UNIT_TESTS) $(TOP_TESTS)
+SIMULATORS  := verilator sim
+RESULTS     := $(foreach simulator,$(SIMULATORS),$(TESTS:%=$(BUILD)/results/$(simulator)/%.result))
+
+# Testbench code is not linted here, so Verilator's lint and style warnings
+# are off in test builds. make lint holds the RTL to them. Every other
+# warning stops the build. The RTL sets no time unit, so the testbench's own
+# 1 ns / 1 ps is the default for it.
+VERILATOR_TEST := verilator --binary --timing --assert --x-initial unique \
+                  --timescale 1ns/1ps -Wno-lint -Wno-style -j $(VL_BUILD_JOBS) \
+                  rtl/lint_waivers.vlt
+VERILATOR_RUN  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Verdict of one run from its log and exit code
+define judge
+if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(TEST_TIMEOUT) s"; \
+elif grep -q '^FAIL' $$log; then grep -m1 '^FAIL' $$log; \
+elif [ $$code -ne 0 ]; then echo "FAIL: exit code $$code"; \
+elif grep -qx '[[:space:]]*PASS[[:space:]]*' $$log; then echo PASS; \
+else echo "FAIL: no PASS line"; fi
+endef
+
+# $(call run_test,RESULT,RUN_DIR,COMMAND)
+define run_test
+mkdir -p $(2); \
+log=$(2)/run.log; \
+timeout --kill-after=10 $(TEST_TIMEOUT) $(3) > $$log 2>&1; code=$$?; \
+{ $(judge); } > $(1)
+endef
+
+# $(call verilator_build,STATUS,FILE_LIST,TOP)
+define verilator_build
+@mkdir -p $(dir $(1)); \
+if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
+elif $(VERILATOR_TEST) -f $(2) --top-module $(3) -Mdir $(dir $(1))obj \
+     > $(dir $(1))build.log 2>&1; then echo ok > $(1); \
+else echo "FAIL: build failed, see $(dir $(1))build.log" > $(1); fi
+endef
+
+# $(call file_status,STATUS,FILE)
+define file_status
+@mkdir -p $(dir $(1)); \
+if [ -f $(2) ]; then echo ok; else echo "FAIL: $(2) missing"; fi > $(1)
+endef
+
+# $(call checked,STATUS,RESULT) ends the recipe line early, with the status as
+# the result, unless the build or file behind STATUS is good.
+define checked
+mkdir -p $(dir $(2)); \
+if [ "$$(cat $(1))" != ok ]; then cat $(1) > $(2); exit 0; fi
+endef
+
+UNIT_VL  = $(BUILD)/verilator/unit/$*
+TOP_VL   = $(BUILD)/verilator/top
+UNIT_SIM = $(BUILD)/sim/unit/$*
+TOP_SIM  = $(BUILD)/sim/top/$*
+
+$(BUILD)/verilator/unit/%/build.status: FORCE
+	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*)
+
+$(BUILD)/verilator/top/build.status: FORCE
+	$(call verilator_build,$@,dv/top/tb.f,tb_top)
+
+$(BUILD)/files/unit/%.status: FORCE
+	$(call file_status,$@,dv/unit/$*/tb.f)
+
+$(BUILD)/files/top.status: FORCE
+	$(call file_status,$@,dv/top/tb.f)
+
+$(BUILD)/results/verilator/unit/%.result: $(BUILD)/verilator/unit/%/build.status
+	@$(call checked,$<,$@); \
+	$(call run_test,$@,$(UNIT_VL),$(UNIT_VL)/obj/Vtb_$* $(VERILATOR_RUN) +OUTDIR=$(UNIT_VL))
+
+$(BUILD)/results/verilator/top/%.result: $(BUILD)/verilator/top/build.status
+	@$(call checked,$<,$@); \
+	$(call run_test,$@,$(TOP_VL)/$*,$(TOP_VL)/obj/Vtb_top $(VERILATOR_RUN) +TEST=$* +OUTDIR=$(TOP_VL)/$*)
+
+$(BUILD)/results/sim/unit/%.result: $(BUILD)/files/unit/%.status
+	@$(call checked,$<,$@); \
+	$(call run_test,$@,$(UNIT_SIM),$(call sim_run,dv/unit/$*/tb.f,tb_$*,+OUTDIR=$(UNIT_SIM)))
+
+$(BUILD)/results/sim/top/%.result: $(BUILD)/files/top.status
+	@$(call checked,$<,$@); \
+	$(call run_test,$@,$(TOP_SIM),$(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +OUTDIR=$(TOP_SIM)))
+
+$(BUILD)/results/%/list/unit.result:
+	@mkdir -p $(dir $@); echo "FAIL: $(UNIT_LIST) missing" > $@
+
+$(BUILD)/results/%/list/top.result:
+	@mkdir -p $(dir $@); echo "FAIL: $(TOP_LIST) missing" > $@
+
+test-results: $(RESULTS)
+
+# Known issues are run and reported, and fail no build
+test:
+	@rm -rf $(BUILD)/results
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target test-results
+	@passed=0; failed=0; known=0; \
+	for test in $(TESTS); do \
+	  for simulator in $(SIMULATORS); do \
+	    verdict=$$(cat $(BUILD)/results/$$simulator/$$test.result 2>/dev/null || echo "FAIL: no result"); \
+	    listed=no; \
+	    if [ -f $(KNOWN_LIST) ] && sed -e 's/:.*//' -e 's/[[:space:]]//g' $(KNOWN_LIST) \
+	         | grep -qxF -e "$$test" -e "$${test#*/}"; then listed=yes; fi; \
+	    if [ "$$verdict" = PASS ]; then \
+	      passed=$$((passed + 1)); note=""; \
+	      [ $$listed = yes ] && note=" (listed as a known issue)"; \
+	      printf '%-4s  %-9s  %s%s\n' PASS $$simulator $$test "$$note"; \
+	    else \
+	      failed=$$((failed + 1)); note=""; \
+	      if [ $$listed = yes ]; then known=$$((known + 1)); note=" (known issue)"; fi; \
+	      printf '%-4s  %-9s  %s: %s%s\n' FAIL $$simulator $$test "$${verdict#FAIL: }" "$$note"; \
+	    fi; \
+	  done; \
+	done; \
+	echo "$$known of the failures are known issues"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq $$known ]
+
+# =============================================================================
+# Synthesis lint
+# =============================================================================
+
+elab:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "elab: $$build"; \
+	  $(call elab_lint,$$build,rtl/$$build.f) || status=1; \
+	done; \
+	exit $$status
+
+# =============================================================================
+# Model checking
+# =============================================================================
+
+ifeq ($(wildcard dv/murphi/model.mk),)
+.PHONY: model
+model:
+	@echo "model: dv/murphi/model.mk is missing" >&2; exit 1
+endif
+
+clean:
+	rm -rf $(BUILD)

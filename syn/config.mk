@@ -1,0 +1,52 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for ASAP7
+# =============================================================================
+
+PROJECT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Design and file list, whole block by default or one unit at a time
+JM_TOP       ?= jm_top
+JM_FILE_LIST ?= $(PROJECT_ROOT)/rtl/jm_top.f
+
+# Expands nested -f entries; paths in the lists are relative to the project
+read_files = $(foreach entry,$(shell sed -e 's/\/\/.*//' -e 's/^-f[[:space:]]*/@/' $(1)), \
+               $(if $(filter @%,$(entry)), \
+                 $(call read_files,$(PROJECT_ROOT)/$(patsubst @%,%,$(entry))), \
+                 $(PROJECT_ROOT)/$(entry)))
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(JM_TOP)
+export DESIGN_NICKNAME  = $(JM_TOP)
+export VERILOG_FILES    = $(strip $(call read_files,$(JM_FILE_LIST)))
+export SDC_FILE         = $(PROJECT_ROOT)/syn/jm_top.sdc
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+
+# Every macro that the RAM wrappers can choose
+JM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+            fakeram7_2048x39 fakeram_512x8 \
+            fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(JM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(JM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export NUM_CORES        ?= $(shell nproc)
