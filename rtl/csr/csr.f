@@ -1,1 +1,4 @@
+rtl/csr/jm_csr_time.sv
+rtl/csr/jm_csr_counters.sv
+rtl/csr/jm_csr_ring.sv
 rtl/csr/jm_csr.sv
