@@ -1,0 +1,30 @@
+# =============================================================================
+# tools.mk : simulator and synthesis tool commands
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Simulator
+# -----------------------------------------------------------------------------
+
+# Four-state run from unknown register contents, and the seed feeds
+# $urandom. Files without a time unit take 1 ns / 1 ps, as in Verilator.
+# $(call sim_run,FILE_LIST,TOP,PLUSARGS)
+sim_run = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(SEED) $(3)
+
+# -----------------------------------------------------------------------------
+# Synthesis lint
+# -----------------------------------------------------------------------------
+
+# The macro models are trusted and declare the PDK macros that the RAM
+# wrappers instantiate when SYNTHESIS is defined.
+MACRO_MODELS := $(shell cat rtl/common/macros/macros.f)
+
+# $(call elab_lint,TOP,FILE_LIST)
+elab_lint = gatesyn lint --top $(1) --rules chip --no-latches \
+            $(addprefix --ours ,$(MACRO_MODELS)) -f $(2)
+
+# -----------------------------------------------------------------------------
+# Versions
+# -----------------------------------------------------------------------------
+
+TOOL_VERSIONS = gatesyn --version; laypnr -version; poppy --version; eqcheck --version
