@@ -5,18 +5,528 @@
 module jm_window
   import jm_pkg::*;
 #(
-    parameter jm_cfg_t CFG    = JM_CFG_FULL,
-    parameter type     read_t = buf_read_t
+    parameter  jm_cfg_t     CFG         = JM_CFG_FULL,
+    parameter  type         read_t      = buf_read_t,
+    parameter  int unsigned OUTSTANDING = 16,
+    localparam int unsigned T           = CFG.threads_per_engine,
+    localparam int unsigned TW          = (T > 1) ? $clog2(T) : 1
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
+    input logic clk,
+    input logic rst_n,
+
+    // Thread start at hand-off
+    input logic             start_valid,
+    input logic    [TW-1:0] start_thread,
+    input pkt_id_t          start_id,
+    input cell_t            start_first_cell,
+    input len_t             start_length,
+
+    // New offset at write-back
+    input logic             seek_valid,
+    input logic    [TW-1:0] seek_thread,
+    input offset_t          seek_offset,
+
+    // Windows toward the key
+    output logic [T-1:0]       window_valid,
+    output logic [T-1:0][63:0] window_data,
 
     // Packet buffer reads
-    output logic                read_valid,
-    input  logic                read_ready,
-    output read_t               read_req,
-    input  logic                read_data_valid,
-    input  logic   [BEAT_W-1:0] read_data
+    output logic               read_valid,
+    input  logic               read_ready,
+    output read_t              read_req,
+    input  logic               read_data_valid,
+    input  logic  [BEAT_W-1:0] read_data
 );
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned WINDOW_BYTES = 8;
+  localparam int unsigned LANE_W = $clog2(BEAT_BYTES);
+  localparam int unsigned CELL_BEATS = BEATS_PER_CELL;
+  localparam int unsigned SLOTS = CELL_BEATS / 2 + 1;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned STORE_DEPTH = SLOTS << TW;
+  localparam int unsigned STORE_AW = SLOT_W + TW;
+  localparam int unsigned BEAT_COUNT_W = BEAT_IDX_W + 1;
+  localparam int unsigned INFLIGHT_W = 3;
+  localparam int unsigned LOAD_W = $clog2(CELL_BEATS);
+  localparam int unsigned LOAD_COUNT_W = LOAD_W + 2;
+  localparam logic [SLOT_W-1:0] PREFETCH_SLOT = SLOT_W'(SLOTS - 1);
+  localparam logic [BEAT_COUNT_W-1:0] FIRST_PREFETCH = BEAT_COUNT_W'(CELL_BEATS);
+
+  typedef logic [BEAT_IDX_W-1:0] beat_t;
+  typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
+
+  typedef struct packed {
+    logic [TW-1:0] thread;
+    beat_t         beat;
+  } tag_t;
+
+  // ===========================================================================
+  // Per-thread state
+  // ===========================================================================
+
+  pkt_id_t                                        id_q           [T];
+  cell_t                                          first_cell_q   [T];
+  len_t                                           length_q       [T];
+  beat_count_t                                    beat_count_q   [T];
+  offset_t                                        offset_q       [T];
+  logic        [             1:0][BEAT_IDX_W-1:0] slot_beat_q    [T];
+  logic        [             1:0]                 request_q      [T];
+  logic        [             1:0][INFLIGHT_W-1:0] inflight_q     [T];
+  logic                                           loading_q      [T];
+  logic        [      LOAD_W-1:0]                 load_beat_q    [T];
+  logic        [      LOAD_W-1:0]                 load_last_q    [T];
+  logic        [LOAD_COUNT_W-1:0]                 load_inflight_q[T];
+  logic        [             1:0]                 wait_q         [T];
+  logic        [            63:0]                 data_q         [T];
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic logic [STORE_AW-1:0] store_address(input logic [BEAT_COUNT_W-1:0] beat,
+                                                        input logic [TW-1:0] thread);
+    logic [SLOT_W-1:0] slot;
+    slot = (beat < FIRST_PREFETCH) ? SLOT_W'(beat[LOAD_W-1:1]) : PREFETCH_SLOT;
+    return {slot, thread};
+  endfunction
+
+  // ===========================================================================
+  // Seek classification
+  // ===========================================================================
+
+  // The low beat holds the window's first byte, the high beat the one after
+  logic        [LANE_W-1:0] seek_lane;
+  logic                     seek_straddle;
+  beat_count_t              seek_beat       [2];
+  logic        [       1:0] seek_within;
+  logic        [       1:0] seek_in_cell;
+  logic        [       1:0] seek_slot_match;
+  logic        [       1:0] seek_slot_busy;
+  logic        [       1:0] seek_present;
+  logic        [       1:0] seek_fetch;
+  logic        [       1:0] seek_wait;
+  logic        [       1:0] seek_parity;
+  len_t                     seek_length;
+  beat_count_t              seek_beat_count;
+
+  assign seek_lane       = seek_offset[LANE_W-1:0];
+  assign seek_straddle   = (32'(seek_lane) + WINDOW_BYTES) > BEAT_BYTES;
+  assign seek_beat[0]    = BEAT_COUNT_W'(seek_offset[OFFSET_W-1:LANE_W]);
+  assign seek_beat[1]    = seek_beat[0] + 1'b1;
+  assign seek_length     = length_q[seek_thread];
+  assign seek_beat_count = beat_count_q[seek_thread];
+
+  always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      seek_parity[half] = seek_beat[half][0];
+      seek_within[half] = seek_beat[half] < seek_beat_count;
+      seek_in_cell[half] = seek_beat[half] < FIRST_PREFETCH;
+      seek_slot_match[half] = BEAT_COUNT_W'(slot_beat_q[seek_thread][seek_parity[half]])
+                              == seek_beat[half];
+      seek_slot_busy[half]  = request_q[seek_thread][seek_parity[half]]
+                              || (inflight_q[seek_thread][seek_parity[half]] != '0);
+      seek_present[half]    = !seek_within[half] || seek_in_cell[half]
+                              || (seek_slot_match[half] && !seek_slot_busy[half]);
+      seek_fetch[half]      = seek_valid && seek_within[half] && !seek_in_cell[half]
+                              && !seek_slot_match[half];
+    end
+    seek_wait[0] = !seek_present[0];
+    seek_wait[1] = seek_straddle && !seek_present[1];
+  end
+
+  // Byte positions of the new window
+  logic [WINDOW_BYTES-1:0] seek_byte_high;
+  logic [WINDOW_BYTES-1:0] seek_byte_past_end;
+
+  always_comb begin
+    for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+      seek_byte_high[index]     = (32'(seek_lane) + index) >= BEAT_BYTES;
+      seek_byte_past_end[index] = (32'(seek_offset) + index) >= 32'(seek_length);
+    end
+  end
+
+  // ===========================================================================
+  // First-cell and prefetch store
+  // ===========================================================================
+
+  // Even and odd beats live in separate RAMs, so a window that straddles two
+  // beats reads both in one cycle. Slots 0 to 3 hold the first cell and the
+  // last slot holds the prefetched beat of that parity.
+  logic [         1:0]             store_write;
+  logic [STORE_AW-1:0]             store_write_address;
+  logic [STORE_AW-1:0]             store_read_address  [2];
+  logic [         1:0][BEAT_W-1:0] store_read_data;
+
+  tag_t                            response_tag;
+  logic                            response_in_cell;
+
+  assign response_in_cell = BEAT_COUNT_W'(response_tag.beat) < FIRST_PREFETCH;
+  assign store_write_address = store_address(BEAT_COUNT_W'(response_tag.beat), response_tag.thread);
+
+  always_comb begin
+    for (int unsigned parity = 0; parity < 2; parity++) begin
+      store_write[parity] = read_data_valid && (response_tag.beat[0] == parity[0]);
+      store_read_address[parity] =
+          store_address((seek_parity[0] == parity[0]) ? seek_beat[0] : seek_beat[1], seek_thread);
+    end
+  end
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_store
+    jm_ram_1r1w #(
+        .DEPTH(STORE_DEPTH),
+        .WIDTH(BEAT_W)
+    ) u_store (
+        .clk  (clk),
+        .we   (store_write[parity]),
+        .waddr(store_write_address),
+        .wdata(read_data),
+        .re   (seek_valid),
+        .raddr(store_read_address[parity]),
+        .rdata(store_read_data[parity])
+    );
+  end
+
+  // Store read stage
+  logic                    fill_valid_q;
+  logic [          TW-1:0] fill_thread_q;
+  logic [      LANE_W-1:0] fill_lane_q;
+  logic                    fill_low_parity_q;
+  logic [WINDOW_BYTES-1:0] fill_enable_q;
+  logic [WINDOW_BYTES-1:0] fill_zero_q;
+  logic [WINDOW_BYTES-1:0] fill_high_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= seek_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seek_valid) begin
+      fill_thread_q     <= seek_thread;
+      fill_lane_q       <= seek_lane;
+      fill_low_parity_q <= seek_parity[0];
+      fill_high_q       <= seek_byte_high;
+      fill_zero_q       <= seek_byte_past_end;
+      for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+        fill_enable_q[index] <= seek_byte_past_end[index] || !seek_wait[seek_byte_high[index]];
+      end
+    end
+  end
+
+  // Byte select from the two beats
+  logic [WINDOW_BYTES-1:0][7:0] fill_bytes;
+
+  always_comb begin
+    logic [BEAT_W-1:0] beat_data;
+    logic [LANE_W-1:0] lane;
+    for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+      lane                             = fill_lane_q + LANE_W'(index);
+      beat_data                        = store_read_data[fill_low_parity_q^fill_high_q[index]];
+      fill_bytes[WINDOW_BYTES-1-index] = fill_zero_q[index] ? 8'h00 : beat_data[8*lane+:8];
+    end
+  end
+
+  // ===========================================================================
+  // Responses merged into waiting windows
+  // ===========================================================================
+
+  logic                                response_seek;
+  offset_t                             response_offset;
+  logic        [             1:0]      response_wait;
+  logic        [             1:0]      response_hit;
+  beat_count_t                         response_low_beat;
+  len_t                                response_length;
+  logic        [WINDOW_BYTES-1:0]      merge_enable;
+  logic        [WINDOW_BYTES-1:0][7:0] merge_bytes;
+
+  // A response for the thread seeking in this cycle is matched against the
+  // new window, so a beat that lands during the seek is not missed.
+  assign response_seek     = seek_valid && (seek_thread == response_tag.thread);
+  assign response_offset   = response_seek ? seek_offset : offset_q[response_tag.thread];
+  assign response_wait     = response_seek ? seek_wait : wait_q[response_tag.thread];
+  assign response_low_beat = BEAT_COUNT_W'(response_offset[OFFSET_W-1:LANE_W]);
+  assign response_length   = length_q[response_tag.thread];
+
+  always_comb begin
+    logic [LANE_W-1:0] lane;
+    logic              high;
+    response_hit[0] = read_data_valid && response_wait[0]
+                      && (BEAT_COUNT_W'(response_tag.beat) == response_low_beat);
+    response_hit[1] = read_data_valid && response_wait[1]
+                      && (BEAT_COUNT_W'(response_tag.beat) == response_low_beat + 1'b1);
+    for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+      lane = response_offset[LANE_W-1:0] + LANE_W'(index);
+      high = (32'(response_offset[LANE_W-1:0]) + index) >= BEAT_BYTES;
+      merge_enable[index] = response_hit[high]
+                            && ((32'(response_offset) + index) < 32'(response_length));
+      merge_bytes[WINDOW_BYTES-1-index] = read_data[8*lane+:8];
+    end
+  end
+
+  // ===========================================================================
+  // Read requests
+  // ===========================================================================
+
+  logic [        2*T-1:0] slot_request;
+  // The index selects, the one-hot grants are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [        2*T-1:0] slot_grant;
+  logic                   slot_grant_valid;
+  logic [$clog2(2*T)-1:0] slot_grant_index;
+  logic [          T-1:0] load_request;
+  logic [          T-1:0] load_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   load_grant_valid;
+  logic [         TW-1:0] load_grant_index;
+  logic                   tag_ready;
+  logic                   read_fire;
+  logic                   issue_slot;
+  logic [         TW-1:0] issue_thread;
+  logic                   issue_parity;
+  tag_t                   issue_tag;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < T; thread++) begin
+      slot_request[2*thread]   = request_q[thread][0];
+      slot_request[2*thread+1] = request_q[thread][1];
+      load_request[thread]     = loading_q[thread];
+    end
+  end
+
+  jm_rr_arb #(
+      .N(2 * T)
+  ) u_slot_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (slot_request),
+      .advance    (read_fire && issue_slot),
+      .grant      (slot_grant),
+      .grant_valid(slot_grant_valid),
+      .grant_index(slot_grant_index)
+  );
+
+  jm_rr_arb #(
+      .N(T)
+  ) u_load_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (load_request),
+      .advance    (read_fire && !issue_slot),
+      .grant      (load_grant),
+      .grant_valid(load_grant_valid),
+      .grant_index(load_grant_index)
+  );
+
+  // Prefetch and far reads go ahead of first-cell loads
+  assign issue_slot   = slot_grant_valid;
+  assign issue_thread = issue_slot ? slot_grant_index[TW:1] : load_grant_index;
+  assign issue_parity = slot_grant_index[0];
+
+  always_comb begin
+    issue_tag.thread = issue_thread;
+    issue_tag.beat   = issue_slot ? slot_beat_q[issue_thread][issue_parity]
+                                  : BEAT_IDX_W'(load_beat_q[issue_thread]);
+  end
+
+  assign read_valid          = (slot_grant_valid || load_grant_valid) && tag_ready;
+  assign read_fire           = read_valid && read_ready;
+  assign read_req.id         = id_q[issue_thread];
+  assign read_req.first_cell = first_cell_q[issue_thread];
+  assign read_req.beat       = issue_tag.beat;
+
+  // Tags of reads in flight, data returns in request order
+  logic                             tag_valid;
+  logic [$clog2(OUTSTANDING+1)-1:0] tag_level;
+
+  jm_fifo #(
+      .T    (tag_t),
+      .DEPTH(OUTSTANDING)
+  ) u_tags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_fire),
+      .in_ready (tag_ready),
+      .in_data  (issue_tag),
+      .out_valid(tag_valid),
+      .out_ready(read_data_valid),
+      .out_data (response_tag),
+      .level    (tag_level)
+  );
+
+  // ===========================================================================
+  // State update
+  // ===========================================================================
+
+  beat_count_t start_beat_count;
+
+  assign start_beat_count = BEAT_COUNT_W'((32'(start_length) + BEAT_BYTES - 1) >> LANE_W);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned thread = 0; thread < T; thread++) begin
+        request_q[thread]       <= '0;
+        inflight_q[thread]      <= '0;
+        loading_q[thread]       <= 1'b0;
+        load_inflight_q[thread] <= '0;
+        wait_q[thread]          <= '0;
+      end
+    end else begin
+      for (int unsigned thread = 0; thread < T; thread++) begin
+        logic       here_start;
+        logic       here_seek;
+        logic       here_issue;
+        logic       here_response;
+        logic [1:0] next_wait;
+        here_start    = start_valid && (start_thread == TW'(thread));
+        here_seek     = seek_valid && (seek_thread == TW'(thread));
+        here_issue    = read_fire && (issue_thread == TW'(thread));
+        here_response = read_data_valid && (response_tag.thread == TW'(thread));
+
+        // Slot requests and reads in flight
+        for (int unsigned parity = 0; parity < 2; parity++) begin
+          logic set_request;
+          logic issued;
+          logic returned;
+          set_request = 1'b0;
+          if (here_start) begin
+            set_request = (32'(start_beat_count) > CELL_BEATS + parity);
+          end
+          if (here_seek) begin
+            for (int unsigned half = 0; half < 2; half++) begin
+              set_request |= seek_fetch[half] && (seek_parity[half] == parity[0]);
+            end
+          end
+          issued   = here_issue && issue_slot && (issue_parity == parity[0]);
+          returned = here_response && !response_in_cell && (response_tag.beat[0] == parity[0]);
+          if (set_request) begin
+            request_q[thread][parity] <= 1'b1;
+          end else if (issued) begin
+            request_q[thread][parity] <= 1'b0;
+          end
+          inflight_q[thread][parity] <= inflight_q[thread][parity]
+                                        + INFLIGHT_W'(issued) - INFLIGHT_W'(returned);
+        end
+
+        // First-cell loads
+        if (here_start) begin
+          loading_q[thread] <= (start_beat_count != '0);
+        end else if (here_issue && !issue_slot && (load_beat_q[thread] == load_last_q[thread])) begin
+          loading_q[thread] <= 1'b0;
+        end
+        load_inflight_q[thread] <= load_inflight_q[thread]
+                                   + LOAD_COUNT_W'(here_issue && !issue_slot)
+                                   - LOAD_COUNT_W'(here_response && response_in_cell);
+
+        // Waits for beats still to arrive
+        next_wait = here_seek ? seek_wait : wait_q[thread];
+        if (response_tag.thread == TW'(thread)) begin
+          next_wait &= ~response_hit;
+        end
+        if (here_start) begin
+          next_wait = {1'b0, start_beat_count != '0};
+        end
+        wait_q[thread] <= next_wait;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned thread = 0; thread < T; thread++) begin
+      if (start_valid && (start_thread == TW'(thread))) begin
+        id_q[thread] <= start_id;
+        first_cell_q[thread] <= start_first_cell;
+        length_q[thread] <= start_length;
+        beat_count_q[thread] <= start_beat_count;
+        offset_q[thread] <= '0;
+        slot_beat_q[thread][0] <= BEAT_IDX_W'(CELL_BEATS);
+        slot_beat_q[thread][1] <= BEAT_IDX_W'(CELL_BEATS + 1);
+        load_beat_q[thread] <= '0;
+        load_last_q[thread]    <= (start_beat_count >= FIRST_PREFETCH)
+                                  ? LOAD_W'(CELL_BEATS - 1) : LOAD_W'(start_beat_count - 1'b1);
+        data_q[thread] <= '0;
+      end else begin
+        if (seek_valid && (seek_thread == TW'(thread))) begin
+          offset_q[thread] <= seek_offset;
+          for (int unsigned half = 0; half < 2; half++) begin
+            if (seek_fetch[half]) begin
+              slot_beat_q[thread][seek_parity[half]] <= seek_beat[half][BEAT_IDX_W-1:0];
+            end
+          end
+        end
+        if (read_fire && !issue_slot && (issue_thread == TW'(thread))) begin
+          load_beat_q[thread] <= load_beat_q[thread] + 1'b1;
+        end
+        for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+          if (fill_valid_q && (fill_thread_q == TW'(thread)) && fill_enable_q[index]) begin
+            data_q[thread][8*(WINDOW_BYTES-1-index)+:8] <= fill_bytes[WINDOW_BYTES-1-index];
+          end else if (read_data_valid && (response_tag.thread == TW'(thread))
+                       && merge_enable[index]) begin
+            data_q[thread][8*(WINDOW_BYTES-1-index)+:8] <= merge_bytes[WINDOW_BYTES-1-index];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < T; thread++) begin
+      window_valid[thread] = !loading_q[thread] && (load_inflight_q[thread] == '0)
+                             && (wait_q[thread] == '0)
+                             && !(fill_valid_q && (fill_thread_q == TW'(thread)));
+      window_data[thread] = data_q[thread];
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  tags_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(tag_level) <= OUTSTANDING)
+  else $error("%m: %0d reads in flight", tag_level);
+
+  response_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) read_data_valid |-> tag_valid)
+  else $error("%m: read data without a request in flight");
+
+  request_inside_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid |-> (BEAT_COUNT_W'(read_req.beat) < beat_count_q[issue_thread]))
+  else $error("%m: read of beat %0d at or past the packet end", read_req.beat);
+
+  no_seek_while_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seek_valid |-> !loading_q[seek_thread] && (load_inflight_q[seek_thread] == '0))
+  else $error("%m: seek on thread %0d before its first cell is loaded", seek_thread);
+
+  no_seek_during_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(seek_valid && start_valid && (seek_thread == start_thread)))
+  else $error("%m: seek and start on one thread");
+
+  for (genvar thread = 0; thread < T; thread++) begin : g_thread_checks
+    slot_reads_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (inflight_q[thread][0] != '1) && (inflight_q[thread][1] != '1))
+    else $error("%m: slot read count of thread %0d saturated", thread);
+
+    window_not_filled_while_waiting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_valid[thread] |-> (wait_q[thread] == '0))
+    else $error("%m: window of thread %0d valid with beats missing", thread);
+  end
+`endif
 
 endmodule

@@ -1,0 +1,1532 @@
+// =============================================================================
+// tb_engine.sv : engine unit test against a reference interpreter
+// =============================================================================
+
+module tb_engine;
+
+  import jm_pkg::*;
+
+`ifdef JM_PROOF
+  localparam jm_cfg_t CFG = JM_CFG_PROOF;
+`else
+  localparam jm_cfg_t CFG = JM_CFG_FULL;
+`endif
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned T = CFG.threads_per_engine;
+  localparam int unsigned STORE_LATENCY = 6;
+  localparam int unsigned BUFFER_LATENCY = 8;
+  localparam int unsigned ENTRIES = 256;
+  localparam int unsigned IDS = 2048;
+  localparam int unsigned FLOWS = 8;
+  localparam int unsigned LOOP_LIMIT = 12;
+  localparam longint unsigned WATCHDOG = 2_000_000;
+  localparam longint unsigned SEED = 64'h4A4D_0D3E_5EED_0001;
+
+  // Channels of the directed programs
+  localparam channel_t CH_ENTRY = 12'h010;
+  localparam channel_t CH_LAYER_A = 12'h020;
+  localparam channel_t CH_LAYER_B = 12'h030;
+  localparam channel_t CH_DEPTH = 12'h040;
+  localparam channel_t CH_EMPTY = 12'h050;
+  localparam channel_t CH_WALK = 12'h200;
+  localparam channel_t CH_OPERANDS = 12'h060;
+  localparam int unsigned TIMEOUT_SHIFT = 20;
+  localparam channel_t CH_RANDOM = 12'h100;
+
+  // ===========================================================================
+  // Clock, reset, watchdog
+  // ===========================================================================
+
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "FAIL: watchdog after %0d cycles", cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  block_cfg_t                             cfg;
+  class_start_t  [   CFG.num_classes-1:0] class_start;
+  reg_t          [NUM_SHARED_GLOBALS-1:0] shared_globals;
+  logic                                   handoff_valid;
+  logic                                   handoff_ready;
+  handoff_t                               handoff;
+  logic                                   search_valid;
+  search_key_t                            search_key;
+  thread_t                                search_tag;
+  logic                                   search_hold;
+  logic                                   result_valid;
+  thread_t                                result_tag;
+  logic                                   result_hit;
+  logic          [           ENTRY_W-1:0] result_index;
+  action_t                                result_action;
+  logic                                   read_valid;
+  logic                                   read_ready;
+  buf_read_t                              read_req;
+  logic                                   read_data_valid;
+  logic          [            BEAT_W-1:0] read_data;
+  logic                                   retire_valid;
+  logic                                   retire_ready;
+  retire_t                                retire;
+  logic                                   verdict_valid;
+  logic                                   verdict_ready;
+  verdict_msg_t                           verdict;
+  logic                                   event_valid;
+  logic                                   event_ready;
+  event_record_t                          event_record;
+  logic          [                 T-1:0] thread_busy;
+  engine_stats_t                          stats;
+
+  jm_engine #(
+      .CFG   (CFG),
+      .ENGINE(0)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .class_start    (class_start),
+      .shared_globals (shared_globals),
+      .handoff_valid  (handoff_valid),
+      .handoff_ready  (handoff_ready),
+      .handoff        (handoff),
+      .search_valid   (search_valid),
+      .search_key     (search_key),
+      .search_tag     (search_tag),
+      .search_hold    (search_hold),
+      .result_valid   (result_valid),
+      .result_tag     (result_tag),
+      .result_hit     (result_hit),
+      .result_index   (result_index),
+      .result_action  (result_action),
+      .read_valid     (read_valid),
+      .read_ready     (read_ready),
+      .read_req       (read_req),
+      .read_data_valid(read_data_valid),
+      .read_data      (read_data),
+      .retire_valid   (retire_valid),
+      .retire_ready   (retire_ready),
+      .retire         (retire),
+      .verdict_valid  (verdict_valid),
+      .verdict_ready  (verdict_ready),
+      .verdict        (verdict),
+      .event_valid    (event_valid),
+      .event_ready    (event_ready),
+      .event_record   (event_record),
+      .thread_busy    (thread_busy),
+      .stats          (stats)
+  );
+
+  // ===========================================================================
+  // Random numbers
+  // ===========================================================================
+
+  longint unsigned random_state = SEED;
+
+  function automatic int unsigned random32();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 7;
+    random_state ^= random_state << 17;
+    return random_state[31:0];
+  endfunction
+
+  function automatic int unsigned below(input int unsigned limit);
+    return random32() % limit;
+  endfunction
+
+  // ===========================================================================
+  // Program store model
+  // ===========================================================================
+
+  logic        [KEY_W-1:0] entry_value [ENTRIES];
+  logic        [KEY_W-1:0] entry_mask  [ENTRIES];
+  logic                    entry_valid [ENTRIES];
+  action_t                 entry_action[ENTRIES];
+  int unsigned             entry_count;
+
+  function automatic void clear_program();
+    for (int index = 0; index < ENTRIES; index++) begin
+      entry_valid[index] = 1'b0;
+    end
+    entry_count = 0;
+  endfunction
+
+  function automatic search_key_t key_any();
+    return '0;
+  endfunction
+
+  // Adds an entry matching channel and state, plus extra fields given by mask
+  function automatic void add_entry(input channel_t channel, input state_t state,
+                                    input search_key_t extra_value, input search_key_t extra_mask,
+                                    input action_t action);
+    search_key_t value;
+    search_key_t mask;
+    value                     = extra_value;
+    mask                      = extra_mask;
+    value.channel             = channel;
+    value.state               = state;
+    mask.channel              = '1;
+    mask.state                = '1;
+    entry_value[entry_count]  = value & mask;
+    entry_mask[entry_count]   = mask;
+    entry_valid[entry_count]  = 1'b1;
+    entry_action[entry_count] = action;
+    entry_count++;
+  endfunction
+
+  function automatic action_t plain(input state_t next_state);
+    action_t action;
+    action            = '0;
+    action.next_state = next_state;
+    action.chan_op    = CHAN_STAY;
+    action.seek_op    = SEEK_HOLD;
+    action.opcode     = OP_NOP;
+    return action;
+  endfunction
+
+  function automatic logic lookup(input search_key_t key, output int unsigned index);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      if (entry_valid[entry] && (((key ^ entry_value[entry]) & entry_mask[entry]) == '0)) begin
+        index = entry;
+        return 1'b1;
+      end
+    end
+    index = 0;
+    return 1'b0;
+  endfunction
+
+  // Fixed-latency pipeline answering searches
+  logic        store_valid[STORE_LATENCY];
+  thread_t     store_tag  [STORE_LATENCY];
+  logic        store_hit  [STORE_LATENCY];
+  int unsigned store_index[STORE_LATENCY];
+
+  always @(posedge clk) begin
+    int unsigned index;
+    logic        hit;
+    for (int stage = STORE_LATENCY - 1; stage > 0; stage--) begin
+      store_valid[stage] <= store_valid[stage-1];
+      store_tag[stage]   <= store_tag[stage-1];
+      store_hit[stage]   <= store_hit[stage-1];
+      store_index[stage] <= store_index[stage-1];
+    end
+    hit = lookup(search_key, index);
+    store_valid[0] <= rst_n && search_valid;
+    store_tag[0]   <= search_tag;
+    store_hit[0]   <= hit;
+    store_index[0] <= index;
+  end
+
+  assign result_valid = store_valid[STORE_LATENCY-1];
+  assign result_tag = store_tag[STORE_LATENCY-1];
+  assign result_hit = store_hit[STORE_LATENCY-1];
+  assign result_index = ENTRY_W'(store_index[STORE_LATENCY-1]);
+  assign result_action = store_hit[STORE_LATENCY-1] ? entry_action[store_index[STORE_LATENCY-1]]
+                                                    : '0;
+
+  initial begin
+    for (int stage = 0; stage < STORE_LATENCY; stage++) begin
+      store_valid[stage] = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Packets
+  // ===========================================================================
+
+  typedef struct {
+    pkt_t              packet;
+    logic              has_flow;
+    int unsigned flow;
+    line_t             line;
+    flow_ctx_t         ctx;
+    flow_index_t       flow_index;
+    logic              new_flow;
+    logic              transient;
+  } packet_case_t;
+
+  typedef struct {
+    logic [7:0]  bytes[$];
+    int unsigned length;
+    cell_t       first_cell;
+  } packet_data_t;
+
+  packet_case_t        cases                        [  IDS];
+  logic          [7:0] packet_bytes                 [  IDS] [$];
+  search_key_t         expect_keys                  [  IDS] [$];
+  offset_t             expect_offset                [  IDS] [$];
+  event_record_t       expect_events                [  IDS] [$];
+  verdict_msg_t        expect_verdict               [  IDS];
+  retire_t             expect_retire                [  IDS];
+  logic                in_flight                    [  IDS];
+  longint              beat_arrival                 [  IDS] [int];
+
+  flow_ctx_t           flow_ctx                     [FLOWS];
+  logic                flow_started                 [FLOWS];
+  int unsigned         next_local_id = 0;
+  int unsigned         packets_made = 0;
+  int unsigned         packets_done = 0;
+
+  // ===========================================================================
+  // Coverage of the reference interpreter
+  // ===========================================================================
+
+  int unsigned         cover_opcode                 [   32];
+  int unsigned         cover_seek                   [    8];
+  int unsigned         cover_source                 [   18];
+  int unsigned         cover_reason                 [    8];
+  int unsigned         cover_chan                   [    4];
+  int unsigned         cover_depth4 = 0;
+  int unsigned         cover_call_overflow = 0;
+  int unsigned         cover_return_empty = 0;
+  int unsigned         cover_flow_resume_frames = 0;
+  int unsigned         cover_flow_leave = 0;
+  int unsigned         cover_flow_end_inside = 0;
+  int unsigned         cover_flow_no_context = 0;
+  int unsigned         cover_default = 0;
+  int unsigned         cover_write_discarded = 0;
+  int unsigned         cover_past_end = 0;
+
+  function automatic int unsigned source_class(input logic [5:0] address);
+    if (address < 6'h10) return 0;
+    if (address < 6'h20) return 1;
+    if (address < 6'h24) return 2;
+    if (address < 6'h30) return 3;
+    if (address <= 6'h3C) return 4 + (address - 6'h30);
+    return 17;
+  endfunction
+
+  // ===========================================================================
+  // Reference interpreter
+  // ===========================================================================
+
+  function automatic logic [63:0] model_window(input int id, input int unsigned offset);
+    logic [63:0] data;
+    data = '0;
+    for (int index = 0; index < 8; index++) begin
+      if (offset + index < cases[id].packet.length) begin
+        data[63-8*index-:8] = packet_bytes[id][offset+index];
+      end
+    end
+    return data;
+  endfunction
+
+  function automatic int unsigned clamp_offset(input longint unsigned value);
+    return (value > 16383) ? 16383 : int'(value);
+  endfunction
+
+  function automatic void run_model(input int id);
+    packet_case_t pc;
+    state_t       state;
+    channel_t     channel;
+    event_t       event_code;
+    logic zero, carry, negative, overflow;
+    int unsigned offset;
+    frame_t      stack       [ 4];
+    int unsigned depth;
+    logic        flow_active;
+    int unsigned flow_base;
+    flow_ctx_t   ctx;
+    reg_t        flow_reg    [16];
+    reg_t        thread_reg  [16];
+    reg_t        global_reg  [ 4];
+    int unsigned searches;
+    logic keep, explicit_verdict, ring_from_hash;
+    ring_t       ring;
+    int unsigned snap;
+    end_reason_e reason;
+    search_key_t key;
+    int unsigned index;
+    action_t     action;
+    reg_t a, b, result;
+    logic          write;
+    int unsigned   length;
+    int unsigned   class_index;
+    event_record_t record;
+    verdict_msg_t  message;
+    retire_t       retirement;
+
+    pc                                = cases[id];
+    length                            = pc.packet.length;
+    class_index                       = pc.packet.parse.flow_class[9:6];
+    state                             = class_start[class_index].entry.state;
+    channel                           = class_start[class_index].entry.channel;
+    event_code                        = 4'd1;
+    {zero, carry, negative, overflow} = '0;
+    offset                            = 0;
+    depth                             = 0;
+    flow_active                       = 1'b0;
+    flow_base                         = 0;
+    ctx                               = pc.ctx;
+    for (int r = 0; r < 16; r++) begin
+      flow_reg[r]   = pc.has_flow ? pc.ctx.regs[r] : '0;
+      thread_reg[r] = '0;
+    end
+    for (int r = 0; r < 4; r++) global_reg[r] = '0;
+    searches         = 0;
+    keep             = 1'b0;
+    explicit_verdict = 1'b0;
+    ring_from_hash   = 1'b0;
+    ring             = '0;
+    snap             = length;
+    expect_keys[id].delete();
+    expect_offset[id].delete();
+    expect_events[id].delete();
+
+    forever begin
+      logic        stack_error;
+      logic        finish;
+      int unsigned new_offset;
+      state_t      next_state;
+      channel_t    next_channel;
+
+      key = '{
+          data: model_window(id, offset),
+          state: state,
+          channel: channel,
+          flow_class: pc.packet.parse.flow_class,
+          event_code: event_code,
+          flag_zero: zero,
+          flag_carry: carry,
+          flag_negative: negative,
+          flag_overflow: overflow,
+          end_of_packet: offset >= length,
+          port: pc.packet.id[10:9],
+          flow_valid: pc.has_flow
+      };
+      expect_keys[id].push_back(key);
+      expect_offset[id].push_back(offset_t'(offset));
+      if (offset >= length) cover_past_end++;
+      searches++;
+      if (searches > 100000) $fatal(1, "FAIL: interpreter runs away on packet %0d", id);
+
+      if (!lookup(key, index)) begin
+        reason = END_NO_MATCH;
+        break;
+      end
+      action = entry_action[index];
+
+      // Operands, values before this result
+      begin
+        reg_t value[2];
+        logic [5:0] address[2];
+        address[0] = action.src_a;
+        address[1] = action.src_b;
+        for (int side = 0; side < 2; side++) begin
+          logic [5:0] s;
+          s = address[side];
+          cover_source[source_class(s)]++;
+          if (s < 6'h10) value[side] = flow_reg[s];
+          else if (s < 6'h20) value[side] = thread_reg[s-6'h10];
+          else if (s < 6'h24) value[side] = global_reg[s-6'h20];
+          else if (s < 6'h30) value[side] = shared_globals[s-6'h24];
+          else begin
+            case (s)
+              6'h30:   value[side] = {{8{action.immediate[23]}}, action.immediate};
+              6'h31:   value[side] = key.data[63:32];
+              6'h32:   value[side] = key.data[31:0];
+              6'h33:   value[side] = length;
+              6'h34:   value[side] = offset;
+              6'h35:   value[side] = pc.packet.parse.l3_offset;
+              6'h36:   value[side] = pc.packet.parse.l4_offset;
+              6'h37:   value[side] = pc.packet.parse.payload_offset;
+              6'h38:   value[side] = pc.packet.id[10:9];
+              6'h39:   value[side] = pc.packet.arrival_time[31:0];
+              6'h3A:   value[side] = pc.packet.arrival_time[63:32];
+              6'h3B:   value[side] = pc.packet.parse.flow_class;
+              6'h3C:   value[side] = searches;
+              default: value[side] = 0;
+            endcase
+          end
+        end
+        a = value[0];
+        b = value[1];
+      end
+      cover_opcode[action.opcode]++;
+
+      // ALU
+      write = 1'b0;
+      case (action.opcode)
+        OP_ADD: begin
+          longint unsigned wide;
+          wide     = longint'(a) + longint'(b);
+          result   = wide[31:0];
+          carry    = wide[32];
+          overflow = (a[31] == b[31]) && (result[31] != a[31]);
+          write    = 1'b1;
+        end
+        OP_SUB, OP_CMP: begin
+          result   = a - b;
+          carry    = (a >= b);
+          overflow = (a[31] != b[31]) && (result[31] != a[31]);
+          write    = (action.opcode == OP_SUB);
+        end
+        OP_AND, OP_TST: begin
+          result = a & b;
+          write  = (action.opcode == OP_AND);
+        end
+        OP_OR: begin
+          result = a | b;
+          write  = 1'b1;
+        end
+        OP_XOR: begin
+          result = a ^ b;
+          write  = 1'b1;
+        end
+        OP_SHL: begin
+          result = a << b[4:0];
+          write  = 1'b1;
+        end
+        OP_SHR: begin
+          result = a >> b[4:0];
+          write  = 1'b1;
+        end
+        OP_MOV: begin
+          result = a;
+          write  = 1'b1;
+        end
+        default: result = 0;
+      endcase
+      if (action.opcode inside {OP_ADD, OP_SUB, OP_CMP, OP_AND, OP_OR, OP_XOR, OP_SHL, OP_SHR,
+                                OP_MOV, OP_TST}) begin
+        zero     = (result == 0);
+        negative = result[31];
+        if (!(action.opcode inside {OP_ADD, OP_SUB, OP_CMP})) begin
+          carry    = 1'b0;
+          overflow = 1'b0;
+        end
+      end
+      if (write) begin
+        if (action.dest < 6'h10) begin
+          if (pc.has_flow) flow_reg[action.dest] = result;
+          else cover_write_discarded++;
+        end else if (action.dest < 6'h20) begin
+          thread_reg[action.dest-6'h10] = result;
+        end else if (action.dest < 6'h24) begin
+          global_reg[action.dest-6'h20] = result;
+        end
+      end
+
+      // Actions
+      case (action.opcode)
+        OP_KEEP: begin
+          keep = 1'b1;
+          explicit_verdict = 1'b1;
+          ring_from_hash = action.immediate[4];
+          ring = action.immediate[4] ? pc.packet.parse.sym_hash[3:0] : action.immediate[3:0];
+        end
+        OP_DROP: begin
+          keep             = 1'b0;
+          explicit_verdict = 1'b1;
+        end
+        OP_SNAP: begin
+          if (length < 64) snap = length;
+          else if (a < 64) snap = 64;
+          else if (a > length) snap = length;
+          else snap = a;
+        end
+        OP_EVENT: begin
+          record              = '0;
+          record.arrival_time = pc.packet.arrival_time;
+          record.flow_index   = pc.flow_index;
+          record.value        = a;
+          record.state        = state;
+          record.channel      = channel;
+          record.event_code   = event_code;
+          record.packet       = pc.packet.id;
+          record.port         = pc.packet.id[10:9];
+          record.seq          = pc.packet.seq;
+          expect_events[id].push_back(record);
+        end
+        OP_TIMEOUT: begin
+          int unsigned shift;
+          shift = (action.immediate[4:0] > 16) ? 16 : action.immediate[4:0];
+          ctx.timeout = 48'(64'(a) << shift);
+        end
+        default: ;
+      endcase
+      finish = (action.opcode == OP_FINISH);
+
+      // Seek
+      cover_seek[action.seek_op]++;
+      case (action.seek_op)
+        SEEK_HOLD: new_offset = offset;
+        SEEK_FORWARD: new_offset = clamp_offset(offset + action.seek_amount);
+        SEEK_ABSOLUTE: new_offset = action.seek_amount;
+        SEEK_L3: new_offset = clamp_offset(pc.packet.parse.l3_offset + action.seek_amount);
+        SEEK_L4: new_offset = clamp_offset(pc.packet.parse.l4_offset + action.seek_amount);
+        SEEK_PAYLOAD:
+        new_offset = clamp_offset(pc.packet.parse.payload_offset + action.seek_amount);
+        SEEK_REGISTER: new_offset = clamp_offset(a[13:0] + action.seek_amount);
+        default: new_offset = length;
+      endcase
+      offset = new_offset;
+
+      // Channel, state, event and stack
+      cover_chan[action.chan_op]++;
+      stack_error  = 1'b0;
+      next_state   = action.next_state;
+      next_channel = channel;
+      case (action.chan_op)
+        CHAN_GOTO: next_channel = action.next_channel;
+        CHAN_CALL: begin
+          if ((action.next_channel == 12'hFFF) && pc.has_flow) begin
+            if (depth + 1 + ctx.depth > 4) begin
+              stack_error = 1'b1;
+              cover_call_overflow++;
+            end else begin
+              stack[depth] = '{channel: channel, state: action.next_state};
+              depth++;
+              flow_base   = depth;
+              flow_active = 1'b1;
+              for (int f = 0; f < ctx.depth; f++) begin
+                stack[depth] = ctx.frames[f];
+                depth++;
+              end
+              if (ctx.depth > 0) cover_flow_resume_frames++;
+              next_channel = ctx.channel;
+              next_state   = ctx.state;
+            end
+          end else if (depth == 4) begin
+            stack_error = 1'b1;
+            cover_call_overflow++;
+          end else begin
+            stack[depth] = '{channel: channel, state: action.next_state};
+            depth++;
+            if (action.next_channel == 12'hFFF) begin
+              cover_flow_no_context++;
+              next_channel = class_start[class_index].new_flow.channel;
+              next_state   = class_start[class_index].new_flow.state;
+            end else begin
+              next_channel = action.next_channel;
+              next_state   = 0;
+            end
+          end
+          if (depth == 4) cover_depth4++;
+        end
+        CHAN_RETURN: begin
+          if (depth == 0) begin
+            stack_error = 1'b1;
+            cover_return_empty++;
+          end else begin
+            if (flow_active && (depth == flow_base)) begin
+              ctx.channel = channel;
+              ctx.state   = action.next_state;
+              ctx.depth   = 0;
+              ctx.frames  = '0;
+              flow_active = 1'b0;
+              cover_flow_leave++;
+            end
+            depth--;
+            next_channel = stack[depth].channel;
+            next_state   = stack[depth].state;
+          end
+        end
+        default:   ;
+      endcase
+      if (!stack_error) begin
+        state      = next_state;
+        channel    = next_channel;
+        event_code = action.next_event;
+      end
+
+      // Arithmetic flags of the new key
+      if (stack_error) begin
+        reason = END_STACK;
+        break;
+      end
+      if (finish) begin
+        reason = END_FINISH;
+        break;
+      end
+      if ((cfg.search_budget != 0) && (searches >= cfg.search_budget)) begin
+        reason = END_BUDGET;
+        break;
+      end
+    end
+
+    cover_reason[reason]++;
+
+
+    // Context at the end
+    if (flow_active) begin
+      ctx.state   = state;
+      ctx.channel = channel;
+      ctx.depth   = 2'(depth - flow_base);
+      ctx.frames  = '0;
+      for (int f = 0; f < depth - flow_base; f++) begin
+        ctx.frames[f] = stack[flow_base+f];
+      end
+      cover_flow_end_inside++;
+    end
+    for (int r = 0; r < 16; r++) ctx.regs[r] = flow_reg[r];
+
+    message                          = '0;
+    message.packet                   = pc.packet;
+    message.verdict.reason           = reason;
+    message.verdict.explicit_verdict = (reason == END_STACK) ? 1'b0 : explicit_verdict;
+    if (reason == END_STACK) message.verdict.keep = 1'b0;
+    else if (explicit_verdict) message.verdict.keep = keep;
+    else message.verdict.keep = cfg.default_keep;
+    if (!explicit_verdict && (reason != END_STACK)) cover_default++;
+    if (message.verdict.keep) begin
+      message.verdict.ring_from_hash = ring_from_hash;
+      message.verdict.ring           = ring;
+    end
+    message.verdict.snap_length = len_t'(snap);
+    message.flow_index          = pc.flow_index;
+    message.new_flow            = pc.new_flow;
+    message.transient           = pc.transient;
+    for (int g = 0; g < 4; g++) message.globals[g] = global_reg[g];
+    expect_verdict[id]   = message;
+
+    retirement           = '0;
+    retirement.has_flow  = pc.has_flow;
+    retirement.line      = pc.line;
+    retirement.last_seen = pc.packet.arrival_time;
+    retirement.ctx       = ctx;
+    expect_retire[id]    = retirement;
+
+    if (pc.has_flow) begin
+      flow_ctx[pc.flow] = ctx;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Packet generation
+  // ===========================================================================
+
+  function automatic int make_packet(input int unsigned class_index, input int unsigned length,
+                                     input int flow, input int unsigned port);
+    int          id;
+    pkt_t        packet;
+    logic [11:0] flow_class;
+    id = {port[1:0], 9'(next_local_id)};
+    next_local_id++;
+    if (in_flight[id]) begin
+      $fatal(1, "FAIL: packet ID %0d reused while in flight", id);
+    end
+
+    flow_class                  = 12'(below(4096));
+    flow_class[9:6]             = 4'(class_index);
+    packet                      = '0;
+    packet.id                   = pkt_id_t'(id);
+    packet.seq                  = seq_t'(random32());
+    packet.length               = len_t'(length);
+    packet.first_cell           = cell_t'(random32());
+    packet.cell_count           = 6'((length + CELL_BYTES - 1) / CELL_BYTES);
+    packet.mac_time             = {random32(), random32()};
+    packet.arrival_time         = {random32(), random32()};
+    packet.parse.flow_valid     = (flow >= 0);
+    packet.parse.flow_class     = flow_class;
+    packet.parse.l3_offset      = 8'(14 + 4 * below(3));
+    packet.parse.l4_offset      = packet.parse.l3_offset + 8'(20 + 4 * below(11));
+    packet.parse.payload_offset = packet.parse.l4_offset + 8'(below(61));
+    packet.parse.table_hash     = random32();
+    packet.parse.sym_hash       = random32();
+
+    cases[id].packet            = packet;
+    cases[id].has_flow          = (flow >= 0);
+    cases[id].flow              = (flow >= 0) ? flow : 0;
+    cases[id].line              = line_t'(random32());
+    cases[id].flow_index        = flow_index_t'(random32());
+    cases[id].new_flow          = 1'b0;
+    cases[id].transient         = 1'(below(2));
+    if (flow >= 0) begin
+      if (!flow_started[flow]) begin
+        flow_ctx[flow]         = '0;
+        flow_ctx[flow].state   = class_start[class_index].new_flow.state;
+        flow_ctx[flow].channel = class_start[class_index].new_flow.channel;
+        flow_ctx[flow].timeout = 48'(random32());
+        flow_started[flow]     = 1'b1;
+        cases[id].new_flow     = 1'b1;
+      end
+      cases[id].ctx = flow_ctx[flow];
+    end else begin
+      // Packets without a flow carry a context the engine must ignore
+      cases[id].ctx = '0;
+      cases[id].ctx.state = 12'(random32());
+      for (int r = 0; r < 16; r++) cases[id].ctx.regs[r] = random32();
+    end
+
+    packet_bytes[id].delete();
+    for (int index = 0; index < length; index++) begin
+      packet_bytes[id].push_back(8'(random32()));
+    end
+    beat_arrival[id].delete();
+    run_model(id);
+    in_flight[id] = 1'b1;
+    packets_made++;
+    return id;
+  endfunction
+
+  // ===========================================================================
+  // Hand-off driver
+  // ===========================================================================
+
+  int unsigned mode_gaps = 0;
+  int unsigned ready_percent = 100;
+  int unsigned event_percent = 100;
+  int unsigned hold_percent = 0;
+  int unsigned hold_left = 0;
+  int          last_issue_id       [T];
+  int          pending_ids         [$];
+  int          start_queue         [$];
+  int          thread_packet       [T];
+  int          handoff_gap = 0;
+
+  function automatic handoff_t build_handoff(input int id);
+    handoff_t value;
+    value                 = '0;
+    value.packet          = cases[id].packet;
+    value.has_flow        = cases[id].has_flow;
+    value.line            = cases[id].line;
+    value.flow.ctx        = cases[id].ctx;
+    value.flow.flow_index = cases[id].flow_index;
+    value.flow.new_flow   = cases[id].new_flow;
+    value.flow.transient  = cases[id].transient;
+    return value;
+  endfunction
+
+  int current_id;
+
+  always @(posedge clk) begin
+    logic take;
+    if (!rst_n) begin
+      handoff_valid <= 1'b0;
+      handoff       <= '0;
+    end else begin
+      take = handoff_valid && handoff_ready;
+      if (take) begin
+        start_queue.push_back(current_id);
+      end
+      if (take || !handoff_valid) begin
+        if ((pending_ids.size() != 0) && (handoff_gap == 0)) begin
+          current_id = pending_ids.pop_front();
+          handoff       <= build_handoff(current_id);
+          handoff_valid <= 1'b1;
+          handoff_gap   <= (mode_gaps != 0) ? below(3) : 0;
+        end else begin
+          handoff_valid <= 1'b0;
+          if (handoff_gap != 0) handoff_gap <= handoff_gap - 1;
+        end
+      end
+    end
+  end
+
+  logic [T-1:0] busy_before;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [T-1:0] rising;
+
+      // A thread whose busy bit rises took the oldest accepted packet
+      rising = thread_busy & ~busy_before;
+      if ($countones(rising) > 1) $fatal(1, "FAIL: two threads started in one cycle");
+      for (int thread = 0; thread < T; thread++) begin
+        if (rising[thread]) begin
+          if (start_queue.size() == 0)
+            $fatal(1, "FAIL: thread %0d busy without a hand-off", thread);
+          thread_packet[thread] = start_queue.pop_front();
+          last_issue_id[thread] = -1;
+        end
+      end
+      busy_before <= thread_busy;
+    end else begin
+      busy_before <= '0;
+    end
+  end
+
+  // ===========================================================================
+  // Sinks, hold and packet buffer
+  // ===========================================================================
+
+
+  always @(posedge clk) begin
+    retire_ready  <= (below(100) < ready_percent);
+    verdict_ready <= (below(100) < ready_percent);
+    event_ready   <= (below(100) < event_percent);
+    read_ready    <= (below(100) < ready_percent);
+    if (hold_left != 0) begin
+      hold_left <= hold_left - 1;
+    end else if (below(1000) < hold_percent) begin
+      hold_left <= 1 + below(5);
+    end
+  end
+
+  assign search_hold = (hold_left != 0);
+
+  typedef struct {
+    longint            due;
+    logic [BEAT_W-1:0] data;
+    int                id;
+    int                beat;
+  } buffer_response_t;
+
+  buffer_response_t buffer_queue[$];
+
+  always @(posedge clk) begin
+    read_data_valid <= 1'b0;
+    if (rst_n && read_valid && read_ready) begin
+      buffer_response_t response;
+      int id;
+      id = read_req.id;
+      if (!in_flight[id]) $fatal(1, "FAIL: read for packet %0d not in flight", id);
+      if (read_req.first_cell != cases[id].packet.first_cell) begin
+        $fatal(1, "FAIL: read for packet %0d with wrong first cell", id);
+      end
+      if (read_req.beat * BEAT_BYTES >= cases[id].packet.length) begin
+        $fatal(1, "FAIL: read of beat %0d past the end of packet %0d (length %0d)", read_req.beat,
+               id, cases[id].packet.length);
+      end
+      response.due  = cycle + BUFFER_LATENCY;
+      response.id   = id;
+      response.beat = read_req.beat;
+      for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+        int position;
+        position = read_req.beat * BEAT_BYTES + lane;
+        response.data[8*lane+:8] = (position < cases[id].packet.length)
+                                   ? packet_bytes[id][position] : 8'hA5;
+      end
+      buffer_queue.push_back(response);
+    end
+    if ((buffer_queue.size() != 0) && (buffer_queue[0].due <= cycle)) begin
+      buffer_response_t response;
+      response = buffer_queue.pop_front();
+      read_data_valid <= 1'b1;
+      read_data       <= response.data;
+      beat_arrival[response.id][response.beat] = cycle;
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int unsigned searches_seen = 0;
+  int unsigned events_seen = 0;
+  int unsigned event_stalls = 0;
+  int unsigned far_reads = 0;
+  longint      last_issue           [T];
+  longint      last_result          [T];
+  int unsigned loop_cell_max = 0;
+  int unsigned loop_far_max = 0;
+  int unsigned loop_cell_count = 0;
+  int unsigned loop_far_count = 0;
+  int unsigned loop_busy_max = 0;
+  logic        measure_loops = 1'b0;
+  int          verdict_order        [$];
+  retire_t     retire_order         [$];
+  int unsigned stats_finished = 0;
+
+  function automatic logic needs_far(input int id, input int unsigned offset, input longint since);
+    int unsigned beats [2];
+    int          count;
+    beats[0] = offset / BEAT_BYTES;
+    beats[1] = beats[0] + 1;
+    count = ((offset % BEAT_BYTES) > BEAT_BYTES - 8) ? 2 : 1;
+    for (int half = 0; half < count; half++) begin
+      if ((beats[half] >= BEATS_PER_CELL) && beat_arrival[id].exists(
+              beats[half]
+          ) && (beat_arrival[id][beats[half]] > since)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Searches against the interpreter's keys
+      if (search_valid) begin
+        int          id;
+        int unsigned tag;
+        search_key_t expected;
+        offset_t     offset;
+        tag = search_tag;
+        id  = thread_packet[tag];
+        if (search_hold) $fatal(1, "FAIL: search during hold");
+        if (expect_keys[id].size() == 0) begin
+          $fatal(1, "FAIL: packet %0d searched more often than the interpreter", id);
+        end
+        expected = expect_keys[id].pop_front();
+        offset   = expect_offset[id].pop_front();
+        if (search_key !== expected) begin
+          $fatal(1, "FAIL: packet %0d key %h, expected %h (offset %0d)", id, search_key, expected,
+                 offset);
+        end
+        searches_seen++;
+        if (last_issue_id[tag] == id) begin
+          int unsigned interval;
+          interval = cycle - last_issue[tag];
+          if (interval > loop_busy_max) loop_busy_max = interval;
+          if (measure_loops) begin
+            if (needs_far(id, offset, last_issue[tag])) begin
+              loop_far_count++;
+              if (interval > loop_far_max) loop_far_max = interval;
+            end else begin
+              loop_cell_count++;
+              if (interval > loop_cell_max) loop_cell_max = interval;
+              if (interval > LOOP_LIMIT) begin
+                $fatal(1, "FAIL: in-cell loop of %0d cycles at offset %0d of packet %0d", interval,
+                       offset, id);
+              end
+            end
+          end
+        end
+        last_issue[tag]    = cycle;
+        last_issue_id[tag] = id;
+      end
+
+      // Event records
+      if (event_valid && !event_ready) event_stalls++;
+      if (event_valid && event_ready) begin
+        int            id;
+        event_record_t expected;
+        id = event_record.packet;
+        if (expect_events[id].size() == 0) $fatal(1, "FAIL: unexpected event for packet %0d", id);
+        expected = expect_events[id].pop_front();
+        if (event_record !== expected) begin
+          $fatal(1, "FAIL: packet %0d event %h, expected %h", id, event_record, expected);
+        end
+        events_seen++;
+      end
+
+      // Verdicts and retirements pair up in order
+      if (verdict_valid && verdict_ready) begin
+        int id;
+        id = verdict.packet.id;
+        if (!in_flight[id]) $fatal(1, "FAIL: verdict for packet %0d not in flight", id);
+        if (expect_keys[id].size() != 0) begin
+          $fatal(1, "FAIL: packet %0d ended with %0d searches missing", id, expect_keys[id].size());
+        end
+        if (expect_events[id].size() != 0) begin
+          $fatal(1, "FAIL: packet %0d ended with %0d events missing", id, expect_events[id].size());
+        end
+        if (verdict !== expect_verdict[id]) begin
+          $fatal(1, "FAIL: packet %0d verdict\n  got      %p\n  expected %p", id, verdict,
+                 expect_verdict[id]);
+        end
+        verdict_order.push_back(id);
+      end
+      if (retire_valid && retire_ready) begin
+        retire_order.push_back(retire);
+      end
+      while ((verdict_order.size() != 0) && (retire_order.size() != 0)) begin
+        int      id;
+        retire_t got;
+        retire_t expected;
+        id       = verdict_order.pop_front();
+        got      = retire_order.pop_front();
+        expected = expect_retire[id];
+        if (!expected.has_flow) begin
+          got.ctx      = '0;
+          expected.ctx = '0;
+        end
+        if (got !== expected) begin
+          $fatal(1, "FAIL: packet %0d retirement\n  got      %p\n  expected %p", id, got, expected);
+        end
+        in_flight[id] = 1'b0;
+        packets_done++;
+      end
+      if (stats.finished) stats_finished++;
+    end
+  end
+
+  // ===========================================================================
+  // Programs
+  // ===========================================================================
+
+  // A flow layer split over packets while a called layer is active
+  task automatic program_nested_flow();
+    action_t     action;
+    search_key_t value;
+    search_key_t mask;
+
+    // Entry: count the packet, then enter the flow layer and return to state 5
+    action              = plain(5);
+    action.chan_op      = CHAN_CALL;
+    action.next_channel = FLOW_CHANNEL;
+    action.next_event   = 4'd2;
+    action.opcode       = OP_EVENT;
+    action.src_a        = SRC_SEARCHES;
+    add_entry(CH_ENTRY, 0, key_any(), key_any(), action);
+
+    // Layer A, state 0: call B, to come back at A7
+    action              = plain(7);
+    action.chan_op      = CHAN_CALL;
+    action.next_channel = CH_LAYER_B;
+    action.next_event   = 4'd3;
+    add_entry(CH_LAYER_A, 0, key_any(), key_any(), action);
+
+    // Layer B, state 0: count in F0
+    action = plain(1);
+    action.opcode = OP_ADD;
+    action.dest = 6'h00;
+    action.src_a = 6'h00;
+    action.src_b = SRC_IMMEDIATE;
+    action.immediate = 24'd1;
+    action.seek_op = SEEK_L4;
+    action.seek_amount = 14'd2;
+    add_entry(CH_LAYER_B, 0, key_any(), key_any(), action);
+
+    // B1: compare F0 with 1
+    action = plain(2);
+    action.opcode = OP_CMP;
+    action.src_a = 6'h00;
+    action.src_b = SRC_IMMEDIATE;
+    action.immediate = 24'd1;
+    add_entry(CH_LAYER_B, 1, key_any(), key_any(), action);
+
+    // B2 on the first packet: end inside B at state 3
+    value = '0;
+    mask = '0;
+    value.flag_zero = 1'b1;
+    mask.flag_zero = 1'b1;
+    action = plain(3);
+    action.opcode = OP_FINISH;
+    add_entry(CH_LAYER_B, 2, value, mask, action);
+
+    // B3 on the next packet: return to A7
+    action = plain(0);
+    action.chan_op    = CHAN_RETURN;
+    action.next_event = 4'd4;
+    add_entry(CH_LAYER_B, 3, key_any(), key_any(), action);
+
+    // A7: keep to ring 5 and leave the flow layer, resuming later at A9
+    action = plain(9);
+    action.chan_op   = CHAN_RETURN;
+    action.opcode    = OP_KEEP;
+    action.immediate = 24'd5;
+    add_entry(CH_LAYER_A, 7, key_any(), key_any(), action);
+
+    // A9: drop and leave, resuming later at A0
+    action = plain(0);
+    action.chan_op = CHAN_RETURN;
+    action.opcode = OP_DROP;
+    add_entry(CH_LAYER_A, 9, key_any(), key_any(), action);
+
+    // Entry state 5: done
+    action = plain(6);
+    action.opcode = OP_FINISH;
+    add_entry(CH_ENTRY, 5, key_any(), key_any(), action);
+  endtask
+
+  // Calls four deep, a fifth call, a flow call too deep and a return on empty
+  task automatic program_depth();
+    action_t     action;
+    search_key_t value;
+    search_key_t mask;
+    for (int level = 0; level < 4; level++) begin
+      action              = plain(1);
+      action.chan_op      = CHAN_CALL;
+      action.next_channel = CH_DEPTH + 12'(level + 1);
+      action.opcode       = OP_MOV;
+      action.dest         = 6'h10 + 6'(level);
+      action.src_a        = SRC_OFFSET;
+      action.seek_op      = SEEK_FORWARD;
+      action.seek_amount  = 14'd70;
+      add_entry(CH_DEPTH + 12'(level), 0, key_any(), key_any(), action);
+      action = plain(1);
+      action.chan_op = CHAN_RETURN;
+      action.seek_op = SEEK_PAYLOAD;
+      add_entry(CH_DEPTH + 12'(level + 1), 1, key_any(), key_any(), action);
+    end
+
+    // Depth four reached: port 1 calls again, port 2 calls the flow layer
+    value               = '0;
+    mask                = '0;
+    value.port          = 2'd1;
+    mask.port           = '1;
+    action              = plain(0);
+    action.chan_op      = CHAN_CALL;
+    action.next_channel = CH_DEPTH + 12'd5;
+    add_entry(CH_DEPTH + 12'd4, 0, value, mask, action);
+    value.port = 2'd2;
+    action.next_channel = FLOW_CHANNEL;
+    add_entry(CH_DEPTH + 12'd4, 0, value, mask, action);
+    value.port         = 2'd3;
+    action             = plain(1);
+    action.seek_op     = SEEK_ABSOLUTE;
+    action.seek_amount = 14'd16383;
+    action.opcode      = OP_SNAP;
+    action.src_a       = SRC_IMMEDIATE;
+    action.immediate   = 24'd100;
+    add_entry(CH_DEPTH + 12'd4, 0, value, mask, action);
+    action = plain(1);
+    action.chan_op = CHAN_RETURN;
+    action.seek_op = SEEK_END;
+    add_entry(CH_DEPTH + 12'd4, 0, key_any(), key_any(), action);
+
+    // Back at the entry: finish
+    action = plain(2);
+    action.opcode = OP_FINISH;
+    add_entry(CH_DEPTH, 1, key_any(), key_any(), action);
+
+    // A return with nothing on the stack
+    action = plain(0);
+    action.chan_op = CHAN_RETURN;
+    add_entry(CH_EMPTY, 0, key_any(), key_any(), action);
+  endtask
+
+  // Every operand address as source and destination, every seek kind
+  task automatic program_operands();
+    action_t action;
+    opcode_e opcodes[8] = '{OP_ADD, OP_SUB, OP_XOR, OP_OR, OP_SHL, OP_SHR, OP_MOV, OP_TST};
+    for (int address = 0; address < 64; address++) begin
+      action             = plain(12'(address + 1));
+      action.opcode      = opcodes[address%8];
+      action.dest        = 6'(address);
+      action.src_a       = 6'(address);
+      action.src_b       = 6'(63 - address);
+      action.immediate   = 24'(random32());
+      action.seek_op     = seek_op_e'(address % 8);
+      action.seek_amount = 14'(address * 37);
+      add_entry(CH_OPERANDS, 12'(address), key_any(), key_any(), action);
+    end
+    action              = plain(0);
+    action.opcode       = OP_TIMEOUT;
+    action.src_a        = 6'h20;
+    action.immediate    = 24'(TIMEOUT_SHIFT);
+    action.chan_op      = CHAN_GOTO;
+    action.next_channel = CH_EMPTY;
+    add_entry(CH_OPERANDS, 12'd64, key_any(), key_any(), action);
+  endtask
+
+  // Walks forward through the packet with occasional jumps
+  task automatic program_walk();
+    action_t     action;
+    search_key_t value;
+    search_key_t mask;
+    value = '0;
+    mask = '0;
+    value.end_of_packet = 1'b1;
+    mask.end_of_packet = 1'b1;
+    action = plain(0);
+    action.opcode = OP_FINISH;
+    add_entry(CH_WALK, 0, value, mask, action);
+
+    // One window in eight: jump to the offset held in the data, masked
+    value             = '0;
+    mask              = '0;
+    value.data[63:60] = 4'b1011;
+    mask.data[63:60]  = '1;
+    action            = plain(1);
+    action.opcode     = OP_AND;
+    action.dest       = 6'h11;
+    action.src_a      = SRC_WINDOW_HIGH;
+    action.src_b      = SRC_IMMEDIATE;
+    action.immediate  = 24'h0007FF;
+    add_entry(CH_WALK, 0, value, mask, action);
+    action             = plain(0);
+    action.seek_op     = SEEK_REGISTER;
+    action.src_a       = 6'h11;
+    action.seek_amount = 14'd3;
+    add_entry(CH_WALK, 1, key_any(), key_any(), action);
+
+    action             = plain(0);
+    action.seek_op     = SEEK_FORWARD;
+    action.seek_amount = 14'd5;
+    add_entry(CH_WALK, 0, key_any(), key_any(), action);
+  endtask
+
+  // Random entries over four channels and eight states
+  function automatic action_t random_action();
+    action_t action;
+    opcode_e opcodes[17] = '{
+        OP_NOP,
+        OP_ADD,
+        OP_SUB,
+        OP_AND,
+        OP_OR,
+        OP_XOR,
+        OP_SHL,
+        OP_SHR,
+        OP_MOV,
+        OP_CMP,
+        OP_TST,
+        OP_KEEP,
+        OP_DROP,
+        OP_SNAP,
+        OP_EVENT,
+        OP_TIMEOUT,
+        OP_FINISH
+    };
+    int unsigned pick;
+    action = '0;
+    action.next_state = 12'(below(8));
+    pick = below(10);
+    action.next_channel = (pick < 2) ? FLOW_CHANNEL : CH_RANDOM + 12'(below(4));
+    action.next_event = 4'(random32());
+    pick = below(100);
+    action.chan_op = (pick < 65) ? CHAN_STAY : (pick < 80) ? CHAN_GOTO
+                   : (pick < 92) ? CHAN_CALL : CHAN_RETURN;
+    action.seek_op = seek_op_e'(below(8));
+    pick = below(10);
+    action.seek_amount = (pick < 6) ?
+        14'(below(48)) : (pick < 9) ? 14'(below(1200)) : 14'(random32());
+    pick = below(100);
+    action.opcode = (pick < 3) ? OP_FINISH : opcodes[below(16)];
+    action.dest = 6'(random32());
+    action.src_a = 6'(random32());
+    action.src_b = 6'(random32());
+    action.immediate = 24'(random32());
+    action.reserved = '0;
+    return action;
+  endfunction
+
+  task automatic program_random();
+    search_key_t value;
+    search_key_t mask;
+    for (int channel = 0; channel < 4; channel++) begin
+      for (int state = 0; state < 8; state++) begin
+        value = search_key_t'({random32(), random32(), random32(), random32()});
+        mask = '0;
+        mask.data[below(64)] = 1'b1;
+        if (below(2) == 1) mask.flag_zero = 1'b1;
+        if (below(3) == 1) mask.flag_carry = 1'b1;
+        if (below(3) == 1) mask.end_of_packet = 1'b1;
+        if (below(4) == 1) mask.event_code = 4'b0001;
+        if (below(4) == 1) mask.flow_valid = 1'b1;
+        add_entry(CH_RANDOM + 12'(channel), 12'(state), value, mask, random_action());
+        if (below(6) != 0) begin
+          add_entry(CH_RANDOM + 12'(channel), 12'(state), key_any(), key_any(), random_action());
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  task automatic wait_done();
+    while (packets_done != packets_made) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic send(input int id);
+    pending_ids.push_back(id);
+  endtask
+
+  task automatic flow_reset();
+    for (int flow = 0; flow < FLOWS; flow ++) flow_started[flow] = 1'b0;
+  endtask
+
+  localparam int unsigned CLASS_NESTED = 1;
+  localparam int unsigned CLASS_DEPTH = 2;
+  localparam int unsigned CLASS_EMPTY = 3;
+  localparam int unsigned CLASS_WALK = 4;
+  localparam int unsigned CLASS_RANDOM = 5;
+  localparam int unsigned CLASS_OPERANDS = 6;
+
+  initial begin
+    int id;
+    int nested[3];
+    int unsigned random_packets;
+
+    cfg               = '0;
+    cfg.enable        = 1'b1;
+    cfg.default_keep  = 1'b1;
+    cfg.search_budget = 16'd0;
+    for (int c = 0; c < CFG.num_classes; c++) begin
+      class_start[c] = '0;
+    end
+    class_start[CLASS_NESTED].entry    = '{channel: CH_ENTRY, state: 0};
+    class_start[CLASS_NESTED].new_flow = '{channel: CH_LAYER_A, state: 0};
+    class_start[CLASS_DEPTH].entry     = '{channel: CH_DEPTH, state: 0};
+    class_start[CLASS_DEPTH].new_flow  = '{channel: CH_LAYER_A, state: 9};
+    class_start[CLASS_EMPTY].entry     = '{channel: CH_EMPTY, state: 0};
+    class_start[CLASS_WALK].entry      = '{channel: CH_WALK, state: 0};
+    class_start[CLASS_RANDOM].entry    = '{channel: CH_RANDOM, state: 0};
+    class_start[CLASS_OPERANDS].entry  = '{channel: CH_OPERANDS, state: 0};
+    class_start[CLASS_RANDOM].new_flow = '{channel: CH_RANDOM + 12'd2, state: 3};
+    for (int g = 0; g < NUM_SHARED_GLOBALS; g++) shared_globals[g] = random32();
+    for (int i = 0; i < IDS; i++) in_flight[i] = 1'b0;
+    for (int t = 0; t < T; t++) begin
+      last_issue_id[t] = -1;
+      thread_packet[t] = 0;
+    end
+    for (int i = 0; i < 32; i++) cover_opcode[i] = 0;
+    for (int i = 0; i < 8; i++) begin
+      cover_seek[i]   = 0;
+      cover_reason[i] = 0;
+    end
+    for (int i = 0; i < 18; i++) cover_source[i] = 0;
+    for (int i = 0; i < 4; i++) cover_chan[i] = 0;
+    flow_reset();
+
+    clear_program();
+    program_nested_flow();
+    program_depth();
+    program_walk();
+    program_operands();
+
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Phase 1: the flow layer split over three packets of one flow
+    $display("Phase 1 at cycle %0d", cycle);
+    for (int n = 0; n < 3; n++) begin
+      nested[n] = make_packet(CLASS_NESTED, 200 + 50 * n, 0, 0);
+      send(nested[n]);
+      wait_done();
+    end
+    if (expect_verdict[nested[0]].verdict.explicit_verdict
+        || (expect_verdict[nested[0]].verdict.reason != END_FINISH)
+        || (expect_retire[nested[0]].ctx.depth != 2'd1)
+        || (expect_retire[nested[0]].ctx.channel != CH_LAYER_B)
+        || (expect_retire[nested[0]].ctx.frames[0].channel != CH_LAYER_A)
+        || (expect_retire[nested[0]].ctx.frames[0].state != 12'd7)) begin
+      $fatal(1, "FAIL: first nested packet did not save layer B under A7");
+    end
+    if (!expect_verdict[nested[1]].verdict.keep || (expect_verdict[nested[1]].verdict.ring != 5)
+        || (expect_retire[nested[1]].ctx.depth != 0)
+        || (expect_retire[nested[1]].ctx.state != 12'd9)) begin
+      $fatal(1, "FAIL: second nested packet did not resume at B3 and return to A7");
+    end
+    if (expect_verdict[nested[2]].verdict.keep || !expect_verdict[nested[2]].verdict.explicit_verdict) begin
+      $fatal(1, "FAIL: third nested packet did not resume at A9");
+    end
+
+    // Phase 2: call depth and stack errors, each port and with and without a flow
+    $display("Phase 2 at cycle %0d", cycle);
+    for (int port = 0; port < 4; port++) begin
+      send(make_packet(CLASS_DEPTH, 300 + 40 * port, (port == 2) ? 1 : -1, port));
+      send(make_packet(CLASS_DEPTH, 61 + port, -1, port));
+    end
+    send(make_packet(CLASS_EMPTY, 90, -1, 0));
+    send(make_packet(CLASS_NESTED, 120, -1, 1));
+    send(make_packet(CLASS_DEPTH, 500, 2, 2));
+    for (int n = 0; n < 6; n++) begin
+      send(make_packet(CLASS_OPERANDS, 64 + below(4000), (n < 3) ? 3 + n : -1, n % 4));
+    end
+    wait_done();
+
+    // Phase 3: loop measurement, one packet at a time
+    $display("Phase 3 at cycle %0d", cycle);
+    measure_loops = 1'b1;
+    cfg.search_budget = 16'd400;
+    for (int n = 0; n < 12; n++) begin
+      send(make_packet(CLASS_WALK, 400 + below(1800), -1, below(4)));
+      wait_done();
+    end
+    measure_loops = 1'b0;
+
+    // Phase 4: random programs under back-pressure, with and without a budget
+    $display("Phase 4 at cycle %0d", cycle);
+    random_packets = (T > 4) ? 150 : 60;
+    for (int round = 0; round < 10; round++) begin
+      clear_program();
+      program_nested_flow();
+      program_depth();
+      program_walk();
+      program_operands();
+      program_random();
+      flow_reset();
+      cfg.search_budget = (round % 3 == 0) ? 16'd40 : (round % 3 == 1) ? 16'd25 : 16'd64;
+      cfg.default_keep  = round[0];
+      mode_gaps         = 1;
+      ready_percent     = 70;
+      event_percent     = 40;
+      hold_percent      = 30;
+      for (int n = 0; n < random_packets; n++) begin
+        int flow;
+        flow = (below(3) == 0) ? -1 : int'(below(FLOWS));
+        while (pending_ids.size() > 4) @(posedge clk);
+        send(make_packet(
+             (below(8) == 0) ? CLASS_WALK : CLASS_RANDOM, 60 + below(2400), flow, below(4)));
+      end
+      wait_done();
+    end
+
+    // Phase 5: walks with all threads busy
+    $display("Phase 5 at cycle %0d", cycle);
+    clear_program();
+    program_walk();
+    cfg.search_budget = 16'd400;
+    ready_percent     = 100;
+    event_percent     = 100;
+    hold_percent      = 0;
+    mode_gaps         = 0;
+    for (int n = 0; n < 3 * T; n++) begin
+      send(make_packet(CLASS_WALK, 100 + below(3000), -1, below(4)));
+    end
+    wait_done();
+
+    report();
+  end
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+
+  task automatic report();
+    string missing;
+    missing = "";
+    for (int op = 0; op < 32; op++) begin
+      if ((op <= 10 || (op >= 16 && op <= 21)) && (cover_opcode[op] == 0)) begin
+        missing = {missing, $sformatf(" opcode%0d", op)};
+      end
+    end
+    for (int seek = 0; seek < 8; seek++) begin
+      if (cover_seek[seek] == 0) missing = {missing, $sformatf(" seek%0d", seek)};
+    end
+    for (int source = 0; source < 18; source++) begin
+      if (cover_source[source] == 0) missing = {missing, $sformatf(" source%0d", source)};
+    end
+    for (int reason = 0; reason < 4; reason++) begin
+      if (cover_reason[reason] == 0) missing = {missing, $sformatf(" reason%0d", reason)};
+    end
+    for (int op = 0; op < 4; op++) begin
+      if (cover_chan[op] == 0) missing = {missing, $sformatf(" chan%0d", op)};
+    end
+    if (cover_depth4 == 0) missing = {missing, " depth4"};
+    if (cover_call_overflow == 0) missing = {missing, " call_overflow"};
+    if (cover_return_empty == 0) missing = {missing, " return_empty"};
+    if (cover_flow_resume_frames == 0) missing = {missing, " flow_resume_frames"};
+    if (cover_flow_leave == 0) missing = {missing, " flow_leave"};
+    if (cover_flow_end_inside == 0) missing = {missing, " flow_end_inside"};
+    if (cover_flow_no_context == 0) missing = {missing, " flow_call_without_flow"};
+    if (cover_default == 0) missing = {missing, " default_verdict"};
+    if (cover_write_discarded == 0) missing = {missing, " discarded_flow_write"};
+    if (cover_past_end == 0) missing = {missing, " past_end"};
+    if (event_stalls == 0) missing = {missing, " event_backpressure"};
+    if (loop_far_count == 0) missing = {missing, " far_seek"};
+    if (loop_cell_count == 0) missing = {missing, " in_cell_loop"};
+    if (stats_finished != packets_done) begin
+      $fatal(1, "FAIL: %0d finished pulses for %0d packets", stats_finished, packets_done);
+    end
+
+    $display("packets %0d, searches %0d, events %0d (%0d stall cycles)", packets_done,
+             searches_seen, events_seen, event_stalls);
+    $display("reasons: finish %0d, no match %0d, budget %0d, stack %0d", cover_reason[0],
+             cover_reason[1], cover_reason[2], cover_reason[3]);
+    $display("loop, one thread: in cell or prefetched max %0d cycles over %0d searches",
+             loop_cell_max, loop_cell_count);
+    $display("loop, one thread: far seek max %0d cycles over %0d searches", loop_far_max,
+             loop_far_count);
+    $display("loop, all phases with arbitration waits: max %0d cycles", loop_busy_max);
+    if (missing != "") begin
+      $fatal(1, "FAIL: not exercised:%s", missing);
+    end
+    $display("PASS");
+    $finish;
+  endtask
+
+endmodule
