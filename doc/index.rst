@@ -11,3 +11,4 @@ registers, and the review table keeps the faults found in its plan.
 
    interface
    design_review
+   flow_protocol
