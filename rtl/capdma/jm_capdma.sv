@@ -207,6 +207,9 @@ module jm_capdma
   // Captures first, then a flow-end record, then an event record
   logic    [CANDIDATES-1:0]                         candidate_valid;
   record_t [CANDIDATES-1:0]                         candidate;
+  logic    [     LANES-1:0]                         pick_valid;
+  logic    [     LANES-1:0][$clog2(CANDIDATES)-1:0] pick_source;
+  record_t [     LANES-1:0]                         pick;
   logic    [     LANES-1:0]                         lane_valid;
   logic    [     LANES-1:0][$clog2(CANDIDATES)-1:0] lane_source;
   record_t [     LANES-1:0]                         lane;
@@ -260,27 +263,43 @@ module jm_capdma
   always_comb begin
     int unsigned used;
     used        = 0;
-    lane_valid  = '0;
-    lane_source = '0;
-    lane        = '0;
+    pick_valid  = '0;
+    pick_source = '0;
+    pick        = '0;
     for (int unsigned index = 0; index < CANDIDATES; index++) begin
       if (candidate_valid[index] && (used < LANES)) begin
-        lane_valid[used]  = 1'b1;
-        lane_source[used] = $clog2(CANDIDATES)'(index);
-        lane[used]        = candidate[index];
+        pick_valid[used]  = 1'b1;
+        pick_source[used] = $clog2(CANDIDATES)'(index);
+        pick[used]        = candidate[index];
         used++;
       end
     end
+  end
+
+  // Lane registers
+  // The picked records are registered ahead of admission, so that the
+  // candidate select and the ring arithmetic fall in separate cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid <= '0;
+    end else begin
+      lane_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_source <= pick_source;
+    lane        <= pick;
   end
 
   always_comb begin
     flow_end_take = 1'b0;
     event_take    = 1'b0;
     for (int unsigned index = 0; index < LANES; index++) begin
-      if (lane_valid[index] && (32'(lane_source[index]) == CAPTURE_LANES)) begin
+      if (pick_valid[index] && (32'(pick_source[index]) == CAPTURE_LANES)) begin
         flow_end_take = 1'b1;
       end
-      if (lane_valid[index] && (32'(lane_source[index]) == CAPTURE_LANES + 1)) begin
+      if (pick_valid[index] && (32'(pick_source[index]) == CAPTURE_LANES + 1)) begin
         event_take = 1'b1;
       end
     end
@@ -664,6 +683,9 @@ module jm_capdma
   logic                          desc_valid;
   logic                          desc_ready;
   desc_entry_t                   desc;
+  logic                          desc_out_valid;
+  logic                          desc_out_ready;
+  desc_entry_t                   desc_out;
   logic                          block_retire_valid;
   block_id_t                     block_retire;
   logic                          staging_read;
@@ -708,6 +730,23 @@ module jm_capdma
       .staging_rdata     (staging_rdata)
   );
 
+  // Descriptor entries are queued between the copy engine and the host
+  // writer, so that the per-ring queue select does not gate a copy step.
+  jm_fifo #(
+      .T    (desc_entry_t),
+      .DEPTH(2)
+  ) u_desc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_valid),
+      .in_ready (desc_ready),
+      .in_data  (desc),
+      .out_valid(desc_out_valid),
+      .out_ready(desc_out_ready),
+      .out_data (desc_out),
+      .level    ()
+  );
+
   jm_capdma_host #(
       .CFG(CFG)
   ) u_host (
@@ -718,9 +757,9 @@ module jm_capdma
       .burst_valid       (burst_valid),
       .burst_ready       (burst_ready),
       .burst             (burst),
-      .desc_valid        (desc_valid),
-      .desc_ready        (desc_ready),
-      .desc              (desc),
+      .desc_valid        (desc_out_valid),
+      .desc_ready        (desc_out_ready),
+      .desc              (desc_out),
       .staging_read      (staging_read),
       .staging_read_addr (staging_read_addr),
       .staging_rdata     (staging_rdata),

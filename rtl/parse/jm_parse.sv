@@ -109,6 +109,7 @@ module jm_parse
   logic        [NP-1:0]                            desc_valid;
   lookup_req_t [NP-1:0]                            desc;
   stamp_t      [NP-1:0]                            desc_stamp;
+  logic        [NP-1:0]                            pipe_arriving;
   logic        [NP-1:0]                            pipe_busy;
   stamp_t      [NP-1:0]                            pipe_stamp;
   time_t       [NP-1:0]                            pipe_time;
@@ -126,6 +127,9 @@ module jm_parse
   logic        [NP-1:0]                            table_read;
   logic        [NP-1:0][       ID_W-1:0]           table_address;
   logic        [NP-1:0][     DESC_W-1:0]           table_data;
+  logic        [NP-1:0]                            address_valid_q;
+  logic        [NP-1:0][       ID_W-1:0]           address_q;
+  logic        [NP-1:0][     REQ_IW-1:0]           address_owner_q;
   logic        [NP-1:0]                            read_pending_q;
   logic        [NP-1:0][     REQ_IW-1:0]           read_owner_q;
   logic        [NP-1:0][     REQ_IW-1:0]           grant_index;
@@ -153,6 +157,7 @@ module jm_parse
         .desc_valid     (desc_valid[port]),
         .desc           (desc[port]),
         .desc_stamp     (desc_stamp[port]),
+        .arriving       (pipe_arriving[port]),
         .busy           (pipe_busy[port]),
         .busy_stamp     (pipe_stamp[port]),
         .busy_time      (pipe_time[port])
@@ -236,19 +241,29 @@ module jm_parse
         .we   (desc_valid[port]),
         .waddr(desc[port].packet.id[ID_W-1:0]),
         .wdata(desc[port]),
-        .re   (table_read[port]),
-        .raddr(table_address[port]),
+        .re   (address_valid_q[port]),
+        .raddr(address_q[port]),
         .rdata(table_data[port])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_pending_q[port] <= 1'b0;
-        read_owner_q[port]   <= '0;
+        address_valid_q[port] <= 1'b0;
+        address_owner_q[port] <= '0;
+        read_pending_q[port]  <= 1'b0;
+        read_owner_q[port]    <= '0;
       end else begin
-        read_pending_q[port] <= table_read[port];
-        read_owner_q[port]   <= grant_index[port];
+        address_valid_q[port] <= table_read[port];
+        address_owner_q[port] <= grant_index[port];
+        read_pending_q[port]  <= address_valid_q[port];
+        read_owner_q[port]    <= address_owner_q[port];
       end
+    end
+
+    // The read address is registered, because the slice pick and the read
+    // arbiter leave no time for the fan-out to the table macros.
+    always_ff @(posedge clk) begin
+      address_q[port] <= table_address[port];
     end
 
 `ifndef SYNTHESIS
@@ -282,6 +297,9 @@ module jm_parse
   slice_out_t [NS-1:0]                  slice_out_in;
   logic       [NS-1:0][OUT_LEVEL_W-1:0] slice_out_level;
   slice_out_t [NS-1:0]                  slice_out_head;
+  logic       [NS-1:0]                  slice_issue_q;
+  time_t      [NS-1:0]                  slice_issue_time_q;
+  stamp_t     [NS-1:0]                  slice_issue_stamp_q;
   logic       [NS-1:0]                  slice_pending_q;
   time_t      [NS-1:0]                  slice_pending_time_q;
   stamp_t     [NS-1:0]                  slice_pending_stamp_q;
@@ -314,7 +332,8 @@ module jm_parse
       for (int unsigned index = 0; index < NS; index++) begin
         table_request[port][index] = slice_pick_valid[index] && !slice_blocked[index]
             && (32'(slice_pick[index]) == port)
-            && ((32'(slice_out_level[index]) + 32'(slice_pending_q[index])) < OUT_DEPTH);
+            && ((32'(slice_out_level[index]) + 32'(slice_issue_q[index])
+            + 32'(slice_pending_q[index])) < OUT_DEPTH);
         slice_read_id[port][index] = queue_head[port][index].id;
         queue_pop[port][index] = table_grant[port][index];
       end
@@ -325,19 +344,23 @@ module jm_parse
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      slice_issue_q   <= '0;
       slice_pending_q <= '0;
       popped_time_q   <= '0;
       popped_stamp_q  <= '0;
     end else begin
       for (int unsigned index = 0; index < NS; index++) begin
-        slice_pending_q[index] <= 1'b0;
+        slice_issue_q[index]         <= 1'b0;
+        slice_pending_q[index]       <= slice_issue_q[index];
+        slice_pending_time_q[index]  <= slice_issue_time_q[index];
+        slice_pending_stamp_q[index] <= slice_issue_stamp_q[index];
         for (int unsigned port = 0; port < NP; port++) begin
           if (queue_pop[port][index]) begin
-            slice_pending_q[index]       <= 1'b1;
-            slice_pending_time_q[index]  <= queue_head[port][index].arrival_time;
-            slice_pending_stamp_q[index] <= queue_head[port][index].stamp;
-            popped_time_q[port][index]   <= queue_head[port][index].arrival_time;
-            popped_stamp_q[port][index]  <= queue_head[port][index].stamp;
+            slice_issue_q[index]        <= 1'b1;
+            slice_issue_time_q[index]   <= queue_head[port][index].arrival_time;
+            slice_issue_stamp_q[index]  <= queue_head[port][index].stamp;
+            popped_time_q[port][index]  <= queue_head[port][index].arrival_time;
+            popped_stamp_q[port][index] <= queue_head[port][index].stamp;
           end
         end
       end
@@ -431,8 +454,8 @@ module jm_parse
 
     // The packet is the leading field of the table word
     assign read_packet = table_data[port][DESC_W-1-:$bits(pkt_t)];
-    assign bypass_out_room[port] = (32'(bypass_out_level[port]) + 32'(read_pending_q[port]))
-        < OUT_DEPTH;
+    assign bypass_out_room[port] = (32'(bypass_out_level[port]) + 32'(address_valid_q[port])
+        + 32'(read_pending_q[port])) < OUT_DEPTH;
 
     jm_fifo #(
         .T    (pkt_t),
@@ -461,13 +484,24 @@ module jm_parse
   // Oldest packet per slice
   // ===========================================================================
 
-  // In age order: the slice output, a table read, the queue heads, then the
-  // parse pipelines. A hidden queue head is stood in for by the last entry
-  // taken from that queue, which is older.
+  // In age order: the slice output, table reads in flight, the queue heads,
+  // the parse pipelines, then frames ending now. A hidden queue head is stood
+  // in for by the last entry taken from that queue, which is older. The queue
+  // heads and pipelines are searched a cycle ahead. A packet that moves on
+  // in that cycle is then seen twice, which can only give an older time.
+  logic           scan_pipe_found_q;
+  time_t          scan_pipe_time_q;
+  logic  [NS-1:0] scan_queue_found_q;
+  time_t [NS-1:0] scan_queue_time_q;
+  logic           arriving_found;
+  time_t          arriving_time;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oldest_valid <= '0;
-      oldest_time  <= '0;
+      scan_pipe_found_q  <= 1'b0;
+      scan_pipe_time_q   <= '0;
+      scan_queue_found_q <= '0;
+      scan_queue_time_q  <= '0;
     end else begin
       logic   pipe_found;
       stamp_t pipe_best_stamp;
@@ -482,6 +516,8 @@ module jm_parse
           pipe_best_time  = pipe_time[port];
         end
       end
+      scan_pipe_found_q <= pipe_found || arriving_found;
+      scan_pipe_time_q  <= pipe_found ? pipe_best_time : arriving_time;
 
       for (int unsigned index = 0; index < NS; index++) begin
         logic   queue_found;
@@ -505,19 +541,48 @@ module jm_parse
             end
           end
         end
+        scan_queue_found_q[index] <= queue_found;
+        scan_queue_time_q[index]  <= queue_best_time;
+      end
+    end
+  end
 
+  // Frames ending now carry stamps that rise with the port number, so the
+  // lowest port is the oldest of them without a stamp compare.
+  always_comb begin
+    arriving_found = (pipe_arriving != '0);
+    arriving_time  = '0;
+    for (int unsigned port = NP; port > 0; port--) begin
+      if (pipe_arriving[port-1]) begin
+        arriving_time = frame_end[port-1].packet.arrival_time;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oldest_valid <= '0;
+      oldest_time  <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NS; index++) begin
         if (lookup_valid[index]) begin
           oldest_valid[index] <= 1'b1;
           oldest_time[index]  <= lookup[index].packet.arrival_time;
         end else if (slice_pending_q[index]) begin
           oldest_valid[index] <= 1'b1;
           oldest_time[index]  <= slice_pending_time_q[index];
-        end else if (queue_found) begin
+        end else if (slice_issue_q[index]) begin
           oldest_valid[index] <= 1'b1;
-          oldest_time[index]  <= queue_best_time;
+          oldest_time[index]  <= slice_issue_time_q[index];
+        end else if (scan_queue_found_q[index]) begin
+          oldest_valid[index] <= 1'b1;
+          oldest_time[index]  <= scan_queue_time_q[index];
+        end else if (scan_pipe_found_q) begin
+          oldest_valid[index] <= 1'b1;
+          oldest_time[index]  <= scan_pipe_time_q;
         end else begin
-          oldest_valid[index] <= pipe_found;
-          oldest_time[index]  <= pipe_best_time;
+          oldest_valid[index] <= arriving_found;
+          oldest_time[index]  <= arriving_time;
         end
       end
     end

@@ -23,7 +23,8 @@ module jm_parse_port
     output lookup_req_t               desc,
     output logic        [STAMP_W-1:0] desc_stamp,
 
-    // Oldest packet in the pipeline
+    // Oldest packet in the pipeline, and a frame end accepted now
+    output logic                arriving,
     output logic                busy,
     output logic  [STAMP_W-1:0] busy_stamp,
     output time_t               busy_time
@@ -466,10 +467,12 @@ module jm_parse_port
   // Oldest packet in flight
   // ===========================================================================
 
+  assign arriving   = frame_end_valid && frame_end.accepted;
+
   always_comb begin
     busy       = 1'b0;
-    busy_stamp = stamp;
-    busy_time  = frame_end.packet.arrival_time;
+    busy_stamp = s1_stamp_q;
+    busy_time  = s1_packet_q.arrival_time;
     if (s6_valid_q) begin
       busy       = 1'b1;
       busy_stamp = s6_stamp_q;
@@ -491,10 +494,6 @@ module jm_parse_port
       busy_stamp = s2_stamp_q;
       busy_time  = s2_packet_q.arrival_time;
     end else if (s1_valid_q) begin
-      busy       = 1'b1;
-      busy_stamp = s1_stamp_q;
-      busy_time  = s1_packet_q.arrival_time;
-    end else if (frame_end_valid && frame_end.accepted) begin
       busy = 1'b1;
     end
   end

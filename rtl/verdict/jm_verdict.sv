@@ -151,9 +151,17 @@ module jm_verdict
     entry_t                                             write_entry;
     logic   [                               SLOT_W-1:0] write_slot;
     logic                                               write_enable;
+    entry_t                                             write_entry_q;
+    logic   [                               SLOT_W-1:0] write_slot_q;
+    logic                                               write_enable_q;
+    seq_t                                               write_seq_q;
     logic   [                                  IDS-1:0] valid_q;
     seq_t                                               next_seq_q;
+    seq_t                                               after_seq_q;
+    logic                                               head_valid_q;
+    logic                                               head_valid_next;
     logic   [                               SLOT_W-1:0] read_slot;
+    logic   [                               SLOT_W-1:0] after_slot;
     logic                                               read_fire;
     logic                                               read_pending_q;
     logic   [                              STORE_W-1:0] read_word;
@@ -196,21 +204,50 @@ module jm_verdict
     // The slot is the sequence number modulo the pool size. At most one pool
     // of packets is outstanding per port, so slots never collide.
     assign write_enable = port_grant_valid[port];
-    assign write_slot = granted.packet.seq[SLOT_W-1:0];
-    assign read_slot = next_seq_q[SLOT_W-1:0];
+    assign write_slot   = granted.packet.seq[SLOT_W-1:0];
+
+    // Table write stage
+    // The granted verdict is registered before it reaches the slot bits and
+    // the table, so that the source select and the slot decode fall in
+    // separate cycles.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_enable_q <= 1'b0;
+      end else begin
+        write_enable_q <= write_enable;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      write_entry_q <= write_entry;
+      write_slot_q  <= write_slot;
+      write_seq_q   <= granted.packet.seq;
+    end
+    assign read_slot  = next_seq_q[SLOT_W-1:0];
+    assign after_slot = after_seq_q[SLOT_W-1:0];
 
     // Read the next packet in sequence when the output queue has room
-    assign read_fire = valid_q[read_slot]
-        && ((32'(out_level[port]) + 32'(read_pending_q)) < OUT_DEPTH);
+    assign read_fire  = head_valid_q && ((32'(out_level[port]) + 32'(read_pending_q)) < OUT_DEPTH);
+
+    // Head slot state for the next cycle
+    // The slot bits are looked up a cycle ahead, from the slot that will be
+    // the head, so that the wide slot select stays off the release path.
+    always_comb begin
+      if (read_fire) begin
+        head_valid_next = valid_q[after_slot] || (write_enable_q && (write_slot_q == after_slot));
+      end else begin
+        head_valid_next = head_valid_q || (write_enable_q && (write_slot_q == read_slot));
+      end
+    end
 
     jm_ram_1r1w #(
         .DEPTH(IDS),
         .WIDTH(STORE_W)
     ) u_table (
         .clk  (clk),
-        .we   (write_enable),
-        .waddr(write_slot),
-        .wdata(STORE_W'(write_entry)),
+        .we   (write_enable_q),
+        .waddr(write_slot_q),
+        .wdata(STORE_W'(write_entry_q)),
         .re   (read_fire),
         .raddr(read_slot),
         .rdata(read_word)
@@ -220,15 +257,19 @@ module jm_verdict
       if (!rst_n) begin
         valid_q        <= '0;
         next_seq_q     <= '0;
+        after_seq_q    <= seq_t'(1);
+        head_valid_q   <= 1'b0;
         read_pending_q <= 1'b0;
       end else begin
-        if (write_enable) begin
-          valid_q[write_slot] <= 1'b1;
+        if (write_enable_q) begin
+          valid_q[write_slot_q] <= 1'b1;
         end
         if (read_fire) begin
           valid_q[read_slot] <= 1'b0;
-          next_seq_q         <= next_seq_q + 1'b1;
+          next_seq_q         <= after_seq_q;
+          after_seq_q        <= after_seq_q + 1'b1;
         end
+        head_valid_q   <= head_valid_next;
         read_pending_q <= read_fire;
       end
     end
@@ -287,17 +328,21 @@ module jm_verdict
 
 `ifndef SYNTHESIS
     write_to_free_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) write_enable |-> !valid_q[write_slot])
-    else $error("%m: verdict for sequence %0d lands on an occupied slot", granted.packet.seq);
+    assert property (@(posedge clk) disable iff (!rst_n) write_enable_q |-> !valid_q[write_slot_q])
+    else $error("%m: verdict for sequence %0d lands on an occupied slot", write_seq_q);
 
     write_inside_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-        write_enable |-> (32'(seq_t'(granted.packet.seq - next_seq_q)) < IDS))
-    else $error("%m: sequence %0d outside the window at %0d", granted.packet.seq, next_seq_q);
+        write_enable_q |-> (32'(seq_t'(write_seq_q - next_seq_q)) < IDS))
+    else $error("%m: sequence %0d outside the window at %0d", write_seq_q, next_seq_q);
 
     output_never_overflows :
     assert property (@(posedge clk) disable iff (!rst_n) out_push[port] |-> out_ready)
     else $error("%m: outcome queue overflow");
+
+    head_valid_tracks_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) head_valid_q == valid_q[read_slot])
+    else $error("%m: head slot state out of step");
 
     released_in_sequence :
     assert property (@(posedge clk) disable iff (!rst_n) read_fire |=> (next_seq_q == $past(

@@ -26,6 +26,18 @@ module tb_capdma;
   localparam longint unsigned DATA_REGION = 64'h0000_0010_0000_0000;
   localparam longint unsigned DESC_REGION = 64'h0000_0020_0000_0000;
 
+  // Throughput phase: kept 1,500-byte frames at 200 Gb/s, which with their
+  // trailers and packed descriptors need 0.87 of the host write bus
+  localparam int unsigned RATE_FRAME_BYTES = 1500;
+  localparam int unsigned RATE_RINGS = 4;
+  localparam int unsigned RATE_WRITE_LATENCY = 480;
+  localparam int unsigned RATE_OFFERED_PERCENT = 87;
+  localparam int unsigned RATE_TARGET_PERCENT = 90;
+  localparam int unsigned RATE_WARMUP_CYCLES = 4000;
+  localparam int unsigned RATE_MEASURE_CYCLES = 30000;
+  localparam int unsigned RATE_DATA_LOG2 = 20;
+  localparam int unsigned RATE_DESC_LOG2 = 16;
+
   // ===========================================================================
   // Signals
   // ===========================================================================
@@ -34,7 +46,11 @@ module tb_capdma;
   logic                                 rst_n = 1'b0;
 
   block_cfg_t                           cfg;
+  // The host model writes the ring registers from the start-up sequence and
+  // from its clocked process, as software would.
+  /* verilator lint_off MULTIDRIVEN */
   ring_cfg_t        [           NR-1:0] ring_cfg;
+  /* verilator lint_on MULTIDRIVEN */
   ring_status_t     [           NR-1:0] ring_status;
   logic             [           NR-1:0] ring_irq;
   logic             [           NR-1:0] ring_irq_clear;
@@ -157,6 +173,11 @@ module tb_capdma;
   int unsigned     captures_sent = 0;
   int unsigned     reconfigs = 0;
   int unsigned     delivered_total = 0;
+  bit              rate_on = 1'b0;
+  bit              rate_measure = 1'b0;
+  int unsigned     rate_beats = 0;
+  int unsigned     rate_cycles = 0;
+  int unsigned     rate_offered = 0;
 
   // Host model state per ring
   longint unsigned host_data_read      [ NR];
@@ -374,8 +395,13 @@ module tb_capdma;
         open_burst.strb.push_back(wstrb);
         if (wlast != (open_burst.data.size() == open_beats)) fail("wlast misplaced");
         if (wlast) begin
-          open_burst.due  = cycle + 2 + $urandom_range(0, 120);
-          open_burst.resp = ($urandom_range(0, 199) == 0) ? 2'b10 : 2'b00;
+          if (rate_on) begin
+            open_burst.due  = cycle + RATE_WRITE_LATENCY;
+            open_burst.resp = 2'b00;
+          end else begin
+            open_burst.due  = cycle + 2 + $urandom_range(0, 120);
+            open_burst.resp = ($urandom_range(0, 199) == 0) ? 2'b10 : 2'b00;
+          end
           if (open_burst.resp != 2'b00) errors_injected++;
           waiting.push_back(open_burst);
           open_active = 1'b0;
@@ -393,7 +419,7 @@ module tb_capdma;
         for (int index = 0; index < waiting.size(); index++) begin
           if (waiting[index].due <= cycle) candidates.push_back(index);
         end
-        if (candidates.size() != 0 && $urandom_range(0, 3) != 0) begin
+        if (candidates.size() != 0 && (rate_on || $urandom_range(0, 3) != 0)) begin
           int pick;
           pick = candidates[$urandom_range(0, candidates.size()-1)];
           apply_burst(waiting[pick]);
@@ -404,9 +430,11 @@ module tb_capdma;
         end
       end
 
-      awready <= ($urandom_range(0, 3) != 0);
+      awready <= rate_on || ($urandom_range(0, 3) != 0);
       // Data is taken only once its address has been seen
-      if (aw_queue.size() == 0 && !open_active) begin
+      if (rate_on) begin
+        wready <= 1'b1;
+      end else if (aw_queue.size() == 0 && !open_active) begin
         wready <= 1'b0;
       end else if (cycle % 2000 < 1500) begin
         wready <= ($urandom_range(0, 4) != 0);
@@ -418,6 +446,14 @@ module tb_capdma;
 
   always @(posedge clk) begin
     if (rst_n && bus_error) errors_seen++;
+  end
+
+  // Write-data utilization: beats taken over cycles of the window
+  always @(posedge clk) begin
+    if (rst_n && rate_measure) begin
+      rate_cycles++;
+      if (wvalid && wready) rate_beats++;
+    end
   end
 
   // ===========================================================================
@@ -457,7 +493,7 @@ module tb_capdma;
         read_data_valid <= 1'b1;
         void'(reads.pop_front());
       end
-      read_ready <= ($urandom_range(0, 4) != 0);
+      read_ready <= rate_on || ($urandom_range(0, 4) != 0);
     end
   end
 
@@ -489,6 +525,43 @@ module tb_capdma;
 
   int unsigned capture_rate = 40;
   int unsigned free_cursor = 0;
+  int unsigned rate_credit = 0;
+  int unsigned rate_ring = 0;
+  int unsigned rate_id = 0;
+
+  // One whole frame as a capture request, with its expected record
+  task automatic offer_capture(int lane, int unsigned id, int unsigned length, int unsigned snap,
+                               int unsigned ring);
+    expect_t      item;
+    capture_req_t request;
+    trailer_t     trailer;
+    id_busy[id] = 1'b1;
+    generation[id]++;
+    for (int word = 0; word < 8; word++) trailer[32*word+:32] = $urandom();
+    trailer.globals[3]      = serial_next;
+    trailer.wire_length     = len_t'(length);
+    trailer.captured_length = len_t'(snap);
+    request.id              = pkt_id_t'(id);
+    request.first_cell      = cell_t'(id * 3);
+    request.cell_count      = CELL_IDX_W'((length + 255) / 256);
+    request.ring            = ring_t'(ring);
+    request.captured_length = len_t'(snap);
+    request.trailer         = trailer;
+    item.serial             = serial_next;
+    item.ring               = request.ring;
+    item.kind               = KIND_CAPTURE;
+    item.id                 = id;
+    item.generation         = generation[id];
+    item.captured_length    = snap;
+    item.size               = ((snap + 31) / 32) * 32 + 32;
+    item.payload            = {256'd0, trailer};
+    expected[serial_next]   = item;
+    submitted[item.ring]++;
+    serial_next++;
+    captures_sent++;
+    capture_valid[lane] <= 1'b1;
+    capture[lane]       <= request;
+  endtask
 
   function automatic int unsigned pick_ring();
     return $urandom_range(0, NR - 1);
@@ -511,6 +584,26 @@ module tb_capdma;
       capture_valid  <= '0;
       event_valid    <= '0;
       flow_end_valid <= 1'b0;
+
+      // Rate phase: a frame whenever the offered beats (record and a quarter
+      // of a descriptor beat, in hundredths) reach the bus share
+      if (rate_on) begin
+        rate_credit += RATE_OFFERED_PERCENT;
+        if (rate_credit >= ((RATE_FRAME_BYTES + 31) / 32 + 1) * 50 + 25) begin
+          bit found;
+          found = 1'b0;
+          for (int step = 0; step < IDS && !found; step++) begin
+            rate_id = (rate_id + 1) % IDS;
+            if (!id_busy[rate_id]) found = 1'b1;
+          end
+          if (!found) fail("rate phase: no free packet ID");
+          rate_credit -= ((RATE_FRAME_BYTES + 31) / 32 + 1) * 50 + 25;
+          offer_capture(0, rate_id, RATE_FRAME_BYTES, RATE_FRAME_BYTES, rate_ring);
+          rate_ring = (rate_ring + 1) % RATE_RINGS;
+          if (rate_measure) rate_offered++;
+        end
+      end
+
       if (traffic_on) begin
         for (int lane = 0; lane < CAPTURE_LANES; lane++) begin
           if ($urandom_range(0, 99) < capture_rate) begin
@@ -707,6 +800,73 @@ module tb_capdma;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog: cycle limit reached");
   end
 
+  // Throughput: large rings, prompt host, kept 1,500-byte frames at the
+  // target rate, utilization over a window after the warm-up
+  task automatic run_rate_phase();
+    int unsigned full_before;
+    int unsigned overload_before;
+    int unsigned full_after;
+    int unsigned overload_after;
+    real         utilization;
+    real         offered;
+    for (int ring = 0; ring < RATE_RINGS; ring++) begin
+      draining[ring] = 1'b0;
+      ring_cfg[ring].enable <= 1'b0;
+    end
+    @(posedge clk);
+    for (int step = 0; step < 50000; step++) begin
+      bit idle;
+      @(posedge clk);
+      idle = 1'b1;
+      for (int ring = 0; ring < RATE_RINGS; ring++) idle &= ring_status[ring].idle;
+      if (idle) break;
+    end
+    for (int ring = 0; ring < RATE_RINGS; ring++) begin
+      if (!ring_status[ring].idle) fail($sformatf("rate phase: ring %0d not idle", ring));
+      draining[ring] = 1'b0;
+      configure_ring(ring);
+      ring_cfg[ring].data_size_log2 <= 5'(RATE_DATA_LOG2);
+      ring_cfg[ring].desc_size_log2 <= 5'(RATE_DESC_LOG2);
+      // Areas that the random phase never used, so no old descriptor shows
+      ring_cfg[ring].data_base <= DATA_REGION + (longint'(ring) << 24) + (64'd8 << 20);
+      ring_cfg[ring].desc_base <= DESC_REGION + (longint'(ring) << 20) + (64'd8 << 16);
+      consume_rate[ring] = 100;
+    end
+    @(posedge clk);
+    for (int ring = 0; ring < RATE_RINGS; ring++) ring_cfg[ring].enable <= 1'b1;
+    repeat (10) @(posedge clk);
+
+    full_before = 0;
+    overload_before = 0;
+    for (int ring = 0; ring < RATE_RINGS; ring++) begin
+      full_before += counted[ring][1];
+      overload_before += counted[ring][2];
+    end
+    rate_on = 1'b1;
+    repeat (RATE_WARMUP_CYCLES) @(posedge clk);
+    rate_measure = 1'b1;
+    repeat (RATE_MEASURE_CYCLES) @(posedge clk);
+    rate_measure = 1'b0;
+    rate_on = 1'b0;
+    repeat (4 * RATE_WRITE_LATENCY) @(posedge clk);
+    full_after = 0;
+    overload_after = 0;
+    for (int ring = 0; ring < RATE_RINGS; ring++) begin
+      full_after += counted[ring][1];
+      overload_after += counted[ring][2];
+    end
+
+    utilization = 100.0 * real'(rate_beats) / real'(rate_cycles);
+    offered = real'(rate_offered) * real'(((RATE_FRAME_BYTES + 31) / 32 + 1) * 50 + 25)
+        / real'(rate_cycles);
+    $display(
+        "capdma rate: %0d frames offered in %0d cycles (%0.1f %% of the bus), %0d W beats, %0d full, %0d overload",
+        rate_offered, rate_cycles, offered, rate_beats, full_after - full_before,
+        overload_after - overload_before);
+    $display("TARGET capture_utilization %0.1f %% %s", utilization,
+             (utilization >= real'(RATE_TARGET_PERCENT)) ? "met" : "missed");
+  endtask
+
   initial begin
     process::self().srandom(SEED);
     cfg                   = '0;
@@ -734,6 +894,8 @@ module tb_capdma;
     // Drain: fast consumers, then disable every ring and wait for idle
     for (int ring = 0; ring < NR; ring++) consume_rate[ring] = 100;
     repeat (20000) @(posedge clk);
+
+    run_rate_phase();
     for (int ring = 0; ring < NR; ring++) ring_cfg[ring].enable <= 1'b0;
     for (int ring = 0; ring < NR; ring++) draining[ring] = 1'b0;
     wait (ring_status[0].idle);
