@@ -1,1 +1,2 @@
+rtl/dispatch/jm_dispatch_slice.sv
 rtl/dispatch/jm_dispatch.sv

@@ -1,1 +1,5 @@
+rtl/flowctx/jm_flowctx_pkg.sv
+rtl/flowctx/jm_flowctx_fill.sv
+rtl/flowctx/jm_flowctx_mem.sv
+rtl/flowctx/jm_flowctx_slice.sv
 rtl/flowctx/jm_flowctx.sv

@@ -1,0 +1,1185 @@
+// =============================================================================
+// tb_flowctx.sv : flow cache and dispatch against a reordering memory
+// =============================================================================
+
+module tb_flowctx;
+
+  import jm_pkg::*;
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  // A small cache so that many flows meet on few sets; JM_CFG_FULL and
+  // JM_CFG_PROOF are built with +define+TB_FULL and +define+TB_PROOF.
+`ifdef TB_FULL
+  localparam jm_cfg_t CFG = JM_CFG_FULL;
+`elsif TB_PROOF
+  localparam jm_cfg_t CFG = JM_CFG_PROOF;
+`else
+  localparam jm_cfg_t CFG = '{
+      num_ports            : 4,
+      num_cells            : 64,
+      num_banks            : 16,
+      ids_per_port         : 16,
+      max_cells_per_packet : 38,
+      num_engines          : 2,
+      threads_per_engine   : 4,
+      tcam_entries         : 8,
+      num_slices           : 2,
+      sets_per_slice       : 2,
+      lines_per_set        : 4,
+      fill_entries         : 8,
+      writeback_entries    : 4,
+      num_rings            : 2,
+      staging_blocks       : 4,
+      max_bursts           : 4,
+      call_depth           : 4,
+      min_frame_bytes      : 60,
+      max_frame_bytes      : 9600,
+      num_classes          : 16
+  };
+`endif
+
+  localparam int unsigned NS = CFG.num_slices;
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned NE = CFG.num_engines;
+  localparam int unsigned THREADS = CFG.threads_per_engine;
+  localparam int unsigned IDS = CFG.ids_per_port;
+  localparam int unsigned SLICE_BITS = (NS > 1) ? $clog2(NS) : 0;
+  localparam int unsigned SET_BITS = $clog2(CFG.sets_per_slice);
+  localparam int unsigned TABLE_LOG2 = 16;
+  localparam int unsigned BUCKETS = 1 << (TABLE_LOG2 - 1);
+  localparam logic [63:0] TABLE_BASE = 64'h0000_0012_3400_0000;
+  localparam logic [47:0] TIMEOUT = 48'd6000;
+  localparam int unsigned TIME_STEP = 2;
+
+  // Flows: hot flows share few sets, cold flows come back after their timeout
+  localparam int unsigned FLOWS = 40;
+  localparam int unsigned COLD_FLOWS = 8;
+  localparam int unsigned HIGH_BUCKET_VALUES = 6;
+
+  localparam int unsigned RANDOM_CYCLES = 60000;
+  localparam int unsigned OFFSET_CYCLES = 6000;
+  localparam int unsigned SCAN_CYCLES = 20000;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned STALL_LIMIT = 20000;
+  localparam int unsigned SEED = 32'h5eed_0001;
+
+  // ===========================================================================
+  // Clock, reset, time
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  time_t block_time;
+  longint unsigned cycle;
+
+  int unsigned time_step = TIME_STEP;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_time <= 64'd1000;
+      cycle      <= 0;
+    end else begin
+      block_time <= block_time + time_step;
+      cycle      <= cycle + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  block_cfg_t                             cfg;
+  class_start_t     [CFG.num_classes-1:0] class_start;
+  logic                                   table_clear;
+  logic                                   cache_flush;
+  logic                                   clear_busy;
+  logic                                   clear_done;
+  logic                                   flush_busy;
+  logic                                   flush_done;
+  logic             [             NS-1:0] lookup_valid;
+  logic             [             NS-1:0] lookup_ready;
+  lookup_req_t      [             NS-1:0] lookup;
+  logic             [             NS-1:0] oldest_valid;
+  time_t            [             NS-1:0] oldest_time;
+  logic             [             NS-1:0] result_valid;
+  logic             [             NS-1:0] result_ready;
+  lookup_resp_t     [             NS-1:0] result;
+  logic             [             NS-1:0] line_event_valid;
+  logic             [             NS-1:0] line_event_ready;
+  line_event_t      [             NS-1:0] line_event;
+  logic             [             NS-1:0] context_req_valid;
+  logic             [             NS-1:0] context_req_ready;
+  context_req_t     [             NS-1:0] context_req;
+  logic             [             NS-1:0] context_resp_valid;
+  context_resp_t    [             NS-1:0] context_resp;
+  logic             [             NS-1:0] context_write_valid;
+  logic             [             NS-1:0] context_write_ready;
+  context_write_t   [             NS-1:0] context_write;
+  logic                                   flow_end_valid;
+  logic                                   flow_end_ready;
+  flow_end_record_t                       flow_end;
+  slice_stats_t     [             NS-1:0] slice_stats;
+  logic                                   bus_error;
+  logic             [             NP-1:0] bypass_valid;
+  logic             [             NP-1:0] bypass_ready;
+  pkt_t             [             NP-1:0] bypass;
+  logic             [             NE-1:0] handoff_valid;
+  logic             [             NE-1:0] handoff_ready;
+  handoff_t         [             NE-1:0] handoff;
+  logic             [             NE-1:0] retire_valid;
+  logic             [             NE-1:0] retire_ready;
+  retire_t          [             NE-1:0] retire;
+  logic                                   error_valid;
+  logic                                   error_ready;
+  verdict_msg_t                           error;
+  logic                                   stat_fill_error;
+  logic                                   stat_no_flow;
+
+  logic             [       MEM_ID_W-1:0] awid;
+  logic             [     AXI_ADDR_W-1:0] awaddr;
+  logic             [                7:0] awlen;
+  logic             [                2:0] awsize;
+  logic             [                1:0] awburst;
+  logic                                   awvalid;
+  logic                                   awready;
+  logic             [     AXI_DATA_W-1:0] wdata;
+  logic             [   AXI_DATA_W/8-1:0] wstrb;
+  logic                                   wlast;
+  logic                                   wvalid;
+  logic                                   wready;
+  logic             [       MEM_ID_W-1:0] bid;
+  logic             [                1:0] bresp;
+  logic                                   bvalid;
+  logic                                   bready;
+  logic             [       MEM_ID_W-1:0] arid;
+  logic             [     AXI_ADDR_W-1:0] araddr;
+  logic             [                7:0] arlen;
+  logic             [                2:0] arsize;
+  logic             [                1:0] arburst;
+  logic                                   arvalid;
+  logic                                   arready;
+  logic             [       MEM_ID_W-1:0] rid;
+  logic             [     AXI_DATA_W-1:0] rdata;
+  logic             [                1:0] rresp;
+  logic                                   rlast;
+  logic                                   rvalid;
+  logic                                   rready;
+
+  jm_flowctx #(
+      .CFG(CFG)
+  ) u_flowctx (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .class_start        (class_start),
+      .block_time         (block_time),
+      .table_clear        (table_clear),
+      .cache_flush        (cache_flush),
+      .clear_busy         (clear_busy),
+      .clear_done         (clear_done),
+      .flush_busy         (flush_busy),
+      .flush_done         (flush_done),
+      .lookup_valid       (lookup_valid),
+      .lookup_ready       (lookup_ready),
+      .lookup             (lookup),
+      .oldest_valid       (oldest_valid),
+      .oldest_time        (oldest_time),
+      .result_valid       (result_valid),
+      .result_ready       (result_ready),
+      .result             (result),
+      .line_event_valid   (line_event_valid),
+      .line_event_ready   (line_event_ready),
+      .line_event         (line_event),
+      .context_req_valid  (context_req_valid),
+      .context_req_ready  (context_req_ready),
+      .context_req        (context_req),
+      .context_resp_valid (context_resp_valid),
+      .context_resp       (context_resp),
+      .context_write_valid(context_write_valid),
+      .context_write_ready(context_write_ready),
+      .context_write      (context_write),
+      .flow_end_valid     (flow_end_valid),
+      .flow_end_ready     (flow_end_ready),
+      .flow_end           (flow_end),
+      .m_mem_awid         (awid),
+      .m_mem_awaddr       (awaddr),
+      .m_mem_awlen        (awlen),
+      .m_mem_awsize       (awsize),
+      .m_mem_awburst      (awburst),
+      .m_mem_awvalid      (awvalid),
+      .m_mem_awready      (awready),
+      .m_mem_wdata        (wdata),
+      .m_mem_wstrb        (wstrb),
+      .m_mem_wlast        (wlast),
+      .m_mem_wvalid       (wvalid),
+      .m_mem_wready       (wready),
+      .m_mem_bid          (bid),
+      .m_mem_bresp        (bresp),
+      .m_mem_bvalid       (bvalid),
+      .m_mem_bready       (bready),
+      .m_mem_arid         (arid),
+      .m_mem_araddr       (araddr),
+      .m_mem_arlen        (arlen),
+      .m_mem_arsize       (arsize),
+      .m_mem_arburst      (arburst),
+      .m_mem_arvalid      (arvalid),
+      .m_mem_arready      (arready),
+      .m_mem_rid          (rid),
+      .m_mem_rdata        (rdata),
+      .m_mem_rresp        (rresp),
+      .m_mem_rlast        (rlast),
+      .m_mem_rvalid       (rvalid),
+      .m_mem_rready       (rready),
+      .stats              (slice_stats),
+      .bus_error          (bus_error)
+  );
+
+  jm_dispatch #(
+      .CFG(CFG)
+  ) u_dispatch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .lookup_valid       (result_valid),
+      .lookup_ready       (result_ready),
+      .lookup             (result),
+      .line_event_valid   (line_event_valid),
+      .line_event_ready   (line_event_ready),
+      .line_event         (line_event),
+      .bypass_valid       (bypass_valid),
+      .bypass_ready       (bypass_ready),
+      .bypass             (bypass),
+      .context_req_valid  (context_req_valid),
+      .context_req_ready  (context_req_ready),
+      .context_req        (context_req),
+      .context_resp_valid (context_resp_valid),
+      .context_resp       (context_resp),
+      .context_write_valid(context_write_valid),
+      .context_write_ready(context_write_ready),
+      .context_write      (context_write),
+      .handoff_valid      (handoff_valid),
+      .handoff_ready      (handoff_ready),
+      .handoff            (handoff),
+      .retire_valid       (retire_valid),
+      .retire_ready       (retire_ready),
+      .retire             (retire),
+      .error_valid        (error_valid),
+      .error_ready        (error_ready),
+      .error              (error),
+      .stat_fill_error    (stat_fill_error),
+      .stat_no_flow       (stat_no_flow)
+  );
+
+  // ===========================================================================
+  // Failure reporting
+  // ===========================================================================
+
+  int unsigned errors = 0;
+
+  function automatic void fail(string reason);
+    if (errors == 0) begin
+      $display("FAIL: %s (cycle %0d)", reason, cycle);
+    end
+    errors++;
+  endfunction
+
+  // ===========================================================================
+  // Flow memory model
+  // ===========================================================================
+
+  // Beats never written read as garbage in which every record looks valid.
+  // Reads return whole bursts in any order between IDs after a random delay,
+  // and writes land in memory only when their response is sent.
+  logic [AXI_DATA_W-1:0] memory[logic [63:0]];
+  int unsigned read_error_percent = 0;
+  int unsigned write_error_percent = 0;
+  int unsigned max_latency = 60;
+  int unsigned reads_failed = 0;
+  int unsigned writes_failed = 0;
+  int unsigned clear_writes = 0;
+
+  function automatic logic [AXI_DATA_W-1:0] garbage(logic [63:0] address);
+    logic [AXI_DATA_W-1:0] beat;
+    logic [63:0] mix;
+    mix = address ^ 64'h9e37_79b9_7f4a_7c15;
+    for (int word = 0; word < AXI_DATA_W / 64; word++) begin
+      mix = mix * 64'h5851_f42d_4c95_7f2d + 64'h1405_7b7e_f767_814f;
+      beat[word*64+:64] = mix ^ (mix >> 29);
+    end
+    if (address[6]) begin
+      beat[AXI_DATA_W-1] = 1'b1;
+    end
+    return beat;
+  endfunction
+
+  function automatic logic [AXI_DATA_W-1:0] read_beat(logic [63:0] address);
+    if (memory.exists(address)) begin
+      return memory[address];
+    end
+    return garbage(address);
+  endfunction
+
+  typedef struct {
+    logic [MEM_ID_W-1:0] id;
+    logic [63:0]         address;
+    longint unsigned     due;
+  } read_req_t;
+
+  typedef struct {
+    logic [MEM_ID_W-1:0]   id;
+    logic [63:0]           address;
+    int unsigned           beats;
+    logic [AXI_DATA_W-1:0] data[$];
+    longint unsigned       due;
+    logic                  failed;
+  } write_req_t;
+
+  read_req_t  reads_waiting[$];
+  write_req_t writes_open  [$];
+  write_req_t writes_done  [$];
+  typedef logic [AXI_DATA_W-1:0] beats_t[$];
+  beats_t                     write_bursts        [$];
+  beats_t                     write_beats;
+  read_req_t                  burst;
+  logic                       burst_active = 1'b0;
+  int unsigned                burst_beat;
+  logic                       burst_failed;
+  logic        [MEM_ID_W-1:0] ids_reading         [$];
+
+  always @(posedge clk or negedge rst_n) begin
+    read_req_t   request;
+    write_req_t  write_req;
+    int unsigned pick;
+    if (!rst_n) begin
+      arready <= 1'b0;
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      rvalid  <= 1'b0;
+      bvalid  <= 1'b0;
+    end else begin
+
+      // Read addresses
+      if (arvalid && arready) begin
+        if (arlen != 8'd3 || arsize != 3'd6 || arburst != 2'b01) begin
+          fail("fill burst is not four 64-byte beats");
+        end
+        if (araddr[7:0] != 8'd0) begin
+          fail("fill address not bucket aligned");
+        end
+        foreach (ids_reading[index]) begin
+          if (ids_reading[index] == arid) begin
+            fail("read ID reused while outstanding");
+          end
+        end
+        ids_reading.push_back(arid);
+        request.id      = arid;
+        request.address = araddr;
+        request.due     = cycle + 1 + $urandom_range(max_latency);
+        reads_waiting.push_back(request);
+      end
+      arready <= ($urandom_range(99) < 80);
+
+      // Read data, one whole burst at a time
+      if (rvalid && rready) begin
+        burst_beat++;
+        if (rlast) begin
+          rvalid <= 1'b0;
+          burst_active = 1'b0;
+          foreach (ids_reading[index]) begin
+            if (ids_reading[index] == rid) begin
+              ids_reading.delete(index);
+              break;
+            end
+          end
+        end
+      end
+      if (!burst_active) begin
+        pick = reads_waiting.size();
+        for (int index = 0; index < reads_waiting.size(); index++) begin
+          if (reads_waiting[index].due <= cycle && (pick == reads_waiting.size() || $urandom_range(
+                  1
+              ) == 1)) begin
+            pick = index;
+          end
+        end
+        if (pick < reads_waiting.size() && $urandom_range(3) != 0) begin
+          burst = reads_waiting[pick];
+          reads_waiting.delete(pick);
+          burst_active = 1'b1;
+          burst_beat   = 0;
+          burst_failed = ($urandom_range(99) < read_error_percent);
+          if (burst_failed) begin
+            reads_failed++;
+          end
+        end
+      end
+      if (burst_active && !(rvalid && !rready) && !(rvalid && rready && rlast)) begin
+        rvalid <= 1'b1;
+        rid    <= burst.id;
+        rdata  <= read_beat(burst.address + 64'(burst_beat * 64));
+        rresp  <= burst_failed ? 2'b10 : 2'b00;
+        rlast  <= (burst_beat == 3);
+      end
+
+      // Write addresses and data
+      if (awvalid && awready) begin
+        if (awsize != 3'd6 || awburst != 2'b01) begin
+          fail("write burst size or type");
+        end
+        write_req.id      = awid;
+        write_req.address = awaddr;
+        write_req.beats   = int'(awlen) + 1;
+        write_req.data    = {};
+        write_req.due     = 0;
+        write_req.failed  = 1'b0;
+        writes_open.push_back(write_req);
+        if (awid[MEM_ID_W-1]) begin
+          clear_writes++;
+          if (awlen != 8'd3 || awaddr[7:0] != 8'd0) begin
+            fail("clear burst is not one bucket");
+          end
+        end else if (awlen != 8'd1 || awaddr[6:0] != 7'd0) begin
+          fail("write-back is not one aligned record");
+        end
+      end
+      awready <= ($urandom_range(99) < 80);
+      if (wvalid && wready) begin
+        if (wstrb != '1) begin
+          fail("partial write strobe");
+        end
+        write_beats.push_back(wdata);
+        if (wlast) begin
+          write_bursts.push_back(write_beats);
+          write_beats = {};
+        end
+      end
+      while (writes_open.size() != 0 && write_bursts.size() != 0) begin
+        write_req = writes_open.pop_front();
+        write_req.data = write_bursts.pop_front();
+        if (write_req.data.size() != write_req.beats) begin
+          fail("write burst length differs from its address");
+        end
+        write_req.due    = cycle + 1 + $urandom_range(max_latency);
+        write_req.failed = !write_req.id[MEM_ID_W-1] && ($urandom_range(99) < write_error_percent);
+        writes_done.push_back(write_req);
+      end
+      wready <= ($urandom_range(99) < 85);
+
+      // Write responses in any order; the data lands as the response goes
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+      end
+      if (!bvalid || bready) begin
+        pick = writes_done.size();
+        for (int index = 0; index < writes_done.size(); index++) begin
+          if (writes_done[index].due <= cycle && (pick == writes_done.size() || $urandom_range(
+                  1
+              ) == 1)) begin
+            pick = index;
+          end
+        end
+        if (pick < writes_done.size()) begin
+          write_req = writes_done[pick];
+          writes_done.delete(pick);
+          for (int beat = 0; beat < write_req.beats; beat++) begin
+            memory[write_req.address+64'(beat*64)] = write_req.data[beat];
+          end
+          if (write_req.failed) begin
+            writes_failed++;
+          end
+          bvalid <= 1'b1;
+          bid    <= write_req.id;
+          bresp  <= write_req.failed ? 2'b10 : 2'b00;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Flows and the table model
+  // ===========================================================================
+
+  typedef struct {
+    flow_key_t   key;
+    logic [31:0] hash;
+    logic        cold;
+    logic        context_valid;
+    reg_t        f0;
+    time_t       last_seen;
+    logic        maybe_lost;
+    logic        ended_valid;
+    reg_t        ended_f0;
+    time_t       ended_last_seen;
+    int unsigned in_flight;
+    seq_t        last_seq;
+    logic        seq_seen;
+  } flow_t;
+
+  flow_t flows[FLOWS];
+
+  function automatic int flow_of_key(flow_key_t key);
+    for (int flow = 0; flow < FLOWS; flow ++) begin
+      if (flows[flow].key == key) begin
+        return flow;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic logic model_expired(time_t now, time_t last_seen);
+    return (now - last_seen) > {16'd0, TIMEOUT};
+  endfunction
+
+  // Packets in flight, by packet ID
+  typedef struct {
+    logic     busy;
+    int flow;
+    pkt_t     packet;
+    logic     waited_fill;
+  } packet_slot_t;
+
+  packet_slot_t packets      [NP*IDS];
+  int unsigned  free_ids     [     $];
+  pkt_t         slice_queue  [    NS] [$];
+  pkt_t         port_queue   [    NP] [$];
+  seq_t         next_seq = 0;
+
+  function automatic int id_slot(pkt_id_t id);
+    return int'(id[LOCAL_ID_W+:PORT_W]) * IDS + int'(id[LOCAL_ID_W-1:0]);
+  endfunction
+
+  function automatic pkt_id_t slot_id(int slot);
+    pkt_id_t id;
+    id = '0;
+    id[LOCAL_ID_W+:PORT_W] = PORT_W'(slot / IDS);
+    id[LOCAL_ID_W-1:0] = LOCAL_ID_W'(slot % IDS);
+    return id;
+  endfunction
+
+  // Builds a packet of a flow, or without a flow when flow < 0
+  function automatic void new_packet(int flow);
+    pkt_t packet;
+    int   slot;
+    int   index;
+    if (free_ids.size() == 0) begin
+      return;
+    end
+    index = $urandom_range(free_ids.size() - 1);
+    slot  = free_ids[index];
+    free_ids.delete(index);
+    packet                     = '0;
+    packet.id                  = slot_id(slot);
+    packet.seq                 = next_seq;
+    packet.length              = 14'd64;
+    packet.arrival_time        = block_time;
+    packet.mac_time            = block_time;
+    packet.parse.flow_valid    = (flow >= 0);
+    packet.parse.flow_class.l3 = L3_IPV4;
+    packet.parse.flow_class.l4 = l4_type_e'(2'($urandom_range(3)));
+    next_seq++;
+    packets[slot].busy        = 1'b1;
+    packets[slot].flow        = flow;
+    packets[slot].waited_fill = 1'b0;
+    if (flow >= 0) begin
+      packet.parse.table_hash = flows[flow].hash;
+      packets[slot].packet    = packet;
+      flows[flow].in_flight++;
+      slice_queue[int'(flows[flow].hash)%NS].push_back(packet);
+    end else begin
+      packets[slot].packet = packet;
+      port_queue[int'(packet.id[LOCAL_ID_W+:PORT_W])].push_back(packet);
+    end
+  endfunction
+
+  function automatic void free_packet(int slot);
+    packets[slot].busy = 1'b0;
+    free_ids.push_back(slot);
+  endfunction
+
+  // ===========================================================================
+  // Packet sources
+  // ===========================================================================
+
+  always_comb begin
+    for (int slice = 0; slice < NS; slice++) begin
+      lookup_valid[slice] = (slice_queue[slice].size() != 0);
+      lookup[slice]       = '0;
+      oldest_valid[slice] = (slice_queue[slice].size() != 0);
+      oldest_time[slice]  = '0;
+      if (slice_queue[slice].size() != 0) begin
+        lookup[slice].packet = slice_queue[slice][0];
+        lookup[slice].key    = flows[packets[id_slot(slice_queue[slice][0].id)].flow].key;
+        oldest_time[slice]   = slice_queue[slice][0].arrival_time;
+      end
+    end
+    for (int port = 0; port < NP; port++) begin
+      bypass_valid[port] = (port_queue[port].size() != 0);
+      bypass[port]       = (port_queue[port].size() != 0) ? port_queue[port][0] : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slice = 0; slice < NS; slice++) begin
+        if (lookup_valid[slice] && lookup_ready[slice]) begin
+          void'(slice_queue[slice].pop_front());
+        end
+      end
+      for (int port = 0; port < NP; port++) begin
+        if (bypass_valid[port] && bypass_ready[port]) begin
+          void'(port_queue[port].pop_front());
+        end
+      end
+    end
+  end
+
+  // Packets that waited for a fill, seen between the units
+  int unsigned waited_fill_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slice = 0; slice < NS; slice++) begin
+        if (result_valid[slice] && result_ready[slice] && !result[slice].line_valid) begin
+          packets[id_slot(result[slice].packet.id)].waited_fill = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Engine model
+  // ===========================================================================
+
+  typedef struct {
+    handoff_t        work;
+    longint unsigned done;
+  } thread_t;
+
+  thread_t         running              [NE][$];
+  int unsigned     hold_min = 1;
+  int unsigned     hold_max = 40;
+  int unsigned     handoffs = 0;
+  int unsigned     retirements = 0;
+  int unsigned     new_flows = 0;
+  int unsigned     continued = 0;
+  int unsigned     aged_during_fill = 0;
+  int unsigned     transients = 0;
+  longint unsigned last_progress = 0;
+
+  always_comb begin
+    for (int engine = 0; engine < NE; engine++) begin
+      handoff_ready[engine] = (running[engine].size() < THREADS);
+    end
+  end
+
+  task automatic check_handoff(handoff_t work);
+    int        slot;
+    int        flow;
+    logic      expired;
+    flow_ctx_t fresh;
+    slot = id_slot(work.packet.id);
+    if (!packets[slot].busy) begin
+      fail("hand-off of a packet not in flight");
+      return;
+    end
+    flow = packets[slot].flow;
+    if (!work.has_flow) begin
+      if (flow >= 0 || work.flow != '0) begin
+        fail("packet without a flow handed off with a context");
+      end
+      return;
+    end
+    if (flow < 0) begin
+      fail("bypass packet handed off with a flow");
+      return;
+    end
+
+    // Flow order
+    if (flows[flow].seq_seen && (work.packet.seq - flows[flow].last_seq) >= 16'h8000) begin
+      fail($sformatf("flow %0d handed off out of order", flow));
+    end
+    flows[flow].seq_seen = 1'b1;
+    flows[flow].last_seq = work.packet.seq;
+
+    // Context against the model
+    fresh = '0;
+    fresh.state = class_start[work.packet.parse.flow_class[9:6]].new_flow.state;
+    fresh.channel = class_start[work.packet.parse.flow_class[9:6]].new_flow.channel;
+    fresh.timeout = TIMEOUT;
+    expired = flows[flow].context_valid &&
+        model_expired(work.packet.arrival_time, flows[flow].last_seen);
+    if (work.flow.new_flow) begin
+      new_flows++;
+      if (flows[flow].context_valid && !expired && !flows[flow].maybe_lost) begin
+        fail($sformatf(
+             "flow %0d restarted while its context was live (F0 %0d)", flow, flows[flow].f0));
+      end
+      if (work.flow.ctx != fresh) begin
+        fail($sformatf("flow %0d new context is not the class new-flow frame", flow));
+      end
+      if (flows[flow].context_valid) begin
+        flows[flow].ended_valid     = 1'b1;
+        flows[flow].ended_f0        = flows[flow].f0;
+        flows[flow].ended_last_seen = flows[flow].last_seen;
+      end
+      if (expired && packets[slot].waited_fill) begin
+        aged_during_fill++;
+      end
+    end else begin
+      continued++;
+      if (!flows[flow].context_valid) begin
+        fail($sformatf("flow %0d continued a context that does not exist", flow));
+      end else if (expired) begin
+        fail($sformatf("flow %0d continued an expired context", flow));
+      end else if (work.flow.ctx.regs[0] != flows[flow].f0) begin
+        fail($sformatf(
+             "flow %0d saw F0 %0d, its predecessor wrote %0d",
+             flow,
+             work.flow.ctx.regs[0],
+             flows[flow].f0
+             ));
+      end
+    end
+    if (work.flow.transient) begin
+      transients++;
+    end
+    if (work.flow.flow_index[FLOW_INDEX_W-1:1]
+        != (flows[flow].hash[TABLE_LOG2-2:0] & ((1 << (TABLE_LOG2 - 1)) - 1))) begin
+      fail("flow index is not in the flow's bucket");
+    end
+  endtask
+
+  task automatic apply_retire(handoff_t work);
+    int slot;
+    int flow;
+    slot = id_slot(work.packet.id);
+    flow = packets[slot].flow;
+    if (work.has_flow) begin
+      flows[flow].context_valid = 1'b1;
+      flows[flow].f0            = work.flow.ctx.regs[0] + 1;
+      flows[flow].last_seen     = work.packet.arrival_time;
+      flows[flow].maybe_lost    = work.flow.transient;
+      flows[flow].in_flight--;
+    end
+    free_packet(slot);
+  endtask
+
+  int unsigned presented[NE];
+
+  always @(posedge clk or negedge rst_n) begin
+    thread_t thread;
+    logic    holding;
+    if (!rst_n) begin
+      retire_valid <= '0;
+    end else begin
+      for (int engine = 0; engine < NE; engine++) begin
+        holding = retire_valid[engine] && !retire_ready[engine];
+        if (retire_valid[engine] && retire_ready[engine]) begin
+          apply_retire(running[engine][presented[engine]].work);
+          running[engine].delete(presented[engine]);
+          retirements++;
+          last_progress = cycle;
+        end
+        if (handoff_valid[engine] && handoff_ready[engine]) begin
+          check_handoff(handoff[engine]);
+          thread.work = handoff[engine];
+          thread.done = cycle + $urandom_range(hold_max, hold_min);
+          running[engine].push_back(thread);
+          handoffs++;
+          last_progress = cycle;
+        end
+        if (!holding) begin
+          retire_valid[engine] <= 1'b0;
+          for (int index = 0; index < running[engine].size(); index++) begin
+            if (running[engine][index].done <= cycle) begin
+              thread            = running[engine][index];
+              presented[engine] = index;
+              retire_valid[engine]       <= 1'b1;
+              retire[engine].has_flow    <= thread.work.has_flow;
+              retire[engine].line        <= thread.work.line;
+              retire[engine].last_seen   <= thread.work.packet.arrival_time;
+              retire[engine].ctx         <= thread.work.flow.ctx;
+              retire[engine].ctx.regs[0] <= thread.work.flow.ctx.regs[0] + 1;
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Error verdicts and flow-end records
+  // ===========================================================================
+
+  int unsigned fill_error_verdicts = 0;
+  int unsigned flow_end_records[3] = '{0, 0, 0};
+
+  always @(posedge clk or negedge rst_n) begin
+    int   slot;
+    int   flow;
+    logic context_matches;
+    slot = 0;
+    if (!rst_n) begin
+      error_ready    <= 1'b0;
+      flow_end_ready <= 1'b0;
+    end else begin
+      if (error_valid && error_ready) begin
+        slot = id_slot(error.packet.id);
+        fill_error_verdicts++;
+        last_progress = cycle;
+        if (!packets[slot].busy || packets[slot].flow < 0) begin
+          fail("error verdict for a packet not waiting on a flow");
+        end else begin
+          flow = packets[slot].flow;
+          if (error.verdict.reason != END_FILL || error.verdict.keep
+              || error.verdict.explicit_verdict || error.globals != '0) begin
+            fail("fill error verdict fields");
+          end
+          flows[flow].in_flight--;
+          free_packet(slot);
+        end
+      end
+      if (flow_end_valid && flow_end_ready) begin
+        flow = flow_of_key(flow_end.key);
+        flow_end_records[flow_end.reason]++;
+        if (flow < 0) begin
+          fail("flow-end record for a key never used");
+        end else begin
+          context_matches = (flows[flow].context_valid && flow_end.reg0 == flows[flow].f0
+                     && flow_end.last_seen == flows[flow].last_seen)
+                  || (flows[flow].ended_valid && flow_end.reg0 == flows[flow].ended_f0
+                      && flow_end.last_seen == flows[flow].ended_last_seen);
+          if (!context_matches) begin
+            fail($sformatf(
+                 "flow-end record of flow %0d (reason %0d, F0 %0d) context_matches no context",
+                 flow,
+                 flow_end.reason,
+                 flow_end.reg0
+                 ));
+          end
+          if (!model_expired(block_time, flow_end.last_seen)) begin
+            fail($sformatf("flow-end record of flow %0d before its timeout", flow));
+          end
+          // The scanner and insertion never end a flow that a packet in
+          // flight would have continued
+          if (flow_end.reason != FLOW_END_HANDOFF) begin
+            for (int slot = 0; slot < NP * IDS; slot++) begin
+              if (packets[slot].busy && packets[slot].flow == flow && !model_expired(
+                      packets[slot].packet.arrival_time, flow_end.last_seen
+                  )) begin
+                fail($sformatf("flow %0d ended while packet %0d would continue it", flow, slot));
+              end
+            end
+          end
+          if (flow_end.reason != FLOW_END_HANDOFF) begin
+            flows[flow].context_valid = 1'b0;
+          end
+          flows[flow].ended_valid = 1'b0;
+        end
+      end
+      error_ready    <= ($urandom_range(3) != 0);
+      flow_end_ready <= ($urandom_range(3) != 0);
+    end
+  end
+
+  // ===========================================================================
+  // Statistics seen
+  // ===========================================================================
+
+  int unsigned stat_hits = 0;
+  int unsigned stat_misses = 0;
+  int unsigned stat_insert_fails = 0;
+  int unsigned stat_fill_errors = 0;
+  int unsigned stat_writeback_errors = 0;
+  int unsigned bus_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slice = 0; slice < NS; slice++) begin
+        stat_hits += slice_stats[slice].hit;
+        stat_misses += slice_stats[slice].miss;
+        stat_insert_fails += slice_stats[slice].insert_fail;
+        stat_fill_errors += slice_stats[slice].fill_error;
+        stat_writeback_errors += slice_stats[slice].writeback_error;
+      end
+      bus_errors += bus_error;
+    end
+  end
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  logic progress;
+
+  initial progress = $test$plusargs("progress");
+
+  always @(posedge clk) begin
+    if (progress && (cycle % 20000 == 0)) begin
+      $display("cycle %0d: clear %0d, hand-offs %0d, retirements %0d, ids free %0d", cycle,
+               clear_writes, handoffs, retirements, free_ids.size());
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("FAIL: watchdog at cycle %0d", cycle);
+        $fatal(1);
+      end
+      if ((free_ids.size() != NP * IDS) && (cycle - last_progress > STALL_LIMIT)) begin
+        $display("FAIL: no hand-off, retirement or error verdict for %0d cycles", STALL_LIMIT);
+        $fatal(1);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int unsigned traffic_percent = 0;
+  int          hot_flow = -1;
+
+  always @(posedge clk) begin
+    int flow;
+    if (rst_n && traffic_percent != 0 && $urandom_range(99) < traffic_percent) begin
+      if (hot_flow >= 0) begin
+        new_packet(hot_flow);
+      end else if ($urandom_range(19) == 0) begin
+        new_packet(-1);
+      end else begin
+        flow = $urandom_range(FLOWS - 1);
+        if (flows[flow].cold && $urandom_range(15) != 0) begin
+          flow = $urandom_range(FLOWS - 1 - COLD_FLOWS);
+        end
+        new_packet(flow);
+      end
+    end
+  end
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    while (free_ids.size() != NP * IDS) begin
+      @(posedge clk);
+    end
+    wait_cycles(100);
+  endtask
+
+  // Reads a record of the table from the memory model
+  function automatic flow_record_t memory_record(int unsigned bucket, int unsigned way);
+    logic [63:0] address;
+    address = TABLE_BASE + 64'(bucket) * 256 + 64'(way) * 128;
+    return flow_record_t'({read_beat(address + 64), read_beat(address)});
+  endfunction
+
+  task automatic check_clear();
+    flow_record_t record;
+    if (clear_writes != BUCKETS) begin
+      fail($sformatf("table clear wrote %0d buckets of %0d", clear_writes, BUCKETS));
+    end
+    for (int unsigned bucket = 0; bucket < BUCKETS; bucket += 97) begin
+      for (int unsigned way = 0; way < 2; way++) begin
+        record = memory_record(bucket, way);
+        if (record != '0) begin
+          fail($sformatf("bucket %0d way %0d not cleared", bucket, way));
+        end
+      end
+    end
+    if (memory_record(BUCKETS - 1, 1) != '0) begin
+      fail("last record not cleared");
+    end
+  endtask
+
+  // After a flush every live context is in memory as its last writer left it
+  task automatic check_memory();
+    flow_record_t record;
+    int unsigned  bucket;
+    int unsigned  found;
+    for (int flow = 0; flow < FLOWS; flow ++) begin
+      if (flows[flow].context_valid && !flows[flow].maybe_lost) begin
+        bucket = flows[flow].hash & (BUCKETS - 1);
+        found  = 0;
+        for (int unsigned way = 0; way < 2; way++) begin
+          record = memory_record(bucket, way);
+          if (record.valid && record.key == flows[flow].key) begin
+            found++;
+            if (record.ctx.regs[0] != flows[flow].f0
+                || record.last_seen != flows[flow].last_seen) begin
+              fail($sformatf(
+                   "flow %0d record holds F0 %0d, expected %0d",
+                   flow,
+                   record.ctx.regs[0],
+                   flows[flow].f0
+                   ));
+            end
+          end
+        end
+        if (found != 1) begin
+          fail($sformatf("flow %0d found in %0d ways after the flush", flow, found));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned high;
+    int unsigned set;
+    int unsigned slice;
+    process::self().srandom(SEED);
+
+    // Flows on few sets: every bucket has its set and slice bits in the low
+    // bits and one of a few values above them
+    for (int flow = 0; flow < FLOWS; flow ++) begin
+      flows[flow]              = '{default: '0};
+      flows[flow].key.src_addr = {$urandom, $urandom, $urandom, $urandom};
+      flows[flow].key.dst_addr = 128'(flow);
+      flows[flow].key.src_port = 16'($urandom);
+      flows[flow].key.dst_port = 16'(flow);
+      flows[flow].key.protocol = 8'd6;
+      high                     = $urandom_range(HIGH_BUCKET_VALUES - 1);
+      set                      = $urandom_range(CFG.sets_per_slice - 1);
+      slice                    = $urandom_range(NS - 1);
+      flows[flow].hash         = {$urandom} & ~32'((1 << (TABLE_LOG2 - 1)) - 1);
+      flows[flow].hash |= 32'((high << (SLICE_BITS + SET_BITS)) | (set << SLICE_BITS) | slice);
+      flows[flow].cold = (flow >= FLOWS - COLD_FLOWS);
+    end
+    for (int slot = 0; slot < NP * IDS; slot++) begin
+      free_ids.push_back(slot);
+      packets[slot] = '{default: '0};
+    end
+
+    cfg                 = '0;
+    cfg.enable          = 1'b0;
+    cfg.default_timeout = TIMEOUT;
+    cfg.table_base      = TABLE_BASE;
+    cfg.table_size_log2 = 5'(TABLE_LOG2);
+    cfg.scan_interval   = '0;
+    for (int class_index = 0; class_index < CFG.num_classes; class_index++) begin
+      class_start[class_index].entry.state      = 12'(class_index);
+      class_start[class_index].entry.channel    = 12'(16 + class_index);
+      class_start[class_index].new_flow.state   = 12'(32 + class_index);
+      class_start[class_index].new_flow.channel = 12'(48 + class_index);
+    end
+    table_clear = 1'b0;
+    cache_flush = 1'b0;
+
+    // Reset from the first edge, so no assertion samples unreset state
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
+    #10 rst_n = 1'b1;
+    wait_cycles(20);
+
+    // clear_all_ones_memory: garbage in which every record looks valid
+    @(posedge clk);
+    table_clear <= 1'b1;
+    @(posedge clk);
+    table_clear <= 1'b0;
+    while (!clear_done) begin
+      @(posedge clk);
+    end
+    check_clear();
+    $display("table clear: %0d bucket writes", clear_writes);
+
+    // random_traffic: many flows on few sets, read and write errors
+    cfg.enable          = 1'b1;
+    read_error_percent  = 2;
+    write_error_percent = 1;
+    traffic_percent     = 60;
+    last_progress       = cycle;
+    wait_cycles(RANDOM_CYCLES);
+    traffic_percent = 0;
+    wait_idle();
+    $display("random traffic: %0d hand-offs, %0d new flows, %0d continued, %0d transient",
+             handoffs, new_flows, continued, transients);
+
+    // set_collision_offsets: one flow, next packet at every offset to the
+    // retirement of the one before, so arrivals meet retirements in dispatch
+    read_error_percent  = 0;
+    write_error_percent = 0;
+    hold_min            = 1;
+    hold_max            = 6;
+    for (int flow = 0; flow < 4; flow ++) begin
+      hot_flow        = flow;
+      traffic_percent = 30 + 20 * flow;
+      wait_cycles(OFFSET_CYCLES / 4);
+    end
+    hot_flow        = -1;
+    traffic_percent = 0;
+    wait_idle();
+
+    // top_aged_during_fill: slow time steps so that flows expire while
+    // their packets wait for fills
+    hold_max        = 40;
+    time_step       = 200;
+    traffic_percent = 50;
+    wait_cycles(OFFSET_CYCLES);
+    traffic_percent = 0;
+    wait_idle();
+
+    // scanner: visit the low buckets while time runs on
+    time_step         = 400;
+    cfg.scan_interval = 32'd8;
+    traffic_percent   = 5;
+    wait_cycles(SCAN_CYCLES);
+    traffic_percent = 0;
+    wait_idle();
+    cfg.scan_interval = '0;
+    wait_cycles(200);
+    time_step = TIME_STEP;
+
+    // cache flush, then every live context must be in memory
+    @(posedge clk);
+    cache_flush <= 1'b1;
+    @(posedge clk);
+    cache_flush <= 1'b0;
+    while (!flush_done) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    check_memory();
+
+    // Results
+    $display("hand-offs %0d, retirements %0d, new flows %0d, continued %0d", handoffs, retirements,
+             new_flows, continued);
+    $display("hits %0d, misses %0d, insert failures %0d, transient hand-offs %0d", stat_hits,
+             stat_misses, stat_insert_fails, transients);
+    $display("fill errors %0d (reads failed %0d), error verdicts %0d", stat_fill_errors,
+             reads_failed, fill_error_verdicts);
+    $display("writes failed %0d, write-back errors %0d, bus errors %0d", writes_failed,
+             stat_writeback_errors, bus_errors);
+    $display("flow-end records: hand-off %0d, scanner %0d, reclaim %0d, aged during fill %0d",
+             flow_end_records[0], flow_end_records[1], flow_end_records[2], aged_during_fill);
+    if (stat_writeback_errors != writes_failed) begin
+      fail("write-back error count differs from the errors injected");
+    end
+    if (bus_errors != writes_failed + reads_failed) begin
+      fail("bus error pulses differ from the errors injected");
+    end
+    // The full cache holds every flow of the test, so misses and the cases
+    // behind them are required only at the small and proof sizes
+`ifndef TB_FULL
+    if (continued == 0 || new_flows == 0 || stat_misses == 0 || fill_error_verdicts == 0
+        || flow_end_records[0] == 0 || aged_during_fill == 0) begin
+      fail("a case was not reached");
+    end
+`else
+    $display("full size: case counts reported, not required");
+`endif
+    if (errors != 0) begin
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,77 @@
+// =============================================================================
+// jm_flowctx_pkg.sv : flow cache internal types
+// =============================================================================
+
+package jm_flowctx_pkg;
+
+  import jm_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned BUCKET_W = FLOW_INDEX_W - 1;
+  localparam int unsigned BUCKET_BYTES_LOG2 = 8;
+  localparam int unsigned RECORD_BYTES_LOG2 = 7;
+  localparam int unsigned CTX_W = $bits(flow_ctx_t);
+  localparam int unsigned LINE_DATA_W = TIME_W + CTX_W;
+  localparam int unsigned BUCKET_DATA_W = 2 * RECORD_W;
+  localparam int unsigned FILL_BEATS = BUCKET_DATA_W / AXI_DATA_W;
+  localparam int unsigned RECORD_BEATS = RECORD_W / AXI_DATA_W;
+
+  typedef logic [BUCKET_W-1:0] bucket_t;
+
+  // Context and last-seen time held per cache line
+  typedef struct packed {
+    time_t     last_seen;
+    flow_ctx_t ctx;
+  } line_data_t;
+
+  // ===========================================================================
+  // Memory port messages
+  // ===========================================================================
+
+  // Record write from a slice, id is the slice's write tracker entry
+  typedef struct packed {
+    logic [MEM_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [RECORD_W-1:0]   record;
+  } record_write_t;
+
+  // Bucket returned by a fill, id is the slice's fill entry
+  typedef struct packed {
+    logic [MEM_ID_W-1:0]      id;
+    logic                     error;
+    logic [BUCKET_DATA_W-1:0] data;
+  } fill_data_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic logic [AXI_ADDR_W-1:0] record_address(logic [AXI_ADDR_W-1:0] base,
+                                                           bucket_t bucket, logic way);
+    return base + AXI_ADDR_W'({bucket, way, {RECORD_BYTES_LOG2{1'b0}}});
+  endfunction
+
+  function automatic logic has_expired(time_t now, time_t last_seen, logic [TIMEOUT_W-1:0] timeout);
+    time_t age;
+    age = now - last_seen;
+    return age > {{(TIME_W - TIMEOUT_W) {1'b0}}, timeout};
+  endfunction
+
+  function automatic flow_end_record_t make_flow_end(flow_key_t key, bucket_t bucket, logic way,
+                                                     line_data_t data, flow_end_reason_e reason);
+    flow_end_record_t record;
+    record            = '0;
+    record.key        = key;
+    record.flow_index = 32'({bucket, way});
+    record.last_seen  = data.last_seen;
+    record.state      = data.ctx.state;
+    record.channel    = data.ctx.channel;
+    record.reason     = reason;
+    record.reg0       = data.ctx.regs[0];
+    return record;
+  endfunction
+
+endpackage
