@@ -83,8 +83,10 @@ module jm_capdma
   localparam int unsigned NE = CFG.num_engines;
   localparam int unsigned SB = CFG.staging_blocks;
   localparam int unsigned LANES = 2;
-  localparam int unsigned CANDIDATES = CAPTURE_LANES + 2;
+  localparam int unsigned CANDIDATES = CAPTURE_LANES + 3;
+  localparam int unsigned SOURCE_W = 2;
   localparam int unsigned RECORD_DEPTH = 16;
+  localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_DEPTH + 1);
   localparam int unsigned DESC_DEPTH = 2 * CFG.max_bursts;
   localparam int unsigned DROP_DEPTH = CFG.num_ports * CFG.ids_per_port;
   localparam int unsigned MISC_DEPTH = 2;
@@ -96,6 +98,11 @@ module jm_capdma
   localparam int unsigned NE_IW = (NE > 1) ? $clog2(NE) : 1;
   localparam int unsigned UNIT_W = UNIT_BYTES * 8;
   localparam int unsigned DESC_BYTES = 16;
+  localparam int unsigned ROOM_W = OFFSET32_W + 3;
+
+  // Record sources: the two capture lanes, then flow-end and event records
+  localparam logic [SOURCE_W-1:0] SOURCE_FLOW_END = SOURCE_W'(CAPTURE_LANES);
+  localparam logic [SOURCE_W-1:0] SOURCE_EVENT = SOURCE_W'(CAPTURE_LANES + 1);
 
   typedef enum logic [1:0] {
     RING_IDLE,
@@ -103,21 +110,92 @@ module jm_capdma
     RING_DRAIN
   } ring_state_e;
 
+  // Write side of a ring after an admission
+  typedef struct packed {
+    ring_offset_t position;
+    ring_offset_t pass_end;
+    ring_offset_t to_end;
+  } ring_place_t;
+
+  // Write side after a record placed at the current position (fit) or at the
+  // start of the next pass. A pass starts on a multiple of the area, which is
+  // at least 4 KB, so the record length only adds into the bits above 4 KB.
+  function automatic ring_place_t place_after(ring_place_t place, ring_offset_t size,
+                                              ring_offset_t area, ring_offset_t skip_to_end,
+                                              ring_offset_t skip_step, logic fit);
+    ring_place_t next;
+    if (fit) begin
+      next.position = place.position + size;
+      next.pass_end = (size == place.to_end) ? place.pass_end + area : place.pass_end;
+      next.to_end   = (size == place.to_end) ? area : place.to_end - size;
+    end else begin
+      next.position = {
+        place.pass_end[OFFSET32_W-1:12] + (OFFSET32_W - 12)'(size[15:12]), size[11:0]
+      };
+      next.pass_end = place.pass_end + skip_step;
+      next.to_end = skip_to_end;
+    end
+    return next;
+  endfunction
+
+  // Record length against the area of its ring
+  typedef struct packed {
+    logic [ROOM_W-1:0] size_over;
+    ring_offset_t      skip_to_end;
+    ring_offset_t      skip_step;
+  } length_prep_t;
+
+  // Ring state read ahead for a lane, with the record of the ring still
+  // settling from the cycle before
+  typedef struct packed {
+    ring_offset_t       used;
+    ring_offset_t       used_pass;
+    ring_offset_t       desc_used;
+    ring_offset_t       area;
+    ring_offset_t       desc_area;
+    logic [COUNT_W-1:0] pending;
+    logic               run;
+    logic               settle;
+    logic               settle_skip;
+    ring_offset_t       settle_size;
+    ring_offset_t       settle_step;
+    logic [ROOM_W-1:0]  size_over;
+    ring_offset_t       skip_to_end;
+    ring_offset_t       skip_step;
+  } lane_view_t;
+
+  // Sign of a sum that holds a limit as its negative less one, so it is set
+  // when the rest is within the limit. The operands cannot make it wrap.
+  function automatic logic fits_in(ring_offset_t a, ring_offset_t b, ring_offset_t c,
+                                   logic [ROOM_W-1:0] rest);
+    logic [ROOM_W-1:0] total;
+    total = ROOM_W'(a) + ROOM_W'(b) + ROOM_W'(c) + rest;
+    return total[ROOM_W-1];
+  endfunction
+
   // ===========================================================================
   // Input registers and ready
   // ===========================================================================
 
   logic                         running_q;
+  logic                         capture_open_q;
   logic     [CAPTURE_LANES-1:0] capture_valid_q;
   capture_t [CAPTURE_LANES-1:0] capture_q;
+  logic     [CAPTURE_LANES-1:0] capture_take;
 
+  assign capture_take = capture_valid & capture_ready;
+
+  // A ring takes one record per cycle. Two captures for one ring are admitted
+  // in consecutive cycles, so the capture inputs pause for the second one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q       <= 1'b0;
+      capture_open_q  <= 1'b1;
       capture_valid_q <= '0;
     end else begin
       running_q       <= 1'b1;
-      capture_valid_q <= capture_valid & capture_ready;
+      capture_open_q  <= !((&capture_take) && (capture[0].ring == capture[1].ring));
+      capture_valid_q <= capture_take;
     end
   end
 
@@ -125,9 +203,9 @@ module jm_capdma
     capture_q <= capture;
   end
 
-  // Capture, event and flow-end inputs never wait: what cannot be admitted is
-  // dropped and counted.
-  assign capture_ready  = {CAPTURE_LANES{running_q}};
+  // Event and flow-end inputs never wait. What cannot be queued is dropped
+  // and counted.
+  assign capture_ready  = {CAPTURE_LANES{running_q && capture_open_q}};
   assign event_ready    = {NE{running_q}};
   assign flow_end_ready = running_q;
 
@@ -200,41 +278,145 @@ module jm_capdma
 
   assign flow_end_lost = flow_end_valid && flow_end_ready && !flow_end_in_ready;
 
+
+  // ===========================================================================
+  // Ring configuration copies
+  // ===========================================================================
+
+  // Read pointers and sizes are registered before use. The pointers are then
+  // those of the cycle in which the record was offered. Enable takes a second
+  // register, so that an idle ring has reset its write side to the new sizes
+  // when it starts.
+  logic [NR-1:0] enable_in_q;
+  logic [NR-1:0] enable_q;
+  ring_offset_t [NR-1:0] area_q;
+  ring_offset_t [NR-1:0] desc_area_q;
+  ring_offset_t [NR-1:0] data_read_q;
+  ring_offset_t [NR-1:0] desc_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_in_q <= '0;
+      enable_q    <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NR; index++) begin
+        enable_in_q[index] <= ring_cfg[index].enable;
+      end
+      enable_q <= enable_in_q;
+    end
+  end
+
+  ring_t event_ring_q;
+  ring_t flow_end_ring_q;
+
+  always_ff @(posedge clk) begin
+    event_ring_q    <= cfg.event_ring;
+    flow_end_ring_q <= cfg.flow_end_ring;
+    for (int unsigned index = 0; index < NR; index++) begin
+      area_q[index]      <= ring_offset_t'(1) << ring_cfg[index].data_size_log2;
+      desc_area_q[index] <= ring_offset_t'(1) << ring_cfg[index].desc_size_log2;
+      data_read_q[index] <= ring_cfg[index].data_read;
+      desc_read_q[index] <= ring_cfg[index].desc_read;
+    end
+  end
+
+  // ===========================================================================
+  // Ring admission state
+  // ===========================================================================
+
+  ring_state_e  [        NR-1:0]               ring_state_q;
+  ring_offset_t [        NR-1:0]               admit_pos_q;
+  ring_offset_t [        NR-1:0]               pass_end_q;
+  ring_offset_t [        NR-1:0]               to_end_q;
+  ring_offset_t [        NR-1:0]               admit_desc_q;
+  ring_offset_t [        NR-1:0]               used_q;
+  ring_offset_t [        NR-1:0]               used_pass_q;
+  ring_offset_t [        NR-1:0]               desc_used_q;
+  logic         [        NR-1:0][ COUNT_W-1:0] pending_q;
+  logic         [        NR-1:0][ COUNT_W-1:0] in_copy_q;
+  logic         [  CREDIT_W-1:0]               credit_q;
+  logic                                        parity_q;
+  logic         [        NR-1:0]               ring_restart;
+  logic         [        NR-1:0]               ring_open;
+  logic         [        NR-1:0]               ring_bursts_busy;
+  logic         [        NR-1:0]               ring_draining;
+  logic         [        NR-1:0]               ring_has_records;
+  ring_place_t  [        NR-1:0]               ring_place;
+  logic         [        NR-1:0]               ring_settling;
+  logic         [     LANES-1:0][      NR-1:0] settle_q;
+  ring_offset_t [     LANES-1:0]               last_read_q;
+  logic         [     LANES-1:0]               admit;
+  ring_place_t  [     LANES-1:0]               result_fit_place;
+  ring_place_t  [     LANES-1:0]               result_skip_place;
+  ring_offset_t [     LANES-1:0]               result_pass_step;
+  logic         [     LANES-1:0]               result_skip;
+  ring_place_t  [     LANES-1:0]               last_place;
+  ring_place_t  [     LANES-1:0]               last_fit_place_q;
+  ring_place_t  [     LANES-1:0]               last_skip_place_q;
+  ring_offset_t [     LANES-1:0]               last_pass_step_q;
+  logic         [     LANES-1:0]               last_skip_q;
+  ring_offset_t [     LANES-1:0]               last_size_q;
+
   // ===========================================================================
   // Candidates and lanes
   // ===========================================================================
 
-  // Captures first, then a flow-end record, then an event record
-  logic    [CANDIDATES-1:0]                         candidate_valid;
-  record_t [CANDIDATES-1:0]                         candidate;
-  logic    [     LANES-1:0]                         pick_valid;
-  logic    [     LANES-1:0][$clog2(CANDIDATES)-1:0] pick_source;
-  record_t [     LANES-1:0]                         pick;
-  logic    [     LANES-1:0]                         lane_valid;
-  logic    [     LANES-1:0][$clog2(CANDIDATES)-1:0] lane_source;
-  record_t [     LANES-1:0]                         lane;
+  // The held capture first, then the captures, a flow-end and an event record
+  logic         [CANDIDATES-1:0]               candidate_valid;
+  record_t      [CANDIDATES-1:0]               candidate;
+  logic         [CANDIDATES-1:0][SOURCE_W-1:0] candidate_source;
+  logic         [     LANES-1:0]               pick_valid;
+  logic         [     LANES-1:0][SOURCE_W-1:0] pick_source;
+  record_t      [     LANES-1:0]               pick;
+  logic                                        hold_next;
+  logic                                        hold_valid_q;
+  record_t                                     hold_q;
+  logic         [     LANES-1:0]               pick_forward;
+  logic         [     LANES-1:0]               pick_forward_lane;
+  ring_place_t  [     LANES-1:0]               pick_place;
+  logic         [     LANES-1:0]               lane_valid;
+  logic         [     LANES-1:0][SOURCE_W-1:0] lane_source;
+  record_t      [     LANES-1:0]               lane;
+  logic         [     LANES-1:0]               lane_forward_q;
+  ring_place_t  [     LANES-1:0]               lane_forward_fit_place_q;
+  ring_place_t  [     LANES-1:0]               lane_forward_skip_place_q;
+  logic         [     LANES-1:0]               lane_forward_skip_q;
+  ring_offset_t [     LANES-1:0]               lane_forward_size_q;
+  ring_offset_t [     LANES-1:0]               lane_forward_step_q;
+  ring_place_t  [     LANES-1:0]               lane_place;
+  lane_view_t   [     LANES-1:0]               pick_view;
+  length_prep_t [CANDIDATES-1:0]               candidate_prep;
+  length_prep_t [     LANES-1:0]               pick_prep;
+  lane_view_t   [     LANES-1:0]               lane_view;
 
   always_comb begin
     for (int unsigned index = 0; index < CAPTURE_LANES; index++) begin
       logic [FRAME_UNIT_W-1:0] unit_total;
       unit_total = FRAME_UNIT_W'((32'(capture_q[index].captured_length) + UNIT_BYTES - 1) >> 5);
-      candidate_valid[index] = capture_valid_q[index];
-      candidate[index].kind = KIND_CAPTURE;
-      candidate[index].ring = capture_q[index].ring;
-      candidate[index].start = '0;
-      candidate[index].size = RECORD_LEN_W'((32'(unit_total) + 1) << 5);
-      candidate[index].frame_units = unit_total;
-      candidate[index].captured_length = capture_q[index].captured_length;
-      candidate[index].id = capture_q[index].id;
-      candidate[index].first_cell = capture_q[index].first_cell;
-      candidate[index].cell_count = capture_q[index].cell_count;
-      candidate[index].payload = {{UNIT_W{1'b0}}, capture_q[index].trailer};
+      candidate_valid[index+1] = capture_valid_q[index];
+      candidate_source[index+1] = SOURCE_W'(index);
+      candidate[index+1].kind = KIND_CAPTURE;
+      candidate[index+1].ring = capture_q[index].ring;
+      candidate[index+1].start = '0;
+      candidate[index+1].size = RECORD_LEN_W'((32'(unit_total) + 1) << 5);
+      candidate[index+1].frame_units = unit_total;
+      candidate[index+1].captured_length = capture_q[index].captured_length;
+      candidate[index+1].id = capture_q[index].id;
+      candidate[index+1].first_cell = capture_q[index].first_cell;
+      candidate[index+1].cell_count = capture_q[index].cell_count;
+      candidate[index+1].payload = {{UNIT_W{1'b0}}, capture_q[index].trailer};
     end
 
-    candidate_valid[CAPTURE_LANES] = flow_end_head_valid;
-    candidate[CAPTURE_LANES] = '{
+    // Only the second capture of a pair is ever held
+    candidate_valid[0] = hold_valid_q;
+    candidate_source[0] = SOURCE_W'(CAPTURE_LANES - 1);
+    candidate[0] = hold_q;
+
+    candidate_valid[CAPTURE_LANES+1] = flow_end_head_valid;
+    candidate_source[CAPTURE_LANES+1] = SOURCE_FLOW_END;
+    candidate[CAPTURE_LANES+1] = '{
         kind: KIND_FLOW_END,
-        ring: cfg.flow_end_ring,
+        ring: flow_end_ring_q,
         start: '0,
         size: RECORD_LEN_W'(2 * UNIT_BYTES),
         frame_units: '0,
@@ -245,10 +427,11 @@ module jm_capdma
         payload: flow_end_head
     };
 
-    candidate_valid[CAPTURE_LANES+1] = event_grant_valid;
-    candidate[CAPTURE_LANES+1] = '{
+    candidate_valid[CAPTURE_LANES+2] = event_grant_valid;
+    candidate_source[CAPTURE_LANES+2] = SOURCE_EVENT;
+    candidate[CAPTURE_LANES+2] = '{
         kind: KIND_EVENT,
-        ring: cfg.event_ring,
+        ring: event_ring_q,
         start: '0,
         size: RECORD_LEN_W'(UNIT_BYTES),
         frame_units: '0,
@@ -260,161 +443,333 @@ module jm_capdma
     };
   end
 
+  // Record length against its ring's area, for every candidate at once and
+  // ahead of the lane select
+  always_comb begin
+    for (int unsigned index = 0; index < CANDIDATES; index++) begin
+      ring_offset_t size;
+      ring_offset_t area;
+      size = ring_offset_t'(candidate[index].size);
+      area = area_q[candidate[index].ring[RING_IW-1:0]];
+      candidate_prep[index].size_over = ROOM_W'(size) + ~ROOM_W'(area);
+      candidate_prep[index].skip_to_end = (size == area) ? area : area - size;
+      candidate_prep[index].skip_step = (size == area) ? area << 1 : area;
+    end
+  end
+
+  // Two lanes, never for one ring. A second capture for the ring of the first
+  // is held for the next cycle, and flow-end and event records wait in their
+  // queues.
   always_comb begin
     int unsigned used;
     used        = 0;
     pick_valid  = '0;
     pick_source = '0;
     pick        = '0;
+    pick_prep   = '0;
+    hold_next   = 1'b0;
     for (int unsigned index = 0; index < CANDIDATES; index++) begin
-      if (candidate_valid[index] && (used < LANES)) begin
-        pick_valid[used]  = 1'b1;
-        pick_source[used] = $clog2(CANDIDATES)'(index);
-        pick[used]        = candidate[index];
-        used++;
-      end
-    end
-  end
-
-  // Lane registers
-  // The picked records are registered ahead of admission, so that the
-  // candidate select and the ring arithmetic fall in separate cycles.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_valid <= '0;
-    end else begin
-      lane_valid <= pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    lane_source <= pick_source;
-    lane        <= pick;
-  end
-
-  always_comb begin
-    flow_end_take = 1'b0;
-    event_take    = 1'b0;
-    for (int unsigned index = 0; index < LANES; index++) begin
-      if (pick_valid[index] && (32'(pick_source[index]) == CAPTURE_LANES)) begin
-        flow_end_take = 1'b1;
-      end
-      if (pick_valid[index] && (32'(pick_source[index]) == CAPTURE_LANES + 1)) begin
-        event_take = 1'b1;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Ring admission state
-  // ===========================================================================
-
-  ring_state_e  [      NR-1:0]               ring_state_q;
-  ring_offset_t [      NR-1:0]               admit_pos_q;
-  ring_offset_t [      NR-1:0]               admit_desc_q;
-  logic         [      NR-1:0][ COUNT_W-1:0] pending_q;
-  logic         [      NR-1:0][ COUNT_W-1:0] in_copy_q;
-  logic         [CREDIT_W-1:0]               credit_q;
-  logic                                      parity_q;
-  logic         [      NR-1:0]               ring_restart;
-  logic         [      NR-1:0]               ring_open;
-  logic         [      NR-1:0]               ring_bursts_busy;
-  logic         [      NR-1:0]               ring_draining;
-  logic         [      NR-1:0]               ring_has_records;
-
-  // ===========================================================================
-  // Admission
-  // ===========================================================================
-
-  logic         [         1:0]               record_in_ready;
-  logic         [         1:0]               record_push;
-  record_t      [         1:0]               record_in;
-  logic         [   LANES-1:0]               admit;
-  logic         [   LANES-1:0]               refuse_full;
-  logic         [   LANES-1:0]               refuse_overload;
-  logic         [   LANES-1:0]               refuse_disabled;
-  ring_offset_t [   LANES-1:0]               lane_end;
-  logic         [   LANES-1:0][CREDIT_W-1:0] lane_blocks;
-  record_t      [   LANES-1:0]               admitted;
-  logic         [   LANES-1:0]               lane_queue;
-
-  always_comb begin
-    logic [CREDIT_W-1:0] credit;
-    credit          = credit_q;
-    admit           = '0;
-    refuse_full     = '0;
-    refuse_overload = '0;
-    refuse_disabled = '0;
-    lane_end        = '0;
-    lane_blocks     = '0;
-    admitted        = lane;
-    lane_queue      = '0;
-    for (int unsigned index = 0; index < LANES; index++) begin
-      logic         [RING_IW-1:0] ring;
-      logic                       same;
-      ring_offset_t               position;
-      ring_offset_t               desc_position;
-      logic         [COUNT_W-1:0] pending;
-      logic         [       32:0] area;
-      ring_offset_t               offset;
-      ring_offset_t               pad;
-      ring_offset_t               start;
-      ring_offset_t               finish;
-      logic         [       32:0] used;
-      logic         [       32:0] desc_used;
-      logic         [       19:0] regions;
-      logic         [       31:0] blocks;
-      logic                       open;
-      logic                       data_room;
-      logic                       desc_room;
-      logic                       credit_room;
-      ring = lane[index].ring[RING_IW-1:0];
-      same = (index == 1) && admit[0] && (lane[0].ring == lane[1].ring);
-      position = same ? lane_end[0] : admit_pos_q[ring];
-      desc_position = same ? admit_desc_q[ring] + DESC_BYTES : admit_desc_q[ring];
-      pending = pending_q[ring] + COUNT_W'(same);
-      area = 33'd1 << ring_cfg[ring].data_size_log2;
-      offset = position & ring_offset_t'(area - 1'b1);
-      pad           = ((33'(offset) + 33'(lane[index].size)) > area)
-          ? ring_offset_t'(area - 33'(offset)) : '0;
-      start = position + pad;
-      finish = start + ring_offset_t'(lane[index].size);
-      used = 33'(finish - ring_cfg[ring].data_read);
-      desc_used = 33'(desc_position + DESC_BYTES - ring_cfg[ring].desc_read);
-      open = (position[11:0] != '0) && (pad == '0);
-      regions = 20'((finish - 1'b1) >> 12);
-      regions = regions - start[31:12];
-      blocks = 32'(regions) + 1 - 32'(open);
-      data_room = (used <= area) && (33'(lane[index].size) <= area);
-      desc_room = desc_used <= (33'd1 << ring_cfg[ring].desc_size_log2);
-      credit_room = (32'(credit) >= blocks);
-      lane_queue[index] = parity_q ^ (index == 1 && admit[0]);
-      lane_end[index] = finish;
-      lane_blocks[index] = CREDIT_W'(blocks);
-      admitted[index].start = start;
-      if (lane_valid[index] && (32'(lane[index].ring) < NR)) begin
-        if (ring_state_q[ring] != RING_RUN) begin
-          refuse_disabled[index] = 1'b1;
-        end else if (!data_room || !desc_room) begin
-          refuse_full[index] = 1'b1;
-        end else if (!credit_room || (32'(pending) >= DESC_DEPTH)
-                     || !record_in_ready[lane_queue[index]]) begin
-          refuse_overload[index] = 1'b1;
-        end else begin
-          admit[index] = 1'b1;
-          credit       = credit - CREDIT_W'(blocks);
+      if (candidate_valid[index]) begin
+        if ((used < LANES) && !((used == 1) && (candidate[index].ring == pick[0].ring))) begin
+          pick_valid[used] = 1'b1;
+          pick_source[used] = candidate_source[index];
+          pick[used] = candidate[index];
+          pick_prep[used] = candidate_prep[index];
+          used++;
+        end else if (index == CAPTURE_LANES) begin
+          hold_next = 1'b1;
         end
       end
     end
   end
 
   always_comb begin
+    flow_end_take = 1'b0;
+    event_take    = 1'b0;
+    for (int unsigned index = 0; index < LANES; index++) begin
+      if (pick_valid[index] && (pick_source[index] == SOURCE_FLOW_END)) begin
+        flow_end_take = 1'b1;
+      end
+      if (pick_valid[index] && (pick_source[index] == SOURCE_EVENT)) begin
+        event_take = 1'b1;
+      end
+    end
+  end
+
+  // Ring write side read ahead of admission. A lane now in admission on the
+  // same ring is forwarded from its result in the next cycle instead.
+  always_comb begin
+    for (int unsigned index = 0; index < LANES; index++) begin
+      logic [RING_IW-1:0] ring;
+      ring = pick[index].ring[RING_IW-1:0];
+      pick_place[index] = ring_place[ring];
+      pick_view[index] = '{
+          used: used_q[ring],
+          used_pass: used_pass_q[ring],
+          desc_used: desc_used_q[ring],
+          area: area_q[ring],
+          desc_area: desc_area_q[ring],
+          pending: pending_q[ring],
+          run: enable_q[ring] && (ring_state_q[ring] != RING_DRAIN),
+          settle: 1'b0,
+          settle_skip: 1'b0,
+          settle_size: '0,
+          settle_step: '0,
+          size_over: pick_prep[index].size_over,
+          skip_to_end: pick_prep[index].skip_to_end,
+          skip_step: pick_prep[index].skip_step
+      };
+      for (int unsigned other = 0; other < LANES; other++) begin
+        if (settle_q[other][ring]) begin
+          pick_view[index].settle      = 1'b1;
+          pick_view[index].settle_skip = last_skip_q[other];
+          pick_view[index].settle_size = last_size_q[other];
+          pick_view[index].settle_step = last_pass_step_q[other];
+        end
+      end
+
+
+      pick_forward[index]      = 1'b0;
+      pick_forward_lane[index] = 1'b0;
+      for (int unsigned other = 0; other < LANES; other++) begin
+        if (lane_valid[other] && (lane[other].ring == pick[index].ring)) begin
+          pick_forward[index]      = 1'b1;
+          pick_forward_lane[index] = 1'(other);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid <= '0;
+      lane_forward_q <= '0;
+      hold_valid_q <= 1'b0;
+    end else begin
+      lane_valid   <= pick_valid;
+      hold_valid_q <= hold_next;
+      for (int unsigned index = 0; index < LANES; index++) begin
+        lane_forward_q[index] <= pick_forward[index] && admit[pick_forward_lane[index]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_source <= pick_source;
+    lane        <= pick;
+    for (int unsigned index = 0; index < LANES; index++) begin
+      lane_forward_fit_place_q[index] <= result_fit_place[pick_forward_lane[index]];
+      lane_forward_skip_place_q[index] <= result_skip_place[pick_forward_lane[index]];
+      lane_forward_skip_q[index] <= result_skip[pick_forward_lane[index]];
+      lane_forward_size_q[index] <= ring_offset_t'(lane[pick_forward_lane[index]].size);
+      lane_forward_step_q[index] <= result_pass_step[pick_forward_lane[index]];
+    end
+    lane_place <= pick_place;
+    lane_view  <= pick_view;
+    hold_q     <= candidate[CAPTURE_LANES];
+  end
+
+  // ===========================================================================
+  // Admission
+  // ===========================================================================
+
+  // The differences to the read pointers are two cycles old when a lane uses
+  // them. The records admitted to its ring since then are added back from
+  // their lane results, so every room check is one sum and its sign.
+  logic    [   LANES-1:0]                     refuse_full;
+  logic    [   LANES-1:0]                     refuse_overload;
+  logic    [   LANES-1:0]                     refuse_disabled;
+  logic    [   LANES-1:0]                     lane_queue;
+  logic    [   LANES-1:0][      CREDIT_W-1:0] lane_blocks;
+  record_t [   LANES-1:0]                     admitted;
+  logic    [         1:0]                     record_room;
+  logic    [         1:0]                     record_push;
+  logic    [         1:0]                     record_in_ready;
+  logic    [         1:0][RECORD_LEVEL_W-1:0] record_level;
+  logic    [   LANES-1:0]                     dec_valid_q;
+  logic    [   LANES-1:0]                     dec_admit_q;
+  logic    [   LANES-1:0]                     dec_full_q;
+  logic    [   LANES-1:0]                     dec_overload_q;
+  logic    [   LANES-1:0]                     dec_disabled_q;
+  logic    [   LANES-1:0]                     dec_queue_q;
+  logic    [   LANES-1:0][      SOURCE_W-1:0] dec_source_q;
+  record_t [   LANES-1:0]                     dec_record_q;
+  logic    [   LANES-1:0][      CREDIT_W-1:0] dec_blocks_q;
+  logic    [CREDIT_W-1:0]                     credit_free;
+
+  // A push decided last cycle is still on its way into its queue
+  always_comb begin
+    for (int unsigned queue = 0; queue < 2; queue++) begin
+      logic pushing;
+      pushing = 1'b0;
+      for (int unsigned index = 0; index < LANES; index++) begin
+        pushing |= dec_admit_q[index] && (dec_queue_q[index] == queue[0]);
+      end
+      record_room[queue] = (32'(record_level[queue]) + 32'(pushing)) < RECORD_DEPTH;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < LANES; index++) begin
+      lane_view_t                  view;
+      ring_place_t                 place_forward;
+      logic                        fit_forward;
+      logic                        fit_ahead;
+      logic                        skip_last;
+      ring_offset_t                used_settle;
+      ring_offset_t                used_last;
+      ring_offset_t                pass_settle;
+      ring_offset_t                pass_last;
+      logic                        forward;
+
+      ring_place_t                 place;
+      ring_offset_t                size;
+      ring_offset_t                area;
+      ring_offset_t                used;
+
+      ring_offset_t                desc_total;
+      logic         [        12:0] start_low;
+      logic         [         3:0] regions;
+      logic         [CREDIT_W-1:0] needed;
+      logic                        fit;
+      logic                        exact_fill;
+      logic                        open;
+      logic                        sane;
+      logic                        data_room;
+      logic                        desc_room;
+      logic                        credit_room;
+      logic                        queue_room;
+
+      view = lane_view[index];
+      forward = lane_forward_q[index];
+      place_forward = lane_forward_skip_q[index] ? lane_forward_skip_place_q[index]
+          : lane_forward_fit_place_q[index];
+      place = forward ? place_forward : lane_place[index];
+      size = ring_offset_t'(lane[index].size);
+      area = view.area;
+
+      // Room in the data and descriptor areas, from the differences two
+      // cycles back and the records of the two cycles since
+      skip_last = forward && lane_forward_skip_q[index];
+      used = (skip_last || (view.settle && view.settle_skip)) ? view.used_pass : view.used;
+      used_settle = skip_last ? (view.settle ? view.settle_step : '0)
+          : (view.settle ? view.settle_size : '0);
+      used_last = forward ? lane_forward_size_q[index] : '0;
+      pass_settle = view.settle ? view.settle_step : '0;
+      pass_last = forward ? lane_forward_step_q[index] : '0;
+      desc_total = view.desc_used + DESC_BYTES + (view.settle ? DESC_BYTES : 0)
+          + (forward ? DESC_BYTES : 0);
+      fit_forward = size <= place_forward.to_end;
+      fit_ahead = size <= lane_place[index].to_end;
+      fit = forward ? fit_forward : fit_ahead;
+      sane = fits_in(used, used_settle, used_last, ~ROOM_W'(area));
+      data_room = sane && (size <= area) &&
+          (fit ? fits_in(used, used_settle, used_last, view.size_over) :
+           fits_in(view.used_pass, pass_settle, pass_last, view.size_over));
+      desc_room = desc_total <= view.desc_area;
+
+      // Staging blocks for every 4 KB region the record reaches past an open one
+      open = fit && (place.position[11:0] != '0);
+      start_low = fit ? {1'b0, place.position[11:0]} : '0;
+      regions = 4'((16'(start_low) + lane[index].size - 1'b1) >> 12);
+      needed = CREDIT_W'(32'(regions) + 32'(!open));
+      lane_blocks[index] = needed;
+      credit_room = (index == 0) ? (credit_free >= needed)
+          : (32'(credit_free) >= 32'(needed) + (lane_valid[0] ? 32'(lane_blocks[0]) : 0));
+      queue_room  = (index == 0) ? record_room[parity_q]
+          : (lane_valid[0] ? (&record_room) : record_room[parity_q]);
+
+      // Write side after the record, placed here and at the next pass. Both
+      // are registered and selected from the register, which keeps the fit
+      // decision out of the adders.
+      result_skip[index] = !fit;
+      result_fit_place[index] =
+          place_after(place, size, area, view.skip_to_end, view.skip_step, 1'b1);
+      result_skip_place[index] =
+          place_after(place, size, area, view.skip_to_end, view.skip_step, 1'b0);
+      exact_fill = size == place.to_end;
+      if (fit) begin
+        result_pass_step[index] = exact_fill ? area : '0;
+      end else begin
+        result_pass_step[index] = view.skip_step;
+      end
+      admitted[index]        = lane[index];
+      admitted[index].start  = fit ? place.position : place.pass_end;
+
+      admit[index]           = 1'b0;
+      refuse_full[index]     = 1'b0;
+      refuse_overload[index] = 1'b0;
+      refuse_disabled[index] = 1'b0;
+      if (lane_valid[index] && (32'(lane[index].ring) < NR)) begin
+        if (!view.run) begin
+          refuse_disabled[index] = 1'b1;
+        end else if (!data_room || !desc_room) begin
+          refuse_full[index] = 1'b1;
+        end else if (!credit_room
+                     || (32'(view.pending) + 32'(view.settle) + 32'(forward) >= DESC_DEPTH)
+                     || !queue_room) begin
+          refuse_overload[index] = 1'b1;
+        end else begin
+          admit[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // The second lane takes the other queue when the first is admitted
+  assign lane_queue[0] = parity_q;
+  assign lane_queue[1] = parity_q ^ admit[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q       <= '0;
+      dec_valid_q    <= '0;
+      dec_admit_q    <= '0;
+      dec_full_q     <= '0;
+      dec_overload_q <= '0;
+      dec_disabled_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < LANES; index++) begin
+        for (int unsigned ring = 0; ring < NR; ring++) begin
+          settle_q[index][ring] <= admit[index] && (32'(lane[index].ring) == ring);
+        end
+      end
+      dec_valid_q    <= lane_valid;
+      dec_admit_q    <= admit;
+      dec_full_q     <= refuse_full;
+      dec_overload_q <= refuse_overload;
+      dec_disabled_q <= refuse_disabled;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < LANES; index++) begin
+      last_size_q[index] <= ring_offset_t'(lane[index].size);
+    end
+    last_fit_place_q  <= result_fit_place;
+    last_skip_place_q <= result_skip_place;
+    // The pointer the ring's register copy holds in the next cycle
+    for (int unsigned index = 0; index < LANES; index++) begin
+      last_read_q[index] <= ring_cfg[lane[index].ring[RING_IW-1:0]].data_read;
+    end
+    last_pass_step_q <= result_pass_step;
+    last_skip_q      <= result_skip;
+    dec_queue_q      <= lane_queue;
+    dec_source_q     <= lane_source;
+    dec_record_q     <= admitted;
+    dec_blocks_q     <= lane_blocks;
+  end
+
+  // Decisions take effect from their register
+  record_t [1:0] record_in;
+
+  always_comb begin
     record_push = '0;
     record_in   = '0;
     for (int unsigned index = 0; index < LANES; index++) begin
-      if (admit[index]) begin
-        record_push[lane_queue[index]] = 1'b1;
-        record_in[lane_queue[index]]   = admitted[index];
+      if (dec_admit_q[index]) begin
+        record_push[dec_queue_q[index]] = 1'b1;
+        record_in[dec_queue_q[index]]   = dec_record_q[index];
       end
     end
   end
@@ -440,7 +795,7 @@ module jm_capdma
         .out_valid(record_out_valid[queue]),
         .out_ready(record_out_ready[queue]),
         .out_data (record_out[queue]),
-        .level    ()
+        .level    (record_level[queue])
     );
   end
 
@@ -457,18 +812,59 @@ module jm_capdma
   logic  [NR-1:0][31:0] data_write;
   logic  [NR-1:0][31:0] desc_write;
 
+  for (genvar index = 0; index < LANES; index++) begin : g_last_place
+    assign last_place[index] = last_skip_q[index] ? last_skip_place_q[index]
+        : last_fit_place_q[index];
+  end
+
+  // The write side of a ring as the lanes see it: decisions of the last cycle
+  // are written from their register, and read from there meanwhile.
   always_comb begin
     for (int unsigned index = 0; index < NR; index++) begin
-      ring_restart[index]     = (ring_state_q[index] == RING_IDLE) && ring_cfg[index].enable;
-      ring_draining[index]    = (ring_state_q[index] == RING_DRAIN);
+      ring_restart[index] = (ring_state_q[index] == RING_IDLE) && enable_q[index];
+      ring_draining[index] = (ring_state_q[index] == RING_DRAIN);
       ring_has_records[index] = (in_copy_q[index] != '0);
+      ring_settling[index] = 1'b0;
+      ring_place[index] = '{
+          position: admit_pos_q[index],
+          pass_end: pass_end_q[index],
+          to_end: to_end_q[index]
+      };
+      for (int unsigned lane_index = 0; lane_index < LANES; lane_index++) begin
+        if (settle_q[lane_index][index]) begin
+          ring_settling[index] = 1'b1;
+          ring_place[index]    = last_place[lane_index];
+        end
+      end
     end
   end
+
+  // A finished record leaves its ring's count a cycle later, which only
+  // holds back a flush or the end of a drain by that cycle
+  logic  record_done_q;
+  ring_t record_done_ring_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_done_q <= 1'b0;
+    end else begin
+      record_done_q <= record_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    record_done_ring_q <= record_done_ring;
+  end
+
+  assign credit_free =  credit_q - (dec_admit_q[0] ? dec_blocks_q[0] : '0)
+      - (dec_admit_q[1] ? dec_blocks_q[1] : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_state_q <= {NR{RING_IDLE}};
       admit_pos_q  <= '0;
+      pass_end_q   <= '0;
+      to_end_q     <= '0;
       admit_desc_q <= '0;
       pending_q    <= '0;
       in_copy_q    <= '0;
@@ -476,46 +872,79 @@ module jm_capdma
       parity_q     <= 1'b0;
     end else begin
       for (int unsigned index = 0; index < NR; index++) begin
-        logic [COUNT_W-1:0] admitted_count;
-        admitted_count = '0;
-        for (int unsigned lane_index = 0; lane_index < LANES; lane_index++) begin
-          if (admit[lane_index] && (32'(lane[lane_index].ring) == index)) begin
-            admitted_count = admitted_count + 1'b1;
-            admit_pos_q[index] <= lane_end[lane_index];
-          end
+        admit_pos_q[index] <= ring_place[index].position;
+        pass_end_q[index]  <= ring_place[index].pass_end;
+        to_end_q[index]    <= ring_place[index].to_end;
+        if (ring_settling[index]) begin
+          admit_desc_q[index] <= admit_desc_q[index] + DESC_BYTES;
         end
-        admit_desc_q[index] <= admit_desc_q[index] + (ring_offset_t'(admitted_count) << 4);
-        pending_q[index] <= pending_q[index] + admitted_count
+        pending_q[index] <= pending_q[index] + COUNT_W'(ring_settling[index])
             - ((desc_retire_valid && (32'(desc_retire_ring) == index))
             ? COUNT_W'(desc_retire_count) : '0);
-        in_copy_q[index] <= in_copy_q[index] + admitted_count
-            - COUNT_W'(record_done && (32'(record_done_ring) == index));
+        in_copy_q[index] <= in_copy_q[index] + COUNT_W'(ring_settling[index])
+                        - COUNT_W'(record_done_q && (32'(record_done_ring_q) == index));
 
         case (ring_state_q[index])
           RING_IDLE: begin
-            if (ring_cfg[index].enable) begin
+            admit_pos_q[index]  <= '0;
+            pass_end_q[index]   <= area_q[index];
+            to_end_q[index]     <= area_q[index];
+            admit_desc_q[index] <= '0;
+            if (enable_q[index]) begin
               ring_state_q[index] <= RING_RUN;
-              admit_pos_q[index]  <= '0;
-              admit_desc_q[index] <= '0;
             end
           end
           RING_RUN: begin
-            if (!ring_cfg[index].enable) begin
+            if (!enable_q[index]) begin
               ring_state_q[index] <= RING_DRAIN;
             end
           end
           default: begin
-            if ((pending_q[index] == '0) && (in_copy_q[index] == '0) && !ring_open[index]
-                && !ring_bursts_busy[index]) begin
+            if ((pending_q[index] == '0) && (in_copy_q[index] == '0) && !ring_settling[index]
+                && !ring_open[index] && !ring_bursts_busy[index]) begin
               ring_state_q[index] <= RING_IDLE;
             end
           end
         endcase
       end
 
-      credit_q <= credit_q - (admit[0] ? lane_blocks[0] : '0)
-          - (admit[1] ? lane_blocks[1] : '0) + CREDIT_W'(block_freed);
+      credit_q <= credit_q - (dec_admit_q[0] ? dec_blocks_q[0] : '0)
+          - (dec_admit_q[1] ? dec_blocks_q[1] : '0) + CREDIT_W'(block_freed);
       parity_q <= parity_q ^ (^admit);
+    end
+  end
+
+  // Differences to the read pointers, a cycle behind the write side. A ring
+  // still settling takes the difference of its lane result, so that no
+  // select lies ahead of a subtraction.
+  ring_offset_t [LANES-1:0] settle_used;
+  ring_offset_t [LANES-1:0] settle_used_pass;
+
+  always_comb begin
+    for (int unsigned index = 0; index < LANES; index++) begin
+      settle_used[index] = last_place[index].position - last_read_q[index];
+      settle_used_pass[index] = last_place[index].pass_end - last_read_q[index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < NR; index++) begin
+      ring_offset_t used;
+      ring_offset_t used_pass;
+      ring_offset_t desc_used;
+      used      = admit_pos_q[index] - data_read_q[index];
+      used_pass = pass_end_q[index] - data_read_q[index];
+      desc_used = admit_desc_q[index] - desc_read_q[index];
+      for (int unsigned lane_index = 0; lane_index < LANES; lane_index++) begin
+        if (settle_q[lane_index][index]) begin
+          used      = settle_used[lane_index];
+          used_pass = settle_used_pass[lane_index];
+          desc_used = admit_desc_q[index] - desc_read_q[index] + DESC_BYTES;
+        end
+      end
+      used_q[index]      <= used;
+      used_pass_q[index] <= used_pass;
+      desc_used_q[index] <= desc_used;
     end
   end
 
@@ -529,8 +958,9 @@ module jm_capdma
   // Statistics
   // ===========================================================================
 
-  // Two lanes can hit one counter in a cycle, so events wait here and leave
-  // one per cycle.
+  // Lanes of one cycle hit different rings, but a lost event or flow-end
+  // record can meet them on a counter, so events wait here and leave one per
+  // cycle.
   logic [NR-1:0][3:0][STAT_W-1:0] stat_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -542,19 +972,19 @@ module jm_capdma
         logic [3:0][STAT_W-1:0] add;
         add = '0;
         for (int unsigned lane_index = 0; lane_index < LANES; lane_index++) begin
-          if (lane_valid[lane_index] && (32'(lane[lane_index].ring) == index)) begin
-            add[3] = add[3] + STAT_W'(admit[lane_index]);
-            add[2] = add[2] + STAT_W'(refuse_full[lane_index]);
-            add[1] = add[1] + STAT_W'(refuse_overload[lane_index]);
-            add[0] = add[0] + STAT_W'(refuse_disabled[lane_index]);
+          if (dec_valid_q[lane_index] && (32'(dec_record_q[lane_index].ring) == index)) begin
+            add[3] = add[3] + STAT_W'(dec_admit_q[lane_index]);
+            add[2] = add[2] + STAT_W'(dec_full_q[lane_index]);
+            add[1] = add[1] + STAT_W'(dec_overload_q[lane_index]);
+            add[0] = add[0] + STAT_W'(dec_disabled_q[lane_index]);
           end
         end
         for (int unsigned engine = 0; engine < NE; engine++) begin
-          if (event_lost[engine] && (32'(cfg.event_ring) == index)) begin
+          if (event_lost[engine] && (32'(event_ring_q) == index)) begin
             add[1] = add[1] + 1'b1;
           end
         end
-        if (flow_end_lost && (32'(cfg.flow_end_ring) == index)) begin
+        if (flow_end_lost && (32'(flow_end_ring_q) == index)) begin
           add[1] = add[1] + 1'b1;
         end
         for (int unsigned field = 0; field < 4; field++) begin
@@ -594,12 +1024,13 @@ module jm_capdma
     drop_push = '0;
     drop_item = '0;
     for (int unsigned index = 0; index < LANES; index++) begin
-      if (lane_valid[index] && (32'(lane_source[index]) < CAPTURE_LANES) && !admit[index]) begin
-        drop_push[lane_source[index][0]] = 1'b1;
-        drop_item[lane_source[index][0]] = '{
-            id: lane[index].id,
-            first_cell: lane[index].first_cell,
-            cell_count: lane[index].cell_count
+      if (dec_valid_q[index] && (32'(dec_source_q[index]) < CAPTURE_LANES)
+          && !dec_admit_q[index]) begin
+        drop_push[dec_source_q[index][0]] = 1'b1;
+        drop_item[dec_source_q[index][0]] = '{
+            id: dec_record_q[index].id,
+            first_cell: dec_record_q[index].first_cell,
+            cell_count: dec_record_q[index].cell_count
         };
       end
     end
@@ -730,11 +1161,10 @@ module jm_capdma
       .staging_rdata     (staging_rdata)
   );
 
-  // Descriptor entries are queued between the copy engine and the host
-  // writer, so that the per-ring queue select does not gate a copy step.
-  jm_fifo #(
-      .T    (desc_entry_t),
-      .DEPTH(2)
+  // Descriptor entries pass a register slice between the copy engine and the
+  // host writer, so that the per-ring queue select does not gate a copy step.
+  jm_reg_slice #(
+      .T(desc_entry_t)
   ) u_desc (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -743,8 +1173,7 @@ module jm_capdma
       .in_data  (desc),
       .out_valid(desc_out_valid),
       .out_ready(desc_out_ready),
-      .out_data (desc_out),
-      .level    ()
+      .out_data (desc_out)
   );
 
   jm_capdma_host #(
@@ -814,9 +1243,22 @@ module jm_capdma
   assert property (@(posedge clk) disable iff (!rst_n) (record_push & ~record_in_ready) == '0)
   else $error("%m: record queue overflow");
 
-  capture_ready_outside_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (capture_ready == '1))
-  else $error("%m: capture_ready dropped");
+  capture_pause_only_after_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !capture_ready[0] |-> $past(
+      &capture_take
+  ))
+  else $error("%m: capture_ready dropped without a pair for one ring");
+
+  hold_only_without_captures :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid_q |-> (capture_valid_q == '0))
+  else $error("%m: held capture met new captures");
+
+  lanes_on_different_rings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &lane_valid |-> (lane[0].ring != lane[1].ring))
+  else $error("%m: two lanes for one ring");
 
   admission_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -836,6 +1278,10 @@ module jm_capdma
     pending_covers_copy :
     assert property (@(posedge clk) disable iff (!rst_n) in_copy_q[index] <= pending_q[index])
     else $error("%m: ring %0d has more records in copy than pending", index);
+
+    pass_starts_on_block :
+    assert property (@(posedge clk) disable iff (!rst_n) pass_end_q[index][11:0] == '0)
+    else $error("%m: ring %0d pass end off a 4 KB boundary", index);
 
     data_size_supported :
     assert property (@(posedge clk) disable iff (!rst_n)

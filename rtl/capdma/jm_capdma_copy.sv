@@ -88,6 +88,9 @@ module jm_capdma_copy
   record_t                    head;
   logic                       head_pop;
   logic                       order_in_ready;
+  logic                       order_queue_valid;
+  logic                       order_queue_ready;
+  record_t                    order_queue_head;
   logic                       order_valid;
   logic                       order_pop;
   record_t                    order_head;
@@ -99,6 +102,9 @@ module jm_capdma_copy
   logic    [RESP_LEVEL_W-1:0] reads_outstanding_q;
   logic    [RESP_LEVEL_W-1:0] resp_level;
   logic                       read_fire;
+  logic                       resp_queue_valid;
+  logic                       resp_queue_ready;
+  logic    [    2*BEAT_W-1:0] resp_queue_head;
   logic                       resp_valid;
   logic                       resp_pop;
   logic    [    2*BEAT_W-1:0] resp_data;
@@ -158,10 +164,25 @@ module jm_capdma_copy
       .in_valid (head_pop),
       .in_ready (order_in_ready),
       .in_data  (head),
+      .out_valid(order_queue_valid),
+      .out_ready(order_queue_ready),
+      .out_data (order_queue_head),
+      .level    ()
+  );
+
+  // The writer takes its record from a register and not from the queue's
+  // read select
+  jm_reg_slice #(
+      .T(record_t)
+  ) u_order_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (order_queue_valid),
+      .in_ready (order_queue_ready),
+      .in_data  (order_queue_head),
       .out_valid(order_valid),
       .out_ready(order_pop),
-      .out_data (order_head),
-      .level    ()
+      .out_data (order_head)
   );
 
   jm_fifo #(
@@ -173,10 +194,24 @@ module jm_capdma_copy
       .in_valid (read_data_valid),
       .in_ready (resp_in_ready),
       .in_data  (read_data),
+      .out_valid(resp_queue_valid),
+      .out_ready(resp_queue_ready),
+      .out_data (resp_queue_head),
+      .level    (resp_level)
+  );
+
+  // A register slice takes the writer's late pop off the queue's pointers
+  jm_reg_slice #(
+      .T(logic [2*BEAT_W-1:0])
+  ) u_resp_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (resp_queue_valid),
+      .in_ready (resp_queue_ready),
+      .in_data  (resp_queue_head),
       .out_valid(resp_valid),
       .out_ready(resp_pop),
-      .out_data (resp_data),
-      .level    (resp_level)
+      .out_data (resp_data)
   );
 
   // ===========================================================================
@@ -231,6 +266,7 @@ module jm_capdma_copy
   // ===========================================================================
 
   logic                                        started_q;
+  logic         [           1:0][   POS_W-1:0] position_q;
   logic         [   RING_IW-1:0]               ring_index;
   logic         [FRAME_UNIT_W:0]               unit_q;
   ring_t                                       ring;
@@ -276,16 +312,19 @@ module jm_capdma_copy
   assign close_first = order_valid && !started_q && open_valid_q[ring_index]
       && (open_region_q[ring_index] != start_pos[POS_W-1:7]);
 
-  // Units this cycle: up to a pair of frame units, or up to two payload units
+  // Units this cycle: up to a pair of frame units, or up to two payload units.
+  // A last frame unit alone in its pair is written with the first payload
+  // unit.
   always_comb begin
     unit_count = 2'd0;
     unit_data  = '0;
     if (order_valid && !close_first) begin
       if (unit_q < frame_units) begin
         if (resp_valid) begin
-          unit_count   = (unit_q + 1'b1 < frame_units) ? 2'd2 : 2'd1;
+          unit_count = ((unit_q + 1'b1 < frame_units) || (total_units > frame_units)) ? 2'd2 : 2'd1;
           unit_data[0] = resp_data[UNIT_W-1:0];
-          unit_data[1] = resp_data[2*UNIT_W-1:UNIT_W];
+          unit_data[1] = (unit_q + 1'b1 < frame_units) ? resp_data[2*UNIT_W-1:UNIT_W]
+              : order_head.payload[UNIT_W-1:0];
         end
       end else begin
         unit_count = (unit_q + 1'b1 < total_units) ? 2'd2 : 2'd1;
@@ -326,7 +365,7 @@ module jm_capdma_copy
     stage_addr         = '0;
     stage_data         = '0;
     for (int unsigned index = 0; index < 2; index++) begin
-      unit_pos[index] = start_pos + POS_W'(unit_q) + POS_W'(index);
+      unit_pos[index] = started_q ? position_q[index] : start_pos + POS_W'(index);
     end
 
     if (close_first) begin
@@ -338,7 +377,7 @@ module jm_capdma_copy
         writer_burst_data.region_start = {work_region, 12'd0};
         writer_burst_data.first_unit   = SLOT_UNIT_W'(work_flushed);
         writer_burst_data.end_unit     = work_fill;
-        writer_burst_data.end_offset   = {work_region, 12'd0} + (OFFSET32_W'(work_fill) << 5);
+        writer_burst_data.end_offset   = {work_region, work_fill[6:0], 5'd0};
       end
       work_open = 1'b0;
     end else begin
@@ -415,6 +454,14 @@ module jm_capdma_copy
   assign record_done = order_pop;
   assign record_done_ring = ring;
 
+  // Unit positions of the next step, so that no step adds the record start
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      position_q[0] <= unit_pos[0] + POS_W'(unit_count);
+      position_q[1] <= unit_pos[1] + POS_W'(unit_count);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
@@ -444,13 +491,27 @@ module jm_capdma_copy
 
   assign flush_index = flush_ring[RING_IW-1:0];
 
+  // The idle limit is compared a cycle ahead. A ring written in that cycle
+  // restarts its count from zero, which the flush condition excludes.
+  logic [NR-1:0] idle_reached_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_reached_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NR; index++) begin
+        idle_reached_q[index] <= idle_count_q[index] >= block_idle_cycles;
+      end
+    end
+  end
+
   always_comb begin
     flush_found = 1'b0;
     flush_ring  = '0;
     for (int unsigned index = 0; index < NR; index++) begin
       if (!flush_found && open_valid_q[index] && !ring_has_records[index]
           && (ring_draining[index] || ((fill_q[index] != flushed_q[index])
-          && (idle_count_q[index] >= block_idle_cycles)))) begin
+          && idle_reached_q[index] && (idle_count_q[index] != '0)))) begin
         flush_found = 1'b1;
         flush_ring  = ring_t'(index);
       end
@@ -467,8 +528,7 @@ module jm_capdma_copy
     flush_burst_data.region_start = {open_region_q[flush_index], 12'd0};
     flush_burst_data.first_unit = SLOT_UNIT_W'(flushed_q[flush_index]);
     flush_burst_data.end_unit = fill_q[flush_index];
-    flush_burst_data.end_offset   = {open_region_q[flush_index], 12'd0}
-        + (OFFSET32_W'(fill_q[flush_index]) << 5);
+    flush_burst_data.end_offset = {open_region_q[flush_index], fill_q[flush_index][6:0], 5'd0};
   end
 
   assign burst_valid = writer_burst || (flush_fire && flush_burst);
@@ -516,6 +576,26 @@ module jm_capdma_copy
   // Staging memory
   // ===========================================================================
 
+  // Staging writes are registered, so that the copy step does not also drive
+  // the macro inputs. A burst is read by the host writer two cycles after it
+  // is queued at the earliest, which is after the write lands.
+  logic [1:0]               stage_write_q;
+  logic [1:0][STAGE_AW-1:0] stage_addr_q;
+  logic [1:0][  UNIT_W-1:0] stage_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_write_q <= '0;
+    end else begin
+      stage_write_q <= advance ? stage_write : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_addr_q <= stage_addr;
+    stage_data_q <= stage_data;
+  end
+
   // Two halves of each 64-byte beat, so that a record starting on the upper
   // half writes two units to two different beats in one cycle.
   for (genvar half = 0; half < 2; half++) begin : g_half
@@ -524,9 +604,9 @@ module jm_capdma_copy
         .WIDTH(UNIT_W)
     ) u_stage (
         .clk  (clk),
-        .we   (advance && stage_write[half]),
-        .waddr(stage_addr[half]),
-        .wdata(stage_data[half]),
+        .we   (stage_write_q[half]),
+        .waddr(stage_addr_q[half]),
+        .wdata(stage_data_q[half]),
         .re   (staging_read),
         .raddr(staging_read_addr),
         .rdata(staging_rdata[half*UNIT_W+:UNIT_W])
@@ -545,11 +625,26 @@ module jm_capdma_copy
 
   assign burst_block = burst.block;
 
+  // Bursts are counted a cycle after they are queued. Until then their block
+  // is kept from the free list.
+  logic [SB-1:0] burst_push_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_push_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < SB; index++) begin
+        burst_push_q[index] <= burst_valid && burst_ready && (32'(burst_block) == index);
+      end
+    end
+  end
+
   always_comb begin
     free_found = 1'b0;
     free_index = '0;
     for (int unsigned index = 0; index < SB; index++) begin
-      if (!free_found && closed_q[index] && (outstanding_q[index] == '0)) begin
+      if (!free_found && closed_q[index] && (outstanding_q[index] == '0)
+          && !burst_push_q[index]) begin
         free_found = 1'b1;
         free_index = SB_W'(index);
       end
@@ -578,7 +673,7 @@ module jm_capdma_copy
           closed_q[index] <= 1'b1;
         end
         outstanding_q[index] <= outstanding_q[index]
-            + OUTSTANDING_W'(burst_valid && burst_ready && (32'(burst_block) == index))
+                        + OUTSTANDING_W'(burst_push_q[index])
             - OUTSTANDING_W'(block_retire_valid && (32'(block_retire) == index));
       end
     end
@@ -620,6 +715,12 @@ module jm_capdma_copy
   assert property (@(posedge clk) disable iff (!rst_n)
       advance && writer_close |-> !closed_q[writer_close_block[SB_W-1:0]])
   else $error("%m: block closed twice");
+
+  // An open block is never full, so its fill fits below the region bits
+  open_block_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (close_first || flush_found) |-> (fill_q[close_first ? ring_index : flush_index] < FULL_FILL))
+  else $error("%m: open block is full");
 
   burst_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -114,6 +114,21 @@ module jm_capdma_host
   } aw_t;
 
   // ===========================================================================
+  // Ring configuration copy
+  // ===========================================================================
+
+  // Bases and sizes only change while a ring is idle, and the interrupt
+  // settings may take effect a cycle late, so all are read from a register.
+  // The read pointers are not used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ring_cfg_t [NR-1:0] cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    cfg_q <= ring_cfg;
+  end
+
+  // ===========================================================================
   // Data burst queue
   // ===========================================================================
 
@@ -224,7 +239,7 @@ module jm_capdma_host
   );
 
   assign pick_take = (assemble_q == ASSEMBLE_IDLE) && pick_valid;
-  assign assemble_cfg = ring_cfg[assemble_ring_q[RING_IW-1:0]];
+  assign assemble_cfg = cfg_q[assemble_ring_q[RING_IW-1:0]];
   assign gather_pos = desc_pos_q[assemble_ring_q[RING_IW-1:0]];
   assign gather_lane = gather_pos[5:4];
   assign gather_pop   = (assemble_q == ASSEMBLE_GATHER) && dq_ready[assemble_ring_q[RING_IW-1:0]]
@@ -243,7 +258,7 @@ module jm_capdma_host
     /* verilator lint_on UNUSEDSIGNAL */
     entry = dq_head[assemble_ring_q[RING_IW-1:0]];
     gather_desc.data_offset   = entry.start
-        & ((32'd1 << ring_cfg[assemble_ring_q[RING_IW-1:0]].data_size_log2) - 1);
+        & ((32'd1 << cfg_q[assemble_ring_q[RING_IW-1:0]].data_size_log2) - 1);
     gather_desc.record_length = entry.length;
     gather_desc.kind = entry.kind;
     gather_desc.phase = !gather_pos[assemble_cfg.desc_size_log2];
@@ -340,7 +355,7 @@ module jm_capdma_host
   logic      [             5:0] last_beat;
   logic      [  AXI_ADDR_W-1:0] burst_area_mask;
 
-  assign burst_cfg = ring_cfg[burst_head.ring[RING_IW-1:0]];
+  assign burst_cfg = cfg_q[burst_head.ring[RING_IW-1:0]];
   assign first_beat = 6'(burst_head.first_unit >> 1);
   assign last_beat = 6'((burst_head.end_unit - 1'b1) >> 1);
   assign burst_area_mask = (AXI_ADDR_W'(1) << burst_cfg.data_size_log2) - 1'b1;
@@ -356,7 +371,8 @@ module jm_capdma_host
   always_comb begin
     aw_in.id = HOST_ID_W'(issue_slot_q);
     if (issue_desc) begin
-      aw_in.addr = assemble_cfg.desc_base + AXI_ADDR_W'(assemble_group_q & {8'd0, desc_mask});
+      aw_in.addr = (assemble_cfg.desc_base & ~AXI_ADDR_W'(desc_mask))
+          | AXI_ADDR_W'(assemble_group_q & {8'd0, desc_mask});
       aw_in.len = '0;
       issue_entry = '{
           is_desc: 1'b1,
@@ -367,8 +383,8 @@ module jm_capdma_host
       };
       issue_job = '{is_desc: 1'b1, block: '0, first_unit: '0, end_unit: '0};
     end else begin
-      aw_in.addr = burst_cfg.data_base
-          + ((AXI_ADDR_W'(burst_head.region_start) & burst_area_mask)
+      aw_in.addr = (burst_cfg.data_base & ~burst_area_mask)
+          | ((AXI_ADDR_W'(burst_head.region_start) & burst_area_mask)
           | AXI_ADDR_W'({first_beat, 6'd0}));
       aw_in.len = 8'(last_beat - first_beat);
       issue_entry = '{
@@ -556,22 +572,56 @@ module jm_capdma_host
     end
   end
 
-  assign block_retire_valid = retire && !retire_entry.is_desc;
-  assign block_retire       = retire_entry.block;
-  assign desc_retire_valid  = retire && retire_entry.is_desc;
-  assign desc_retire_ring   = retire_entry.ring;
-  assign desc_retire_count  = retire_entry.count;
+  // Retired writes take effect from a register, a cycle after their slot
+  // frees, which keeps the slot array select off the ring updates
+  logic  retired_q;
+  slot_t retired_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= 1'b0;
+    end else begin
+      retired_q <= retire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retired_entry_q <= retire_entry;
+  end
+
+  assign block_retire_valid = retired_q && !retired_entry_q.is_desc;
+  assign block_retire       = retired_entry_q.block;
+  assign desc_retire_valid  = retired_q && retired_entry_q.is_desc;
+  assign desc_retire_ring   = retired_entry_q.ring;
+  assign desc_retire_count  = retired_entry_q.count;
 
   // ===========================================================================
   // Ring progress and interrupts
   // ===========================================================================
 
   logic [NR-1:0][BUSY_W-1:0] busy_q;
-  logic [NR-1:0][      31:0] desc_done_q;
-  logic [NR-1:0][      31:0] data_done_q;
-  logic [NR-1:0][      15:0] unreported_q;
-  logic [NR-1:0][      31:0] timer_q;
-  logic [NR-1:0]             irq_q;
+  logic burst_push_q;
+  ring_t burst_push_ring_q;
+
+  // Bursts are counted a cycle after they are queued, and show as busy
+  // meanwhile
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_push_q <= 1'b0;
+    end else begin
+      burst_push_q <= burst_valid && burst_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    burst_push_ring_q <= burst.ring;
+  end
+
+  logic [NR-1:0][31:0] desc_done_q;
+  logic [NR-1:0][31:0] data_done_q;
+  logic [NR-1:0][15:0] unreported_q;
+  logic [NR-1:0][31:0] timer_q;
+  logic [NR-1:0]       irq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -591,16 +641,16 @@ module jm_capdma_host
         timer      = (unreported_q[index] != '0) ? timer_q[index] + 1'b1 : '0;
 
         busy_q[index] <= busy_q[index]
-            + BUSY_W'(burst_valid && burst_ready && (32'(burst.ring) == index))
-            - BUSY_W'(retire && !retire_entry.is_desc && (32'(retire_entry.ring) == index));
+            + BUSY_W'(burst_push_q && (32'(burst_push_ring_q) == index))
+                        - BUSY_W'(retired_q && !retired_entry_q.is_desc && (32'(retired_entry_q.ring) == index));
 
-        if (retire && (32'(retire_entry.ring) == index)) begin
-          if (retire_entry.is_desc) begin
-            desc_done_q[index] <= desc_done_q[index] + (32'(retire_entry.count) << 4);
-            data_done_q[index] <= retire_entry.end_offset;
-            unreported = unreported + 16'(retire_entry.count);
+        if (retired_q && (32'(retired_entry_q.ring) == index)) begin
+          if (retired_entry_q.is_desc) begin
+            desc_done_q[index] <= desc_done_q[index] + (32'(retired_entry_q.count) << 4);
+            data_done_q[index] <= retired_entry_q.end_offset;
+            unreported = unreported + 16'(retired_entry_q.count);
           end else begin
-            durable_q[index] <= retire_entry.end_offset;
+            durable_q[index] <= retired_entry_q.end_offset;
           end
         end
         if (gather_pop && (32'(assemble_ring_q) == index)) begin
@@ -608,9 +658,9 @@ module jm_capdma_host
         end
 
         // Moderation: a descriptor count or a timer since the first unreported
-        if (((ring_cfg[index].irq_count != '0) && (unreported >= ring_cfg[index].irq_count))
-            || ((ring_cfg[index].irq_timer != '0) && (unreported_q[index] != '0)
-            && (timer >= ring_cfg[index].irq_timer))) begin
+        if (((cfg_q[index].irq_count != '0) && (unreported >= cfg_q[index].irq_count))
+            || ((cfg_q[index].irq_timer != '0) && (unreported_q[index] != '0)
+            && (timer >= cfg_q[index].irq_timer))) begin
           irq_q[index] <= 1'b1;
           unreported = '0;
           timer      = '0;
@@ -633,9 +683,10 @@ module jm_capdma_host
   end
 
   for (genvar index = 0; index < NR; index++) begin : g_status
-    assign ring_bursts_busy[index] = (busy_q[index] != '0);
-    assign data_write[index]       = data_done_q[index];
-    assign desc_write[index]       = desc_done_q[index];
+    assign ring_bursts_busy[index] = (busy_q[index] != '0)
+        || (burst_push_q && (32'(burst_push_ring_q) == index));
+    assign data_write[index] = data_done_q[index];
+    assign desc_write[index] = desc_done_q[index];
   end
 
   assign ring_irq = irq_q;
@@ -677,16 +728,16 @@ module jm_capdma_host
 
   data_burst_inside_area :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue && !issue_desc |-> (aw_in.addr >= burst_cfg.data_base)
+      issue && !issue_desc |-> (aw_in.addr >= (burst_cfg.data_base & ~burst_area_mask))
       && ((aw_in.addr + ((AXI_ADDR_W'(aw_in.len) + 1) << 6))
-      <= (burst_cfg.data_base + (AXI_ADDR_W'(1) << burst_cfg.data_size_log2))))
+      <= ((burst_cfg.data_base & ~burst_area_mask) + burst_area_mask + 1'b1)))
   else $error("%m: data burst outside the ring area");
 
   desc_beat_inside_area :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue && issue_desc |-> (aw_in.addr >= assemble_cfg.desc_base)
+      issue && issue_desc |-> (aw_in.addr >= (assemble_cfg.desc_base & ~AXI_ADDR_W'(desc_mask)))
       && ((aw_in.addr + AXI_ADDR_W'(BEAT_BYTES_HOST))
-      <= (assemble_cfg.desc_base + (AXI_ADDR_W'(1) << assemble_cfg.desc_size_log2))))
+      <= ((assemble_cfg.desc_base & ~AXI_ADDR_W'(desc_mask)) + AXI_ADDR_W'(desc_mask) + 1'b1)))
   else $error("%m: descriptor write outside the ring area");
 
   aw_within_4k :

@@ -51,7 +51,6 @@ module jm_parse
   localparam int unsigned QUEUE_LEVEL_W = $clog2(IDS + 1);
   localparam int unsigned REQUESTERS = NS + 1;
   localparam int unsigned REQ_IW = (REQUESTERS > 1) ? $clog2(REQUESTERS) : 1;
-  localparam int unsigned PORT_IW = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned DESC_W = $bits(lookup_req_t);
 
   typedef logic [STAMP_W-1:0] stamp_t;
@@ -74,6 +73,23 @@ module jm_parse
     stamp_t difference;
     difference = first - second;
     return difference[STAMP_W-1];
+  endfunction
+
+  // One-hot oldest of the valid stamps, ties to the lower port. Every pair
+  // is compared at once, so the depth is one compare and not a chain.
+  function automatic logic [NP-1:0] oldest_of(logic [NP-1:0] valid, stamp_t [NP-1:0] stamps);
+    logic [NP-1:0] win;
+    for (int unsigned port = 0; port < NP; port++) begin
+      win[port] = valid[port];
+      for (int unsigned other = 0; other < NP; other++) begin
+        if (other < port) begin
+          win[port] &= !valid[other] || older(stamps[port], stamps[other]);
+        end else if (other > port) begin
+          win[port] &= !valid[other] || !older(stamps[other], stamps[port]);
+        end
+      end
+    end
+    return win;
   endfunction
 
   // ===========================================================================
@@ -304,25 +320,23 @@ module jm_parse
   time_t      [NS-1:0]                  slice_pending_time_q;
   stamp_t     [NS-1:0]                  slice_pending_stamp_q;
   logic       [NS-1:0]                  slice_pick_valid;
-  logic       [NS-1:0][    PORT_IW-1:0] slice_pick;
+  logic       [NS-1:0][         NP-1:0] slice_pick;
   logic       [NS-1:0]                  slice_blocked;
   time_t      [NP-1:0][         NS-1:0] popped_time_q;
   stamp_t     [NP-1:0][         NS-1:0] popped_stamp_q;
 
   always_comb begin
     for (int unsigned index = 0; index < NS; index++) begin
-      slice_pick_valid[index] = 1'b0;
-      slice_pick[index]       = '0;
-      slice_blocked[index]    = 1'b0;
+      logic   [NP-1:0] valid;
+      stamp_t [NP-1:0] stamps;
+      slice_blocked[index] = 1'b0;
       for (int unsigned port = 0; port < NP; port++) begin
         slice_blocked[index] |= queue_hidden[port][index];
-        if (queue_valid[port][index] && (!slice_pick_valid[index] || older(
-                queue_head[port][index].stamp, queue_head[slice_pick[index]][index].stamp
-            ))) begin
-          slice_pick_valid[index] = 1'b1;
-          slice_pick[index]       = PORT_IW'(port);
-        end
+        valid[port]  = queue_valid[port][index];
+        stamps[port] = queue_head[port][index].stamp;
       end
+      slice_pick[index]       = oldest_of(valid, stamps);
+      slice_pick_valid[index] = (valid != '0);
     end
   end
 
@@ -331,7 +345,7 @@ module jm_parse
     for (int unsigned port = 0; port < NP; port++) begin
       for (int unsigned index = 0; index < NS; index++) begin
         table_request[port][index] = slice_pick_valid[index] && !slice_blocked[index]
-            && (32'(slice_pick[index]) == port)
+            && slice_pick[index][port]
             && ((32'(slice_out_level[index]) + 32'(slice_issue_q[index])
             + 32'(slice_pending_q[index])) < OUT_DEPTH);
         slice_read_id[port][index] = queue_head[port][index].id;
@@ -503,45 +517,35 @@ module jm_parse
       scan_queue_found_q <= '0;
       scan_queue_time_q  <= '0;
     end else begin
-      logic   pipe_found;
-      stamp_t pipe_best_stamp;
-      time_t  pipe_best_time;
-      pipe_found      = 1'b0;
-      pipe_best_stamp = '0;
-      pipe_best_time  = '0;
+      logic  [NP-1:0] pipe_win;
+      time_t          pipe_best_time;
+      pipe_win       = oldest_of(pipe_busy, pipe_stamp);
+      pipe_best_time = '0;
       for (int unsigned port = 0; port < NP; port++) begin
-        if (pipe_busy[port] && (!pipe_found || older(pipe_stamp[port], pipe_best_stamp))) begin
-          pipe_found      = 1'b1;
-          pipe_best_stamp = pipe_stamp[port];
-          pipe_best_time  = pipe_time[port];
-        end
+        pipe_best_time |= pipe_win[port] ? pipe_time[port] : '0;
       end
-      scan_pipe_found_q <= pipe_found || arriving_found;
-      scan_pipe_time_q  <= pipe_found ? pipe_best_time : arriving_time;
+      scan_pipe_found_q <= (pipe_busy != '0) || arriving_found;
+      scan_pipe_time_q  <= (pipe_busy != '0) ? pipe_best_time : arriving_time;
 
       for (int unsigned index = 0; index < NS; index++) begin
-        logic   queue_found;
-        stamp_t queue_best_stamp;
-        time_t  queue_best_time;
-        queue_found      = 1'b0;
-        queue_best_stamp = '0;
-        queue_best_time  = '0;
+        logic   [NP-1:0] valid;
+        stamp_t [NP-1:0] stamps;
+        time_t  [NP-1:0] times;
+        logic   [NP-1:0] win;
+        time_t           queue_best_time;
         for (int unsigned port = 0; port < NP; port++) begin
-          if (queue_valid[port][index]) begin
-            if (!queue_found || older(queue_head[port][index].stamp, queue_best_stamp)) begin
-              queue_found      = 1'b1;
-              queue_best_stamp = queue_head[port][index].stamp;
-              queue_best_time  = queue_head[port][index].arrival_time;
-            end
-          end else if (queue_hidden[port][index]) begin
-            if (!queue_found || older(popped_stamp_q[port][index], queue_best_stamp)) begin
-              queue_found      = 1'b1;
-              queue_best_stamp = popped_stamp_q[port][index];
-              queue_best_time  = popped_time_q[port][index];
-            end
-          end
+          valid[port] = queue_valid[port][index] || queue_hidden[port][index];
+          stamps[port] = queue_valid[port][index] ? queue_head[port][index].stamp
+              : popped_stamp_q[port][index];
+          times[port]  = queue_valid[port][index] ? queue_head[port][index].arrival_time
+              : popped_time_q[port][index];
         end
-        scan_queue_found_q[index] <= queue_found;
+        win             = oldest_of(valid, stamps);
+        queue_best_time = '0;
+        for (int unsigned port = 0; port < NP; port++) begin
+          queue_best_time |= win[port] ? times[port] : '0;
+        end
+        scan_queue_found_q[index] <= (valid != '0);
         scan_queue_time_q[index]  <= queue_best_time;
       end
     end

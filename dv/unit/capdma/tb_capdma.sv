@@ -185,6 +185,9 @@ module tb_capdma;
   longint unsigned next_desc_pos       [ NR];
   bit              draining            [ NR];
   int unsigned     consume_rate        [ NR];
+  longint unsigned host_desc_base      [ NR];
+  int unsigned     host_data_log2      [ NR];
+  int unsigned     host_desc_log2      [ NR];
 
   task automatic fail(input string reason);
     $display("FAIL: %s (cycle %0d)", reason, cycle);
@@ -524,6 +527,8 @@ module tb_capdma;
   // ===========================================================================
 
   int unsigned capture_rate = 40;
+  bit          capture_stalled    [CAPTURE_LANES];
+  int unsigned capture_pauses = 0;
   int unsigned free_cursor = 0;
   int unsigned rate_credit = 0;
   int unsigned rate_ring = 0;
@@ -581,7 +586,12 @@ module tb_capdma;
       event_valid    <= '0;
       flow_end_valid <= 1'b0;
     end else begin
-      capture_valid  <= '0;
+      // A capture that was not taken stays offered, because the inputs pause
+      // for a cycle after two captures for one ring
+      for (int lane = 0; lane < CAPTURE_LANES; lane++) begin
+        capture_stalled[lane] = capture_valid[lane] && !capture_ready[lane];
+        if (!capture_stalled[lane]) capture_valid[lane] <= 1'b0;
+      end
       event_valid    <= '0;
       flow_end_valid <= 1'b0;
 
@@ -589,7 +599,7 @@ module tb_capdma;
       // of a descriptor beat, in hundredths) reach the bus share
       if (rate_on) begin
         rate_credit += RATE_OFFERED_PERCENT;
-        if (rate_credit >= ((RATE_FRAME_BYTES + 31) / 32 + 1) * 50 + 25) begin
+        if (!capture_stalled[0] && rate_credit >= ((RATE_FRAME_BYTES + 31) / 32 + 1) * 50 + 25) begin
           bit found;
           found = 1'b0;
           for (int step = 0; step < IDS && !found; step++) begin
@@ -606,7 +616,7 @@ module tb_capdma;
 
       if (traffic_on) begin
         for (int lane = 0; lane < CAPTURE_LANES; lane++) begin
-          if ($urandom_range(0, 99) < capture_rate) begin
+          if (!capture_stalled[lane] && $urandom_range(0, 99) < capture_rate) begin
             int unsigned id;
             bit          found;
             found = 1'b0;
@@ -702,6 +712,7 @@ module tb_capdma;
         if (stats[ring].disabled) counted[ring][3]++;
         if (ring_irq[ring] && !ring_irq_clear[ring]) irq_seen[ring]++;
       end
+      if (!capture_ready[0]) capture_pauses++;
     end
   end
 
@@ -719,23 +730,40 @@ module tb_capdma;
   // Host software: consume descriptors, reconfigure rings
   // ===========================================================================
 
-  task automatic configure_ring(int ring);
-    int unsigned data_log2;
-    int unsigned desc_log2;
+  // Software clears the descriptor area before it enables the ring, so that
+  // descriptors of an earlier configuration never show as new. The host's own
+  // copy of the configuration is set at once, because the register copy only
+  // follows at the next edge.
+  task automatic configure_ring(int ring, bit rate = 1'b0);
+    int unsigned     data_log2;
+    int unsigned     desc_log2;
+    longint unsigned data_base;
+    longint unsigned desc_base;
     data_log2 = $urandom_range(12, 17);
     desc_log2 = $urandom_range(8, 12);
-    ring_cfg[ring].data_base <= DATA_REGION + (longint'(ring) << 24) + (longint'($urandom_range(
-        0, 3
-    )) << 20);
+    data_base = DATA_REGION + (longint'(ring) << 24) + (longint'($urandom_range(0, 3)) << 20);
+    desc_base = DESC_REGION + (longint'(ring) << 20) + (longint'($urandom_range(0, 3)) << 16);
+    if (rate) begin
+      // Areas that the random phase never used
+      data_log2 = RATE_DATA_LOG2;
+      desc_log2 = RATE_DESC_LOG2;
+      data_base = DATA_REGION + (longint'(ring) << 24) + (64'd8 << 20);
+      desc_base = DESC_REGION + (longint'(ring) << 20) + (64'd8 << 16);
+    end
+    ring_cfg[ring].data_base <= data_base;
     ring_cfg[ring].data_size_log2 <= 5'(data_log2);
-    ring_cfg[ring].desc_base <= DESC_REGION + (longint'(ring) << 20) + (longint'($urandom_range(
-        0, 3
-    )) << 16);
+    ring_cfg[ring].desc_base <= desc_base;
     ring_cfg[ring].desc_size_log2 <= 5'(desc_log2);
     ring_cfg[ring].data_read <= '0;
     ring_cfg[ring].desc_read <= '0;
     ring_cfg[ring].irq_count <= 16'($urandom_range(0, 8));
     ring_cfg[ring].irq_timer <= $urandom_range(0, 1) ? 32'd500 : 32'd0;
+    for (longint unsigned addr = desc_base; addr < desc_base + (64'd1 << desc_log2); addr++) begin
+      memory.delete(addr);
+    end
+    host_desc_base[ring]      = desc_base;
+    host_data_log2[ring]      = data_log2;
+    host_desc_log2[ring]      = desc_log2;
     host_data_read[ring]      = 0;
     host_desc_read[ring]      = 0;
     next_desc_pos[ring]       = 0;
@@ -750,14 +778,16 @@ module tb_capdma;
     longint unsigned position;
     descriptor_t     descriptor;
     bit              phase;
-    desc_size = 64'd1 << ring_cfg[ring].desc_size_log2;
-    data_size = 64'd1 << ring_cfg[ring].data_size_log2;
+    desc_size = 64'd1 << host_desc_log2[ring];
+    data_size = 64'd1 << host_data_log2[ring];
     position  = host_desc_read[ring] & (desc_size - 1);
     for (int index = 0; index < 16; index++) begin
-      descriptor[8*index+:8] = read_byte(ring_cfg[ring].desc_base + position + index);
+      descriptor[8*index+:8] = read_byte(host_desc_base[ring] + position + index);
     end
-    phase = !host_desc_read[ring][ring_cfg[ring].desc_size_log2];
+    phase = !host_desc_read[ring][host_desc_log2[ring]];
     if ($isunknown(descriptor) || descriptor.phase != phase) return;
+    if (host_desc_read[ring] >= next_desc_pos[ring])
+      fail($sformatf("ring %0d: host took a descriptor that was never written", ring));
     if (64'(descriptor.data_offset) < (host_data_read[ring] & (data_size - 1))) begin
       host_data_read[ring] = (host_data_read[ring] | (data_size - 1)) + 1;
     end
@@ -824,12 +854,7 @@ module tb_capdma;
     for (int ring = 0; ring < RATE_RINGS; ring++) begin
       if (!ring_status[ring].idle) fail($sformatf("rate phase: ring %0d not idle", ring));
       draining[ring] = 1'b0;
-      configure_ring(ring);
-      ring_cfg[ring].data_size_log2 <= 5'(RATE_DATA_LOG2);
-      ring_cfg[ring].desc_size_log2 <= 5'(RATE_DESC_LOG2);
-      // Areas that the random phase never used, so no old descriptor shows
-      ring_cfg[ring].data_base <= DATA_REGION + (longint'(ring) << 24) + (64'd8 << 20);
-      ring_cfg[ring].desc_base <= DESC_REGION + (longint'(ring) << 20) + (64'd8 << 16);
+      configure_ring(ring, 1'b1);
       consume_rate[ring] = 100;
     end
     @(posedge clk);
@@ -943,9 +968,11 @@ module tb_capdma;
       if (reconfigs == 0) fail("no ring was disabled under traffic");
       if (errors_injected == 0) fail("no error response injected");
       if (irqs == 0) fail("no ring interrupt");
+      if (capture_pauses == 0) fail("capture inputs never paused for a pair on one ring");
       $display(
-          "capdma: %0d records delivered, %0d captures, %0d full, %0d overload, %0d disabled, %0d reconfigurations, %0d error responses",
-          delivered_total, captures_sent, full, overload, disabled, reconfigs, errors_injected);
+          "capdma: %0d records delivered, %0d captures, %0d full, %0d overload, %0d disabled, %0d reconfigurations, %0d error responses, %0d capture pauses",
+          delivered_total, captures_sent, full, overload, disabled, reconfigs, errors_injected,
+          capture_pauses);
     end
     $display("PASS");
     $finish;
