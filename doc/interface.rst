@@ -1679,9 +1679,16 @@ longer than *S* is never admitted. A record that is dropped does not stop a
 later, smaller one from being admitted. Whether a record meets ``overload``
 depends on timing, so a model must accept it for any record.
 
+A read pointer ahead of the write pointer (``R - W`` in 1 to 2\ :sup:`31`
+modulo 2\ :sup:`32`) is a software error, and the ring is then treated as
+full.
+
 The ring counts every admitted record in ``record``. A kept packet whose
-record is dropped has its cells freed at once. Admission never waits for the
-host bus, so capture never holds up verdicts or ingress.
+record is dropped has its cells freed at once. At most one record per ring is
+admitted in a cycle. When both capture lanes offer a record for the same ring
+in one cycle, the second is taken a cycle later. Admission never waits for
+the host bus, so capture never holds up verdicts or ingress for longer than
+that cycle.
 
 8.5 Block writes
 ----------------
