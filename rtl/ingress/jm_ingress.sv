@@ -10,46 +10,302 @@ module jm_ingress
     parameter type     list_t  = cell_list_write_t,
     parameter type     end_t   = frame_end_t
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Control
-    input  logic                                         enable,
-    input  time_t                                        block_time,
+    input logic  enable,
+    input time_t block_time,
 
     // AXI4-Stream receive
-    input  logic        [CFG.num_ports-1:0]              s_axis_tvalid,
-    output logic        [CFG.num_ports-1:0]              s_axis_tready,
-    input  logic        [CFG.num_ports-1:0][BEAT_W-1:0]  s_axis_tdata,
-    input  logic        [CFG.num_ports-1:0][BEAT_BYTES-1:0] s_axis_tkeep,
-    input  logic        [CFG.num_ports-1:0]              s_axis_tlast,
-    input  logic        [CFG.num_ports-1:0][TIME_W:0]    s_axis_tuser,
+    input  logic [CFG.num_ports-1:0]                 s_axis_tvalid,
+    output logic [CFG.num_ports-1:0]                 s_axis_tready,
+    input  logic [CFG.num_ports-1:0][    BEAT_W-1:0] s_axis_tdata,
+    input  logic [CFG.num_ports-1:0][BEAT_BYTES-1:0] s_axis_tkeep,
+    input  logic [CFG.num_ports-1:0]                 s_axis_tlast,
+    input  logic [CFG.num_ports-1:0][      TIME_W:0] s_axis_tuser,
 
     // Beat writes into the packet buffer
-    output logic        [CFG.num_ports-1:0]              write_valid,
-    input  logic        [CFG.num_ports-1:0]              write_ready,
-    output write_t      [CFG.num_ports-1:0]              write_data,
+    output logic   [CFG.num_ports-1:0] write_valid,
+    input  logic   [CFG.num_ports-1:0] write_ready,
+    output write_t [CFG.num_ports-1:0] write_data,
 
     // Cell list writes, always accepted
-    output logic        [CFG.num_ports-1:0]              cell_list_valid,
-    output list_t       [CFG.num_ports-1:0]              cell_list,
+    output logic  [CFG.num_ports-1:0] cell_list_valid,
+    output list_t [CFG.num_ports-1:0] cell_list,
 
     // Header beats and frame ends toward the parser
-    output logic        [CFG.num_ports-1:0]              header_valid,
-    output header_beat_t [CFG.num_ports-1:0]             header,
-    output logic        [CFG.num_ports-1:0]              frame_end_valid,
-    output end_t        [CFG.num_ports-1:0]              frame_end,
+    output logic         [CFG.num_ports-1:0] header_valid,
+    output header_beat_t [CFG.num_ports-1:0] header,
+    output logic         [CFG.num_ports-1:0] frame_end_valid,
+    output end_t         [CFG.num_ports-1:0] frame_end,
 
     // Returned cells and packet IDs
-    input  logic        [FREE_LANES-1:0]                 cell_free_valid,
-    output logic        [FREE_LANES-1:0]                 cell_free_ready,
-    input  cell_t       [FREE_LANES-1:0]                 cell_free,
-    input  logic        [FREE_LANES-1:0]                 id_free_valid,
-    output logic        [FREE_LANES-1:0]                 id_free_ready,
-    input  pkt_id_t     [FREE_LANES-1:0]                 id_free,
+    input  logic    [FREE_LANES-1:0] cell_free_valid,
+    output logic    [FREE_LANES-1:0] cell_free_ready,
+    input  cell_t   [FREE_LANES-1:0] cell_free,
+    input  logic    [FREE_LANES-1:0] id_free_valid,
+    output logic    [FREE_LANES-1:0] id_free_ready,
+    input  pkt_id_t [FREE_LANES-1:0] id_free,
 
     // Statistics
-    output port_stats_t [CFG.num_ports-1:0]              stats
+    output port_stats_t [CFG.num_ports-1:0] stats
 );
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned CELL_LANES = FREE_LANES + NP;
+
+  // A port has first claim on the banks once every NP cycles, so its oldest
+  // beat waits at most NP cycles. A last beat has at most WRITE_DEPTH +
+  // WINDOW - 1 beats ahead of it, reaches the window two cycles after it is
+  // taken and is written from the output register a cycle after it leaves.
+  localparam int unsigned WRITE_DEPTH = 4;
+  localparam int unsigned WINDOW = NP;
+  localparam int unsigned FRAME_END_DELAY = NP * (WRITE_DEPTH + WINDOW) + 4;
+  localparam int unsigned NB = CFG.num_banks;
+  localparam int unsigned BANK_W = $clog2(NB);
+  localparam int unsigned PORT_IW = (NP > 1) ? $clog2(NP) : 1;
+
+  // ===========================================================================
+  // Pools
+  // ===========================================================================
+
+  logic  [        NP-1:0]                 stash_valid;
+  cell_t [        NP-1:0]                 stash_cell;
+  logic  [        NP-1:0]                 stash_take;
+  logic  [CELL_LANES-1:0]                 pool_free_valid;
+  logic  [CELL_LANES-1:0]                 pool_free_ready;
+  cell_t [CELL_LANES-1:0]                 pool_free_cell;
+  logic  [        NP-1:0]                 id_valid;
+  logic  [        NP-1:0][LOCAL_ID_W-1:0] id_local;
+  logic  [        NP-1:0]                 id_take;
+  logic  [        NP-1:0]                 return_cell_valid;
+  logic  [        NP-1:0]                 return_cell_ready;
+  cell_t [        NP-1:0]                 return_cell;
+  logic  [        NP-1:0]                 return_id_valid;
+  logic  [        NP-1:0]                 return_id_ready;
+  logic  [        NP-1:0][LOCAL_ID_W-1:0] return_id;
+
+  assign pool_free_valid = {return_cell_valid, cell_free_valid};
+  assign pool_free_cell = {return_cell, cell_free};
+  assign cell_free_ready = pool_free_ready[FREE_LANES-1:0];
+  assign return_cell_ready = pool_free_ready[CELL_LANES-1:FREE_LANES];
+
+  jm_cell_pool #(
+      .CFG  (CFG),
+      .LANES(CELL_LANES)
+  ) u_cell_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stash_valid(stash_valid),
+      .stash_cell (stash_cell),
+      .stash_take (stash_take),
+      .free_valid (pool_free_valid),
+      .free_ready (pool_free_ready),
+      .free_cell  (pool_free_cell)
+  );
+
+  jm_id_pool #(
+      .CFG(CFG)
+  ) u_id_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(id_valid),
+      .alloc_local(id_local),
+      .alloc_take (id_take),
+      .free_valid (id_free_valid),
+      .free_ready (id_free_ready),
+      .free_id    (id_free),
+      .drop_valid (return_id_valid),
+      .drop_ready (return_id_ready),
+      .drop_local (return_id)
+  );
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  logic   [NP-1:0][WINDOW-1:0] window_valid;
+  write_t [NP-1:0][WINDOW-1:0] window;
+  logic   [NP-1:0][WINDOW-1:0] take;
+
+  // Frames are never back-pressured, so ready is simply the synchronized
+  // reset: low in reset and high from the first cycle after it.
+  assign s_axis_tready = {NP{rst_n}};
+
+  for (genvar port = 0; port < NP; port++) begin : g_port
+    jm_ingress_port #(
+        .CFG            (CFG),
+        .PORT           (port),
+        .WRITE_DEPTH    (WRITE_DEPTH),
+        .WINDOW         (WINDOW),
+        .FRAME_END_DELAY(FRAME_END_DELAY),
+        .write_t        (write_t),
+        .list_t         (list_t),
+        .end_t          (end_t)
+    ) u_port (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .enable           (enable),
+        .block_time       (block_time),
+        .tvalid           (s_axis_tvalid[port]),
+        .tdata            (s_axis_tdata[port]),
+        .tkeep            (s_axis_tkeep[port]),
+        .tlast            (s_axis_tlast[port]),
+        .tuser            (s_axis_tuser[port]),
+        .stash_valid      (stash_valid[port]),
+        .stash_cell       (stash_cell[port]),
+        .stash_take       (stash_take[port]),
+        .id_valid         (id_valid[port]),
+        .id_local         (id_local[port]),
+        .id_take          (id_take[port]),
+        .window_valid     (window_valid[port]),
+        .window           (window[port]),
+        .take             (take[port]),
+        .write_pending    (write_valid[port]),
+        .cell_list_valid  (cell_list_valid[port]),
+        .cell_list        (cell_list[port]),
+        .header_valid     (header_valid[port]),
+        .header           (header[port]),
+        .frame_end_valid  (frame_end_valid[port]),
+        .frame_end        (frame_end[port]),
+        .return_cell_valid(return_cell_valid[port]),
+        .return_cell_ready(return_cell_ready[port]),
+        .return_cell      (return_cell[port]),
+        .return_id_valid  (return_id_valid[port]),
+        .return_id_ready  (return_id_ready[port]),
+        .return_id        (return_id[port]),
+        .stats            (stats[port])
+    );
+  end
+
+  // ===========================================================================
+  // Write scheduling
+  // ===========================================================================
+
+  // Ports claim banks in a priority order that rotates every cycle. Each port
+  // writes the oldest beat in its window whose bank is still free. The other
+  // ports claim at most NP - 1 banks, so a window of NP beats of one cell
+  // always finds one. The packet buffer sees no conflict among the writes.
+  logic [PORT_IW-1:0]                         first_port_q;
+  logic [     NP-1:0][WINDOW-1:0]             choose;
+  logic [     NB-1:0]                         claimed;
+  logic [     NP-1:0][WINDOW-1:0][BANK_W-1:0] bank;
+
+  for (genvar port = 0; port < NP; port++) begin : g_bank
+    for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot
+      assign bank[port][slot] = window[port][slot].cell_id[BANK_W-1:0]
+          + BANK_W'(window[port][slot].beat);
+    end
+  end
+
+  always_comb begin
+    logic [PORT_IW-1:0] port;
+    logic               found;
+    claimed = '0;
+    choose  = '0;
+    for (int unsigned turn = 0; turn < NP; turn++) begin
+      port  = first_port_q + PORT_IW'(turn);
+      found = 1'b0;
+      for (int unsigned slot = 0; slot < WINDOW; slot++) begin
+        if (!found && window_valid[port][slot] && !claimed[bank[port][slot]]) begin
+          found                     = 1'b1;
+          choose[port][slot]        = 1'b1;
+          claimed[bank[port][slot]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_port_q <= '0;
+    end else begin
+      first_port_q <= first_port_q + 1'b1;
+    end
+  end
+
+  // Scheduled writes are registered toward the packet buffer. Writes are
+  // never refused there, but if one were, every port would stop choosing for
+  // a cycle so that only the refused writes are offered again.
+  logic   [NP-1:0] write_valid_q;
+  write_t [NP-1:0] write_q;
+  logic            refused;
+
+  assign refused = (write_valid_q & ~write_ready) != '0;
+
+  for (genvar port = 0; port < NP; port++) begin : g_write
+    write_t chosen;
+
+    always_comb begin
+      chosen = '0;
+      for (int unsigned slot = 0; slot < WINDOW; slot++) begin
+        chosen |= choose[port][slot] ? window[port][slot] : '0;
+      end
+    end
+
+    assign take[port] = refused ? '0 : choose[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_valid_q[port] <= 1'b0;
+      end else if (!refused) begin
+        write_valid_q[port] <= (choose[port] != '0);
+      end else begin
+        write_valid_q[port] <= write_valid_q[port] && !write_ready[port];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!refused) begin
+        write_q[port] <= chosen;
+      end
+    end
+  end
+
+  assign write_valid = write_valid_q;
+  assign write_data  = write_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NP == (1 << PORT_IW) && NB == (1 << BANK_W))
+    else $fatal(1, "%m: port count %0d and bank count %0d must be powers of two", NP, NB);
+  end
+
+  writes_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_valid & ~write_ready) == '0)
+  else $error("%m: packet buffer refused a conflict-free write");
+
+  ready_outside_reset :
+  assert property (@(posedge clk) s_axis_tready == {NP{rst_n}})
+  else $error("%m: tready differs from the reset state");
+
+  for (genvar port = 0; port < NP; port++) begin : g_checks
+    logic [FRAME_END_DELAY-1:0] last_beat_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_beat_q <= '0;
+      end else begin
+        last_beat_q <= {
+          last_beat_q[FRAME_END_DELAY-2:0], s_axis_tvalid[port] && s_axis_tlast[port]
+        };
+      end
+    end
+
+    frame_end_after_last_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_end_valid[port] |-> last_beat_q[FRAME_END_DELAY-1])
+    else $error("%m: port %0d frame end not %0d cycles after a last beat", port, FRAME_END_DELAY);
+  end
+`endif
 
 endmodule
