@@ -1,0 +1,184 @@
+// =============================================================================
+// jm_cell_list.sv : cell lists and cell counts by packet ID
+// =============================================================================
+
+// The arbiter's grant index is left open where the one-hot grant is used
+/* verilator lint_off PINCONNECTEMPTY */
+
+module jm_cell_list
+  import jm_pkg::*;
+#(
+    parameter jm_cfg_t     CFG        = JM_CFG_FULL,
+    parameter int unsigned REQUESTERS = 9,
+    parameter type         list_t     = cell_list_write_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Entries from ingress, one per port per cycle, always taken
+    input logic  [CFG.num_ports-1:0] write_valid,
+    input list_t [CFG.num_ports-1:0] write,
+
+    // Lookups; the result follows the grant by one cycle
+    input  logic    [REQUESTERS-1:0]                 lookup_valid,
+    input  pkt_id_t [REQUESTERS-1:0]                 lookup_id,
+    input  logic    [REQUESTERS-1:0][CELL_IDX_W-1:0] lookup_index,
+    output logic    [REQUESTERS-1:0]                 lookup_grant,
+    output cell_t   [REQUESTERS-1:0]                 lookup_cell,
+    output logic    [REQUESTERS-1:0][CELL_IDX_W-1:0] lookup_count
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Each port owns one table, so the ingress writes never collide. A list is
+  // stored at a power-of-two stride of entries per packet ID.
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned IDS = CFG.ids_per_port;
+  localparam int unsigned ID_AW = $clog2(IDS);
+  localparam int unsigned LIST_DEPTH = IDS << CELL_IDX_W;
+  localparam int unsigned LIST_AW = ID_AW + CELL_IDX_W;
+  localparam int unsigned PORT_IW = (NP > 1) ? $clog2(NP) : 1;
+
+  // ===========================================================================
+  // Tables
+  // ===========================================================================
+
+  logic  [NP-1:0][REQUESTERS-1:0] request;
+  logic  [NP-1:0][REQUESTERS-1:0] grant;
+  logic  [NP-1:0]                 read;
+  cell_t [NP-1:0]                 list_rdata;
+  logic  [NP-1:0][CELL_IDX_W-1:0] count_rdata;
+
+  for (genvar port = 0; port < NP; port++) begin : g_table
+
+    logic [LIST_AW-1:0] address;
+    logic [  ID_AW-1:0] read_local;
+
+    // The single-port table gives every cycle with an ingress write to it
+    always_comb begin
+      for (int unsigned index = 0; index < REQUESTERS; index++) begin
+        request[port][index] = lookup_valid[index] && !write_valid[port]
+            && (lookup_id[index][PKT_ID_W-1-:PORT_W] == PORT_W'(port));
+      end
+    end
+
+    jm_rr_arb #(
+        .N(REQUESTERS)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (request[port]),
+        .advance    (1'b1),
+        .grant      (grant[port]),
+        .grant_valid(read[port]),
+        .grant_index()
+    );
+
+    logic [CELL_IDX_W-1:0] read_index;
+
+    // One-hot select of the granted lookup
+    always_comb begin
+      read_local = '0;
+      read_index = '0;
+      for (int unsigned index = 0; index < REQUESTERS; index++) begin
+        read_local |= grant[port][index] ? lookup_id[index][ID_AW-1:0] : '0;
+        read_index |= grant[port][index] ? lookup_index[index] : '0;
+      end
+    end
+
+    assign address = write_valid[port] ? {write[port].id[ID_AW-1:0], write[port].index}
+                                       : {read_local, read_index};
+
+    jm_ram_sp #(
+        .DEPTH(LIST_DEPTH),
+        .WIDTH(CELL_W)
+    ) u_list (
+        .clk  (clk),
+        .req  (write_valid[port] || read[port]),
+        .we   (write_valid[port]),
+        .addr (address),
+        .wdata(write[port].cell_id),
+        .rdata(list_rdata[port])
+    );
+
+    // A list write also sets the count, so the first-cell write of a new
+    // packet clears whatever the ID held before.
+    jm_ram_1r1w #(
+        .DEPTH(IDS),
+        .WIDTH(CELL_IDX_W)
+    ) u_count (
+        .clk  (clk),
+        .we   (write_valid[port]),
+        .waddr(write[port].id[ID_AW-1:0]),
+        .wdata(write[port].index + 1'b1),
+        .re   (read[port]),
+        .raddr(read_local),
+        .rdata(count_rdata[port])
+    );
+
+  end
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  logic [REQUESTERS-1:0][PORT_IW-1:0] result_port_q;
+
+  always_comb begin
+    lookup_grant = '0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      lookup_grant |= grant[port];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < REQUESTERS; index++) begin
+      if (lookup_grant[index]) begin
+        result_port_q[index] <= PORT_IW'(lookup_id[index][PKT_ID_W-1-:PORT_W]);
+      end
+    end
+  end
+
+  for (genvar index = 0; index < REQUESTERS; index++) begin : g_result
+    assign lookup_cell[index]  = list_rdata[result_port_q[index]];
+    assign lookup_count[index] = count_rdata[result_port_q[index]];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar port = 0; port < NP; port++) begin : g_checks
+    write_from_own_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_valid[port] |-> (write[port].id[PKT_ID_W-1-:PORT_W] == PORT_W'(port))
+        && (32'(write[port].index) < CFG.max_cells_per_packet))
+    else
+      $error(
+          "%m: port %0d list write for ID %h index %0d", port, write[port].id, write[port].index
+      );
+
+    one_reader :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant[port]))
+    else $error("%m: two lookups granted on table %0d", port);
+  end
+
+  logic [REQUESTERS-1:0] lookup_out_of_range;
+
+  always_comb begin
+    for (int unsigned index = 0; index < REQUESTERS; index++) begin
+      lookup_out_of_range[index] = lookup_valid[index]
+          && ((32'(lookup_id[index][PKT_ID_W-1-:PORT_W]) >= NP)
+          || (32'(lookup_id[index][LOCAL_ID_W-1:0]) >= IDS));
+    end
+  end
+
+  lookup_port_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_out_of_range == '0)
+  else $error("%m: lookup for a packet ID of a missing port");
+`endif
+
+endmodule
