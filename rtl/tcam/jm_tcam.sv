@@ -10,33 +10,240 @@ module jm_tcam
     parameter type     result_t = action_t,
     parameter type     update_t = entry_update_t
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // Search ports, one per engine, one key per cycle each
-    input  logic    [CFG.num_engines-1:0]                     search_valid,
-    input  key_t    [CFG.num_engines-1:0]                     search_key,
-    input  thread_t [CFG.num_engines-1:0]                     search_tag,
-    output logic                                              search_hold,
+    input  logic    [CFG.num_engines-1:0] search_valid,
+    input  key_t    [CFG.num_engines-1:0] search_key,
+    input  thread_t [CFG.num_engines-1:0] search_tag,
+    output logic                          search_hold,
 
     // Results at a fixed latency, in order per port
-    output logic    [CFG.num_engines-1:0]                     result_valid,
-    output thread_t [CFG.num_engines-1:0]                     result_tag,
-    output logic    [CFG.num_engines-1:0]                     result_hit,
-    output logic    [CFG.num_engines-1:0][ENTRY_W-1:0]        result_index,
-    output result_t [CFG.num_engines-1:0]                     result_action,
+    output logic    [CFG.num_engines-1:0]              result_valid,
+    output thread_t [CFG.num_engines-1:0]              result_tag,
+    output logic    [CFG.num_engines-1:0]              result_hit,
+    output logic    [CFG.num_engines-1:0][ENTRY_W-1:0] result_index,
+    output result_t [CFG.num_engines-1:0]              result_action,
 
     // Entry updates
-    input  logic                                              update_valid,
-    output logic                                              update_ready,
-    input  update_t                                           update,
-    output logic                                              update_done,
+    input  logic    update_valid,
+    output logic    update_ready,
+    input  update_t update,
+    output logic    update_done,
 
     // Retire barrier
     input  logic                                              barrier_request,
-    input  logic    [CFG.num_engines*CFG.threads_per_engine-1:0] thread_busy,
+    input  logic [CFG.num_engines*CFG.threads_per_engine-1:0] thread_busy,
     output logic                                              barrier_busy,
     output logic                                              barrier_done
 );
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned NE = CFG.num_engines;
+  localparam int unsigned ENTRIES = CFG.tcam_entries;
+  localparam int unsigned THREADS = CFG.num_engines * CFG.threads_per_engine;
+  localparam int unsigned IW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+
+  // Search to result, in cycles
+  localparam int unsigned SEARCH_LATENCY = 5;
+
+  // ===========================================================================
+  // Entry storage
+  // ===========================================================================
+
+  logic [ENTRIES-1:0]            entry_valid_q;
+  logic [ENTRIES-1:0][KEY_W-1:0] entry_value_q;
+  logic [ENTRIES-1:0][KEY_W-1:0] entry_mask_q;
+
+  // ===========================================================================
+  // Update sequence
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    UPDATE_IDLE,
+    UPDATE_DRAIN,
+    UPDATE_WRITE
+  } update_state_e;
+
+  update_state_e          state_q;
+  update_t                pending_q;
+  logic                   hold_q;
+  logic                   done_q;
+  logic          [NE-1:0] port_busy;
+  logic                   drained;
+  logic                   entry_write;
+  logic          [IW-1:0] entry_index;
+
+  assign drained     = (port_busy == '0) && (search_valid == '0);
+  assign entry_write = (state_q == UPDATE_WRITE);
+  assign entry_index = pending_q.index[IW-1:0];
+
+  // The hold goes up the cycle after an update is taken and comes down
+  // after the write, so a search issued in the accepting cycle still drains.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= UPDATE_IDLE;
+      hold_q  <= 1'b0;
+      done_q  <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      case (state_q)
+        UPDATE_IDLE: begin
+          if (update_valid) begin
+            state_q <= UPDATE_DRAIN;
+            hold_q  <= 1'b1;
+          end
+        end
+        UPDATE_DRAIN: begin
+          if (drained) begin
+            state_q <= UPDATE_WRITE;
+          end
+        end
+        default: begin
+          state_q <= UPDATE_IDLE;
+          hold_q  <= 1'b0;
+          done_q  <= 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == UPDATE_IDLE) && update_valid) begin
+      pending_q <= update;
+    end
+  end
+
+  // Entry words
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+    end else if (entry_write) begin
+      entry_valid_q[entry_index] <= (pending_q.op == ENTRY_WRITE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (entry_write && (pending_q.op == ENTRY_WRITE)) begin
+      entry_value_q[entry_index] <= pending_q.entry.value;
+      entry_mask_q[entry_index]  <= pending_q.entry.mask;
+    end
+  end
+
+  assign update_ready = (state_q == UPDATE_IDLE);
+  assign update_done  = done_q;
+  assign search_hold  = hold_q;
+
+  // ===========================================================================
+  // Search ports
+  // ===========================================================================
+
+  for (genvar port = 0; port < NE; port++) begin : g_port
+    jm_tcam_port #(
+        .ENTRIES (ENTRIES),
+        .key_t   (key_t),
+        .result_t(result_t)
+    ) u_port (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .search_valid (search_valid[port]),
+        .search_key   (search_key[port]),
+        .search_tag   (search_tag[port]),
+        .entry_valid  (entry_valid_q),
+        .entry_value  (entry_value_q),
+        .entry_mask   (entry_mask_q),
+        .action_write (entry_write && (pending_q.op == ENTRY_WRITE)),
+        .action_index (entry_index),
+        .action_data  (result_t'(pending_q.action)),
+        .busy         (port_busy[port]),
+        .result_valid (result_valid[port]),
+        .result_tag   (result_tag[port]),
+        .result_hit   (result_hit[port]),
+        .result_index (result_index[port]),
+        .result_action(result_action[port])
+    );
+  end
+
+  // ===========================================================================
+  // Retire barrier
+  // ===========================================================================
+
+  // A snapshot thread is struck off in any cycle its busy bit is low. A
+  // request while a barrier is open adds the new busy threads to the wait.
+  logic [THREADS-1:0] waiting_q;
+  logic [THREADS-1:0] waiting_next;
+  logic               barrier_busy_q;
+  logic               barrier_done_q;
+
+  assign waiting_next = (waiting_q | {THREADS{barrier_request}}) & thread_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q      <= '0;
+      barrier_busy_q <= 1'b0;
+      barrier_done_q <= 1'b0;
+    end else begin
+      waiting_q      <= waiting_next;
+      barrier_done_q <= 1'b0;
+      if (barrier_request) begin
+        barrier_busy_q <= 1'b1;
+      end else if (barrier_busy_q && (waiting_next == '0)) begin
+        barrier_busy_q <= 1'b0;
+        barrier_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign barrier_busy = barrier_busy_q;
+  assign barrier_done = barrier_done_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  no_search_under_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) search_hold |-> (search_valid == '0))
+  else $error("%m: search issued while the hold is up");
+
+  write_only_when_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_write |-> (port_busy == '0))
+  else $error("%m: entry written with a search in flight");
+
+  hold_through_update :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q != UPDATE_IDLE) |-> search_hold)
+  else $error("%m: hold dropped before the entry was written");
+
+  done_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) update_done |-> $past(entry_write))
+  else $error("%m: update done without a write");
+
+  index_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid && update_ready |-> (32'(update.index) < ENTRIES))
+  else $error("%m: update index %0d past %0d entries", update.index, ENTRIES);
+
+  logic [SEARCH_LATENCY-1:0][NE-1:0] issued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= '0;
+    end else begin
+      issued_q <= {issued_q[SEARCH_LATENCY-2:0], search_valid};
+    end
+  end
+
+  fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid == issued_q[SEARCH_LATENCY-1])
+  else $error("%m: results %b not %0d cycles after searches", result_valid, SEARCH_LATENCY);
+
+  barrier_done_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) barrier_done |-> !barrier_busy)
+  else $error("%m: barrier done while still busy");
+`endif
 
 endmodule

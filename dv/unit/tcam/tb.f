@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/tcam/tcam.f
+dv/unit/tcam/tb_tcam.sv
