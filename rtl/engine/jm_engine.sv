@@ -85,7 +85,7 @@ module jm_engine
   logic                  start_valid;
   logic         [TW-1:0] start_thread;
   packet_info_t [ T-1:0] packet_info;
-  frame_t                start_entry;
+  class_start_t          start_class;
 
   // Lowest free thread takes the packet
   assign free          = ~busy;
@@ -101,7 +101,7 @@ module jm_engine
     end
   end
 
-  assign start_entry = class_start[CLASS_INDEX_W'(handoff.packet.parse.flow_class[9:6])].entry;
+  assign start_class = class_start[CLASS_INDEX_W'(handoff.packet.parse.flow_class[9:6])];
 
   always_ff @(posedge clk) begin
     for (int unsigned thread = 0; thread < T; thread++) begin
@@ -134,7 +134,9 @@ module jm_engine
   logic    [ T-1:0][63:0] window_data;
   logic                   seek_valid;
   logic    [TW-1:0]       seek_thread;
+  logic    [ T-1:0]       seek_select;
   offset_t                seek_offset;
+  len_t                   seek_length;
 
   jm_window #(
       .CFG   (CFG),
@@ -149,7 +151,9 @@ module jm_engine
       .start_length    (handoff.packet.length),
       .seek_valid      (seek_valid),
       .seek_thread     (seek_thread),
+      .seek_select     (seek_select),
       .seek_offset     (seek_offset),
+      .seek_length     (seek_length),
       .window_valid    (window_valid),
       .window_data     (window_data),
       .read_valid      (read_valid),
@@ -185,11 +189,11 @@ module jm_engine
       .clk               (clk),
       .rst_n             (rst_n),
       .cfg               (cfg),
-      .class_start       (class_start),
       .shared_globals    (shared_globals),
       .start_valid       (start_valid),
       .start_thread      (start_thread),
-      .start_entry       (start_entry),
+      .start_entry       (start_class.entry),
+      .start_new_flow    (start_class.new_flow),
       .start_length      (handoff.packet.length),
       .start_has_flow    (handoff.has_flow),
       .start_ctx         (handoff.flow.ctx),
@@ -204,7 +208,9 @@ module jm_engine
       .window_data       (window_data),
       .seek_valid        (seek_valid),
       .seek_thread       (seek_thread),
+      .seek_select       (seek_select),
       .seek_offset       (seek_offset),
+      .seek_length       (seek_length),
       .ready             (ready),
       .busy              (busy),
       .key_state         (key_state),

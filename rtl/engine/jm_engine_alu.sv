@@ -6,6 +6,7 @@ module jm_engine_alu
   import jm_pkg::*;
 (
     input  opcode_e opcode,
+    input  logic    subtract,
     input  reg_t    operand_a,
     input  reg_t    operand_b,
     output reg_t    result,
@@ -18,13 +19,12 @@ module jm_engine_alu
 );
 
   // Adder shared by ADD, SUB and CMP
-  logic           subtract;
+  // subtract is decoded a stage early, so it drives the adder from a register
   reg_t           addend;
   logic [REG_W:0] sum;
 
-  assign subtract = (opcode == OP_SUB) || (opcode == OP_CMP);
-  assign addend   = subtract ? ~operand_b : operand_b;
-  assign sum      = {1'b0, operand_a} + {1'b0, addend} + (REG_W + 1)'(subtract);
+  assign addend = subtract ? ~operand_b : operand_b;
+  assign sum    = {1'b0, operand_a} + {1'b0, addend} + (REG_W + 1)'(subtract);
 
   // Result select
   logic arithmetic;
@@ -67,6 +67,10 @@ module jm_engine_alu
       writes_set_flags :
       assert final (!write || flags_valid)
       else $error("%m: opcode %0d writes without flags", opcode);
+
+      subtract_decoded :
+      assert final (subtract == ((opcode == OP_SUB) || (opcode == OP_CMP)))
+      else $error("%m: subtract flag disagrees with opcode %0d", opcode);
     end
   end
 `endif

@@ -16,15 +16,15 @@ module jm_engine_exec
     // Configuration
     // Only the search budget is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input block_cfg_t                            cfg,
+    input block_cfg_t                          cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input class_start_t [   CFG.num_classes-1:0] class_start,
-    input reg_t         [NUM_SHARED_GLOBALS-1:0] shared_globals,
+    input reg_t       [NUM_SHARED_GLOBALS-1:0] shared_globals,
 
     // Thread start
     input logic                  start_valid,
     input logic         [TW-1:0] start_thread,
     input frame_t                start_entry,
+    input frame_t                start_new_flow,
     input len_t                  start_length,
     input logic                  start_has_flow,
     input flow_ctx_t             start_ctx,
@@ -43,7 +43,9 @@ module jm_engine_exec
     input  logic    [ T-1:0][63:0] window_data,
     output logic                   seek_valid,
     output logic    [TW-1:0]       seek_thread,
+    output logic    [ T-1:0]       seek_select,
     output offset_t                seek_offset,
+    output len_t                   seek_length,
 
     // Thread status and key fields
     output logic       [T-1:0] ready,
@@ -72,7 +74,6 @@ module jm_engine_exec
 
   localparam int unsigned REGS = NUM_FLOW_REGS + NUM_THREAD_REGS + NUM_PACKET_GLOBALS;
   localparam int unsigned RW = $clog2(REGS);
-  localparam int unsigned CLASS_INDEX_W = $clog2(CFG.num_classes);
   localparam logic [OPERAND_W-1:0] REG_LIMIT = OPERAND_W'(REGS);
   localparam logic [OPERAND_W-1:0] SHARED_LIMIT = OPERAND_W'(NUM_FLOW_REGS + NUM_THREAD_REGS
                                                              + NUM_GLOBALS);
@@ -174,8 +175,10 @@ module jm_engine_exec
     endcase
   endfunction
 
-  assign operand_index_a = register_index(r_action_q.src_a);
-  assign operand_index_b = register_index(r_action_q.src_b);
+  // Register addresses go to the register file with the result, and the
+  // values come back in the next cycle
+  assign operand_index_a = register_index(result_action.src_a);
+  assign operand_index_b = register_index(result_action.src_b);
 
   logic             o_valid_q;
   logic    [TW-1:0] o_tag_q;
@@ -186,6 +189,7 @@ module jm_engine_exec
   /* verilator lint_on UNUSEDSIGNAL */
   reg_t             o_a_q;
   reg_t             o_b_q;
+  logic             o_subtract_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,6 +204,7 @@ module jm_engine_exec
       o_tag_q <= r_tag_q;
       o_hit_q <= r_hit_q;
       o_action_q <= r_action_q;
+      o_subtract_q <= (r_action_q.opcode == OP_SUB) || (r_action_q.opcode == OP_CMP);
       o_a_q <= source_value(
           r_action_q.src_a,
           register_a,
@@ -251,6 +256,7 @@ module jm_engine_exec
 
   jm_engine_alu u_alu (
       .opcode       (o_action_q.opcode),
+      .subtract     (o_subtract_q),
       .operand_a    (o_a_q),
       .operand_b    (o_b_q),
       .result       (alu_result),
@@ -324,13 +330,11 @@ module jm_engine_exec
     frame_t                     caller;
     frame_t                     callee;
     logic   [  STACK_COUNT_W:0] flow_depth;
-    logic   [CLASS_INDEX_W-1:0] class_index;
     logic                       flow_call;
     logic   [STACK_COUNT_W-1:0] depth;
 
     depth = o_stack.depth;
     caller = '{channel: o_key.channel, state: o_action_q.next_state};
-    class_index = CLASS_INDEX_W'(o_info.flow_class[9:6]);
     flow_call = (o_action_q.next_channel == FLOW_CHANNEL);
     flow_depth = (STACK_COUNT_W + 1)'(depth) + 1'b1 + (STACK_COUNT_W + 1)'(o_stack.saved_depth);
 
@@ -345,13 +349,15 @@ module jm_engine_exec
       CHAN_GOTO: next_key.channel = o_action_q.next_channel;
 
       CHAN_CALL: begin
-        if (flow_call && o_info.has_flow) begin
-          // Resume the flow's saved frame with its saved frames above it
-          stack_error            = flow_depth > (STACK_COUNT_W + 1)'(STACK_DEPTH);
-          callee                 = o_stack.saved;
-          next_stack.depth       = STACK_COUNT_W'(flow_depth);
+        if (flow_call) begin
+          // Resume the flow's saved frame with its saved frames above it. A
+          // null context starts as the class's new-flow frame, so it takes
+          // the same path.
+          stack_error = o_stack.flow_active || (flow_depth > (STACK_COUNT_W + 1)'(STACK_DEPTH));
+          callee = o_stack.saved;
+          next_stack.depth = STACK_COUNT_W'(flow_depth);
           next_stack.flow_active = 1'b1;
-          next_stack.flow_base   = depth + 1'b1;
+          next_stack.flow_base = depth + 1'b1;
           for (int unsigned slot = 0; slot < STACK_DEPTH; slot++) begin
             if (STACK_COUNT_W'(slot) == depth) begin
               next_stack.frames[slot] = caller;
@@ -365,9 +371,6 @@ module jm_engine_exec
         end else begin
           stack_error      = (depth == FULL_STACK);
           next_stack.depth = depth + 1'b1;
-          if (flow_call) begin
-            callee = class_start[class_index].new_flow;
-          end
           for (int unsigned slot = 0; slot < STACK_DEPTH; slot++) begin
             if (STACK_COUNT_W'(slot) == depth) begin
               next_stack.frames[slot] = caller;
@@ -443,6 +446,8 @@ module jm_engine_exec
   logic         [          3:0] a_flags_q;
   offset_t                      a_offset_q;
   logic                         a_end_of_packet_q;
+  len_t                         a_length_q;
+  logic         [        T-1:0] a_select_q;
   len_t                         a_snap_q;
   logic         [TIMEOUT_W-1:0] a_timeout_q;
   reg_t                         a_value_q;
@@ -476,6 +481,8 @@ module jm_engine_exec
       a_flags_q         <= {alu_zero, alu_carry, alu_negative, alu_overflow};
       a_offset_q        <= next_offset;
       a_end_of_packet_q <= (next_offset >= OFFSET_W'(o_info.length));
+      a_length_q        <= o_info.length;
+      a_select_q        <= T'(1) << o_tag_q;
       a_snap_q          <= next_snap;
       a_timeout_q       <= next_timeout;
       a_value_q         <= o_a_q;
@@ -488,11 +495,17 @@ module jm_engine_exec
   // Write-back
   // ===========================================================================
 
+  // One thread issues per cycle, so one incrementer serves every count
+  reg_t issue_searches;
+
+  assign issue_searches = searches_q[issue_thread] + 1'b1;
+
   logic write_back;
   logic apply;
 
+  // A miss or a stack error applies nothing of its result
   assign write_back            = a_valid_q;
-  assign apply                 = a_valid_q && a_hit_q;
+  assign apply                 = a_valid_q && a_hit_q && !a_stack_error_q;
 
   assign register_write        = apply && a_write_q;
   assign register_write_thread = a_tag_q;
@@ -501,7 +514,9 @@ module jm_engine_exec
 
   assign seek_valid            = write_back && !a_end_q;
   assign seek_thread           = a_tag_q;
+  assign seek_select           = a_select_q;
   assign seek_offset           = a_offset_q;
+  assign seek_length           = a_length_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,42 +558,42 @@ module jm_engine_exec
   always_ff @(posedge clk) begin
     for (int unsigned thread = 0; thread < T; thread++) begin
       if (start_valid && (start_thread == TW'(thread))) begin
-        key_q[thread]                 <= '0;
-        key_q[thread].state           <= start_entry.state;
-        key_q[thread].channel         <= start_entry.channel;
-        key_q[thread].event_code      <= START_EVENT;
-        key_q[thread].end_of_packet   <= (start_length == '0);
-        offset_q[thread]              <= '0;
-        stack_q[thread]               <= '0;
-        stack_q[thread].saved         <= '{channel: start_ctx.channel, state: start_ctx.state};
-        stack_q[thread].saved_depth   <= start_ctx.depth;
-        stack_q[thread].saved_frames  <= start_ctx.frames;
-        stack_q[thread].timeout       <= start_ctx.timeout;
+        key_q[thread]               <= '0;
+        key_q[thread].state         <= start_entry.state;
+        key_q[thread].channel       <= start_entry.channel;
+        key_q[thread].event_code    <= START_EVENT;
+        key_q[thread].end_of_packet <= (start_length == '0);
+        offset_q[thread]            <= '0;
+        stack_q[thread]             <= '0;
+        stack_q[thread].timeout     <= start_ctx.timeout;
+        if (start_has_flow) begin
+          stack_q[thread].saved        <= '{channel: start_ctx.channel, state: start_ctx.state};
+          stack_q[thread].saved_depth  <= start_ctx.depth;
+          stack_q[thread].saved_frames <= start_ctx.frames;
+        end else begin
+          stack_q[thread].saved <= start_new_flow;
+        end
         outcome_q[thread]             <= '0;
         outcome_q[thread].snap_length <= start_length;
         searches_q[thread]            <= '0;
       end else begin
         if (issue_valid && (issue_thread == TW'(thread))) begin
-          searches_q[thread] <= searches_q[thread] + 1'b1;
+          searches_q[thread] <= issue_searches;
         end
 
         if (write_back && (a_tag_q == TW'(thread))) begin
-          if (!a_hit_q) begin
-            outcome_q[thread].reason <= END_NO_MATCH;
-          end else begin
-            outcome_q[thread].reason    <= a_reason_q;
+          outcome_q[thread].reason <= a_reason_q;
+          if (apply) begin
             offset_q[thread]            <= a_offset_q;
             key_q[thread].end_of_packet <= a_end_of_packet_q;
             if (a_flags_valid_q) begin
               {key_q[thread].flag_zero, key_q[thread].flag_carry, key_q[thread].flag_negative,
                key_q[thread].flag_overflow} <= a_flags_q;
             end
-            if (!a_stack_error_q) begin
-              key_q[thread].state      <= a_key_q.state;
-              key_q[thread].channel    <= a_key_q.channel;
-              key_q[thread].event_code <= a_key_q.event_code;
-              stack_q[thread]          <= a_stack_q;
-            end
+            key_q[thread].state      <= a_key_q.state;
+            key_q[thread].channel    <= a_key_q.channel;
+            key_q[thread].event_code <= a_key_q.event_code;
+            stack_q[thread]          <= a_stack_q;
 
             // Actions
             unique case (a_opcode_q)
@@ -627,8 +642,8 @@ module jm_engine_exec
       .load_thread   (start_thread),
       .load_has_flow (start_has_flow),
       .load_flow_regs(start_ctx.regs),
-      .read_valid    (r_valid_q),
-      .read_thread   (r_tag_q),
+      .read_valid    (result_valid),
+      .read_thread   (TW'(result_tag)),
       .read_index_a  (operand_index_a),
       .read_index_b  (operand_index_b),
       .read_data_a   (register_a),

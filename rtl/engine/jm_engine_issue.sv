@@ -25,9 +25,13 @@ module jm_engine_issue
     input  logic        search_hold
 );
 
-  logic [ T-1:0] grant;
-  logic          grant_valid;
-  logic [TW-1:0] grant_index;
+  logic        [ T-1:0] grant;
+  logic                 grant_valid;
+  logic        [TW-1:0] grant_index;
+  logic                 out_valid_q;
+  search_key_t          out_key_q;
+  thread_t              out_tag_q;
+  logic                 out_free;
 
   jm_rr_arb #(
       .N(T)
@@ -41,12 +45,32 @@ module jm_engine_issue
       .grant_index(grant_index)
   );
 
-  // The hold comes from a program store register, so it may gate issue directly
-  assign issue_valid  = grant_valid && !search_hold;
+  // Output register
+  // The key leaves from a register, so the thread select and key mux end
+  // inside the engine. A search held back by search_hold waits here, and
+  // no new one is picked until it has gone.
+  assign out_free     = !out_valid_q || !search_hold;
+  assign issue_valid  = grant_valid && out_free;
   assign issue_thread = grant_index;
-  assign search_valid = issue_valid;
-  assign search_key   = keys[grant_index];
-  assign search_tag   = thread_t'(grant_index);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      out_key_q <= keys[grant_index];
+      out_tag_q <= thread_t'(grant_index);
+    end
+  end
+
+  assign search_valid = out_valid_q && !search_hold;
+  assign search_key   = out_key_q;
+  assign search_tag   = out_tag_q;
 
   // ===========================================================================
   // Assertions
@@ -58,12 +82,22 @@ module jm_engine_issue
   else $error("%m: search issued during hold");
 
   issue_to_ready_thread :
-  assert property (@(posedge clk) disable iff (!rst_n) search_valid |-> (grant == (T'(1) << grant_index)) && ready[grant_index])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> (grant == (T'(1) << grant_index)) && ready[grant_index])
   else $error("%m: search for thread %0d that is not ready", grant_index);
 
   ready_thread_served :
-  assert property (@(posedge clk) disable iff (!rst_n) (ready != '0) && !search_hold |-> search_valid)
-  else $error("%m: store idle while a thread is ready");
+  assert property (@(posedge clk) disable iff (!rst_n) (ready != '0) && out_free |-> issue_valid)
+  else $error("%m: output register free while a thread is ready");
+
+  held_search_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_q && search_hold |=> out_valid_q && $stable(
+      out_key_q
+  ) && $stable(
+      out_tag_q
+  ))
+  else $error("%m: held search changed before it was sent");
 `endif
 
 endmodule

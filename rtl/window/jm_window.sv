@@ -24,7 +24,9 @@ module jm_window
     // New offset at write-back
     input logic             seek_valid,
     input logic    [TW-1:0] seek_thread,
+    input logic    [ T-1:0] seek_select,
     input offset_t          seek_offset,
+    input len_t             seek_length,
 
     // Windows toward the key
     output logic [T-1:0]       window_valid,
@@ -70,7 +72,6 @@ module jm_window
 
   pkt_id_t                                        id_q           [T];
   cell_t                                          first_cell_q   [T];
-  len_t                                           length_q       [T];
   beat_count_t                                    beat_count_q   [T];
   offset_t                                        offset_q       [T];
   logic        [             1:0][BEAT_IDX_W-1:0] slot_beat_q    [T];
@@ -82,6 +83,7 @@ module jm_window
   logic        [LOAD_COUNT_W-1:0]                 load_inflight_q[T];
   logic        [             1:0]                 wait_q         [T];
   logic        [            63:0]                 data_q         [T];
+  logic        [WINDOW_BYTES-1:0]                 past_end_q     [T];
 
   // ===========================================================================
   // Helpers
@@ -110,25 +112,42 @@ module jm_window
   logic        [       1:0] seek_fetch;
   logic        [       1:0] seek_wait;
   logic        [       1:0] seek_parity;
-  len_t                     seek_length;
   beat_count_t              seek_beat_count;
 
-  assign seek_lane       = seek_offset[LANE_W-1:0];
-  assign seek_straddle   = (32'(seek_lane) + WINDOW_BYTES) > BEAT_BYTES;
-  assign seek_beat[0]    = BEAT_COUNT_W'(seek_offset[OFFSET_W-1:LANE_W]);
-  assign seek_beat[1]    = seek_beat[0] + 1'b1;
-  assign seek_length     = length_q[seek_thread];
-  assign seek_beat_count = beat_count_q[seek_thread];
+  assign seek_lane     = seek_offset[LANE_W-1:0];
+  assign seek_straddle = (32'(seek_lane) + WINDOW_BYTES) > BEAT_BYTES;
+  assign seek_beat[0]  = BEAT_COUNT_W'(seek_offset[OFFSET_W-1:LANE_W]);
+  assign seek_beat[1]  = seek_beat[0] + 1'b1;
+  // Thread state of the seeking thread
+  // The one-hot select comes from a register, so no decoder of the thread
+  // number drives every per-thread mux of the seek path.
+  beat_t [1:0] seek_slot_beat;
+  logic  [1:0] seek_request;
+  logic  [1:0] seek_inflight;
+
+  always_comb begin
+    seek_beat_count = '0;
+    seek_slot_beat  = '0;
+    seek_request    = '0;
+    seek_inflight   = '0;
+    for (int unsigned thread = 0; thread < T; thread++) begin
+      if (seek_select[thread]) begin
+        seek_beat_count |= beat_count_q[thread];
+        seek_slot_beat |= slot_beat_q[thread];
+        seek_request |= request_q[thread];
+        seek_inflight[0] |= (inflight_q[thread][0] != '0);
+        seek_inflight[1] |= (inflight_q[thread][1] != '0);
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned half = 0; half < 2; half++) begin
       seek_parity[half] = seek_beat[half][0];
       seek_within[half] = seek_beat[half] < seek_beat_count;
       seek_in_cell[half] = seek_beat[half] < FIRST_PREFETCH;
-      seek_slot_match[half] = BEAT_COUNT_W'(slot_beat_q[seek_thread][seek_parity[half]])
-                              == seek_beat[half];
-      seek_slot_busy[half]  = request_q[seek_thread][seek_parity[half]]
-                              || (inflight_q[seek_thread][seek_parity[half]] != '0);
+      seek_slot_match[half] = BEAT_COUNT_W'(seek_slot_beat[seek_parity[half]]) == seek_beat[half];
+      seek_slot_busy[half] = seek_request[seek_parity[half]] || seek_inflight[seek_parity[half]];
       seek_present[half]    = !seek_within[half] || seek_in_cell[half]
                               || (seek_slot_match[half] && !seek_slot_busy[half]);
       seek_fetch[half]      = seek_valid && seek_within[half] && !seek_in_cell[half]
@@ -139,13 +158,45 @@ module jm_window
   end
 
   // Byte positions of the new window
+  // One subtraction gives the bytes left in the packet, and each window byte
+  // compares its index with it, which keeps the adders off the merge path.
   logic [WINDOW_BYTES-1:0] seek_byte_high;
   logic [WINDOW_BYTES-1:0] seek_byte_past_end;
+  logic [      OFFSET_W:0] seek_remaining;
+
+  assign seek_remaining = {1'b0, seek_length} - {1'b0, seek_offset};
 
   always_comb begin
     for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
-      seek_byte_high[index]     = (32'(seek_lane) + index) >= BEAT_BYTES;
-      seek_byte_past_end[index] = (32'(seek_offset) + index) >= 32'(seek_length);
+      seek_byte_high[index] = (32'(seek_lane) + index) >= BEAT_BYTES;
+      seek_byte_past_end[index] = seek_remaining[OFFSET_W]
+                                  || (seek_remaining[OFFSET_W-1:0] <= OFFSET_W'(index));
+    end
+  end
+
+  // ===========================================================================
+  // Response register
+  // ===========================================================================
+
+  // Read data is registered before it is stored or merged, so the tag FIFO
+  // read and the byte select fall in separate cycles.
+  logic              response_valid_q;
+  tag_t              response_tag_q;
+  logic [BEAT_W-1:0] response_data_q;
+  tag_t              fifo_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_valid_q <= 1'b0;
+    end else begin
+      response_valid_q <= read_data_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_data_valid) begin
+      response_tag_q  <= fifo_tag;
+      response_data_q <= read_data;
     end
   end
 
@@ -161,15 +212,16 @@ module jm_window
   logic [STORE_AW-1:0]             store_read_address  [2];
   logic [         1:0][BEAT_W-1:0] store_read_data;
 
-  tag_t                            response_tag;
   logic                            response_in_cell;
 
-  assign response_in_cell = BEAT_COUNT_W'(response_tag.beat) < FIRST_PREFETCH;
-  assign store_write_address = store_address(BEAT_COUNT_W'(response_tag.beat), response_tag.thread);
+  assign response_in_cell = BEAT_COUNT_W'(response_tag_q.beat) < FIRST_PREFETCH;
+  assign store_write_address = store_address(
+      BEAT_COUNT_W'(response_tag_q.beat), response_tag_q.thread
+  );
 
   always_comb begin
     for (int unsigned parity = 0; parity < 2; parity++) begin
-      store_write[parity] = read_data_valid && (response_tag.beat[0] == parity[0]);
+      store_write[parity] = response_valid_q && (response_tag_q.beat[0] == parity[0]);
       store_read_address[parity] =
           store_address((seek_parity[0] == parity[0]) ? seek_beat[0] : seek_beat[1], seek_thread);
     end
@@ -183,7 +235,7 @@ module jm_window
         .clk  (clk),
         .we   (store_write[parity]),
         .waddr(store_write_address),
-        .wdata(read_data),
+        .wdata(response_data_q),
         .re   (seek_valid),
         .raddr(store_read_address[parity]),
         .rdata(store_read_data[parity])
@@ -242,31 +294,30 @@ module jm_window
   logic        [             1:0]      response_wait;
   logic        [             1:0]      response_hit;
   beat_count_t                         response_low_beat;
-  len_t                                response_length;
+  logic        [WINDOW_BYTES-1:0]      response_past_end;
   logic        [WINDOW_BYTES-1:0]      merge_enable;
   logic        [WINDOW_BYTES-1:0][7:0] merge_bytes;
 
   // A response for the thread seeking in this cycle is matched against the
   // new window, so a beat that lands during the seek is not missed.
-  assign response_seek     = seek_valid && (seek_thread == response_tag.thread);
-  assign response_offset   = response_seek ? seek_offset : offset_q[response_tag.thread];
-  assign response_wait     = response_seek ? seek_wait : wait_q[response_tag.thread];
+  assign response_seek = seek_valid && seek_select[response_tag_q.thread];
+  assign response_offset = response_seek ? seek_offset : offset_q[response_tag_q.thread];
+  assign response_wait = response_seek ? seek_wait : wait_q[response_tag_q.thread];
   assign response_low_beat = BEAT_COUNT_W'(response_offset[OFFSET_W-1:LANE_W]);
-  assign response_length   = length_q[response_tag.thread];
+  assign response_past_end = response_seek ? seek_byte_past_end : past_end_q[response_tag_q.thread];
 
   always_comb begin
     logic [LANE_W-1:0] lane;
     logic              high;
-    response_hit[0] = read_data_valid && response_wait[0]
-                      && (BEAT_COUNT_W'(response_tag.beat) == response_low_beat);
-    response_hit[1] = read_data_valid && response_wait[1]
-                      && (BEAT_COUNT_W'(response_tag.beat) == response_low_beat + 1'b1);
+    response_hit[0] = response_valid_q && response_wait[0]
+                      && (BEAT_COUNT_W'(response_tag_q.beat) == response_low_beat);
+    response_hit[1] = response_valid_q && response_wait[1]
+                      && (BEAT_COUNT_W'(response_tag_q.beat) == response_low_beat + 1'b1);
     for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
       lane = response_offset[LANE_W-1:0] + LANE_W'(index);
       high = (32'(response_offset[LANE_W-1:0]) + index) >= BEAT_BYTES;
-      merge_enable[index] = response_hit[high]
-                            && ((32'(response_offset) + index) < 32'(response_length));
-      merge_bytes[WINDOW_BYTES-1-index] = read_data[8*lane+:8];
+      merge_enable[index] = response_hit[high] && !response_past_end[index];
+      merge_bytes[WINDOW_BYTES-1-index] = response_data_q[8*lane+:8];
     end
   end
 
@@ -356,7 +407,7 @@ module jm_window
       .in_data  (issue_tag),
       .out_valid(tag_valid),
       .out_ready(read_data_valid),
-      .out_data (response_tag),
+      .out_data (fifo_tag),
       .level    (tag_level)
   );
 
@@ -385,9 +436,9 @@ module jm_window
         logic       here_response;
         logic [1:0] next_wait;
         here_start    = start_valid && (start_thread == TW'(thread));
-        here_seek     = seek_valid && (seek_thread == TW'(thread));
+        here_seek     = seek_valid && seek_select[thread];
         here_issue    = read_fire && (issue_thread == TW'(thread));
-        here_response = read_data_valid && (response_tag.thread == TW'(thread));
+        here_response = response_valid_q && (response_tag_q.thread == TW'(thread));
 
         // Slot requests and reads in flight
         for (int unsigned parity = 0; parity < 2; parity++) begin
@@ -404,7 +455,7 @@ module jm_window
             end
           end
           issued   = here_issue && issue_slot && (issue_parity == parity[0]);
-          returned = here_response && !response_in_cell && (response_tag.beat[0] == parity[0]);
+          returned = here_response && !response_in_cell && (response_tag_q.beat[0] == parity[0]);
           if (set_request) begin
             request_q[thread][parity] <= 1'b1;
           end else if (issued) begin
@@ -426,7 +477,7 @@ module jm_window
 
         // Waits for beats still to arrive
         next_wait = here_seek ? seek_wait : wait_q[thread];
-        if (response_tag.thread == TW'(thread)) begin
+        if (response_tag_q.thread == TW'(thread)) begin
           next_wait &= ~response_hit;
         end
         if (here_start) begin
@@ -442,7 +493,6 @@ module jm_window
       if (start_valid && (start_thread == TW'(thread))) begin
         id_q[thread] <= start_id;
         first_cell_q[thread] <= start_first_cell;
-        length_q[thread] <= start_length;
         beat_count_q[thread] <= start_beat_count;
         offset_q[thread] <= '0;
         slot_beat_q[thread][0] <= BEAT_IDX_W'(CELL_BEATS);
@@ -451,9 +501,13 @@ module jm_window
         load_last_q[thread]    <= (start_beat_count >= FIRST_PREFETCH)
                                   ? LOAD_W'(CELL_BEATS - 1) : LOAD_W'(start_beat_count - 1'b1);
         data_q[thread] <= '0;
+        for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+          past_end_q[thread][index] <= (32'(index) >= 32'(start_length));
+        end
       end else begin
-        if (seek_valid && (seek_thread == TW'(thread))) begin
-          offset_q[thread] <= seek_offset;
+        if (seek_valid && seek_select[thread]) begin
+          offset_q[thread]   <= seek_offset;
+          past_end_q[thread] <= seek_byte_past_end;
           for (int unsigned half = 0; half < 2; half++) begin
             if (seek_fetch[half]) begin
               slot_beat_q[thread][seek_parity[half]] <= seek_beat[half][BEAT_IDX_W-1:0];
@@ -466,7 +520,7 @@ module jm_window
         for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
           if (fill_valid_q && (fill_thread_q == TW'(thread)) && fill_enable_q[index]) begin
             data_q[thread][8*(WINDOW_BYTES-1-index)+:8] <= fill_bytes[WINDOW_BYTES-1-index];
-          end else if (read_data_valid && (response_tag.thread == TW'(thread))
+          end else if (response_valid_q && (response_tag_q.thread == TW'(thread))
                        && merge_enable[index]) begin
             data_q[thread][8*(WINDOW_BYTES-1-index)+:8] <= merge_bytes[WINDOW_BYTES-1-index];
           end
@@ -510,6 +564,11 @@ module jm_window
   assert property (@(posedge clk) disable iff (!rst_n)
       seek_valid |-> !loading_q[seek_thread] && (load_inflight_q[seek_thread] == '0))
   else $error("%m: seek on thread %0d before its first cell is loaded", seek_thread);
+
+  seek_select_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seek_valid |-> (seek_select == (T'(1) << seek_thread)))
+  else $error("%m: seek select disagrees with thread %0d", seek_thread);
 
   no_seek_during_start :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -36,6 +36,12 @@ module tb_engine;
   localparam channel_t CH_OPERANDS = 12'h060;
   localparam int unsigned TIMEOUT_SHIFT = 20;
   localparam channel_t CH_RANDOM = 12'h100;
+  localparam channel_t CH_STACK = 12'h070;
+  localparam channel_t CH_TWICE = 12'h080;
+  localparam channel_t CH_TWICE_FLOW = 12'h090;
+  localparam channel_t CH_SAME = 12'h0A0;
+  localparam int unsigned SAME_FIRST_BEAT = 10;
+  localparam longint unsigned HANG_LIMIT = 5000;
 
   // ===========================================================================
   // Clock, reset, watchdog
@@ -263,18 +269,18 @@ module tb_engine;
     cell_t       first_cell;
   } packet_data_t;
 
-  packet_case_t        cases                        [  IDS];
-  logic          [7:0] packet_bytes                 [  IDS] [$];
-  search_key_t         expect_keys                  [  IDS] [$];
-  offset_t             expect_offset                [  IDS] [$];
-  event_record_t       expect_events                [  IDS] [$];
-  verdict_msg_t        expect_verdict               [  IDS];
-  retire_t             expect_retire                [  IDS];
-  logic                in_flight                    [  IDS];
-  longint              beat_arrival                 [  IDS] [int];
+  packet_case_t        cases                           [  IDS];
+  logic          [7:0] packet_bytes                    [  IDS] [$];
+  search_key_t         expect_keys                     [  IDS] [$];
+  offset_t             expect_offset                   [  IDS] [$];
+  event_record_t       expect_events                   [  IDS] [$];
+  verdict_msg_t        expect_verdict                  [  IDS];
+  retire_t             expect_retire                   [  IDS];
+  logic                in_flight                       [  IDS];
+  longint              beat_arrival                    [  IDS] [int];
 
-  flow_ctx_t           flow_ctx                     [FLOWS];
-  logic                flow_started                 [FLOWS];
+  flow_ctx_t           flow_ctx                        [FLOWS];
+  logic                flow_started                    [FLOWS];
   int unsigned         next_local_id = 0;
   int unsigned         packets_made = 0;
   int unsigned         packets_done = 0;
@@ -283,11 +289,11 @@ module tb_engine;
   // Coverage of the reference interpreter
   // ===========================================================================
 
-  int unsigned         cover_opcode                 [   32];
-  int unsigned         cover_seek                   [    8];
-  int unsigned         cover_source                 [   18];
-  int unsigned         cover_reason                 [    8];
-  int unsigned         cover_chan                   [    4];
+  int unsigned         cover_opcode                    [   32];
+  int unsigned         cover_seek                      [    8];
+  int unsigned         cover_source                    [   18];
+  int unsigned         cover_reason                    [    8];
+  int unsigned         cover_chan                      [    4];
   int unsigned         cover_depth4 = 0;
   int unsigned         cover_call_overflow = 0;
   int unsigned         cover_return_empty = 0;
@@ -298,6 +304,9 @@ module tb_engine;
   int unsigned         cover_default = 0;
   int unsigned         cover_write_discarded = 0;
   int unsigned         cover_past_end = 0;
+  int unsigned         cover_flow_call_active = 0;
+  int unsigned         cover_flow_leave_no_context = 0;
+  int unsigned         cover_stack_discard = 0;
 
   function automatic int unsigned source_class(input logic [5:0] address);
     if (address < 6'h10) return 0;
@@ -370,6 +379,12 @@ module tb_engine;
     flow_active                       = 1'b0;
     flow_base                         = 0;
     ctx                               = pc.ctx;
+    if (!pc.has_flow) begin
+      // A null context acts as a new context of the class
+      ctx         = '0;
+      ctx.state   = class_start[class_index].new_flow.state;
+      ctx.channel = class_start[class_index].new_flow.channel;
+    end
     for (int r = 0; r < 16; r++) begin
       flow_reg[r]   = pc.has_flow ? pc.ctx.regs[r] : '0;
       thread_reg[r] = '0;
@@ -455,6 +470,26 @@ module tb_engine;
         b = value[1];
       end
       cover_opcode[action.opcode]++;
+
+      // Stack check, before anything of the result is applied
+      stack_error = 1'b0;
+      if (action.chan_op == CHAN_CALL) begin
+        if (action.next_channel == 12'hFFF) begin
+          if (flow_active) cover_flow_call_active++;
+          stack_error = flow_active || (depth + 1 + ctx.depth > 4);
+        end else begin
+          stack_error = (depth == 4);
+        end
+        if (stack_error) cover_call_overflow++;
+      end else if (action.chan_op == CHAN_RETURN) begin
+        stack_error = (depth == 0);
+        if (stack_error) cover_return_empty++;
+      end
+      if (stack_error) begin
+        if ((action.opcode != OP_NOP) || (action.seek_op != SEEK_HOLD)) cover_stack_discard++;
+        reason = END_STACK;
+        break;
+      end
 
       // ALU
       write = 1'b0;
@@ -576,77 +611,50 @@ module tb_engine;
 
       // Channel, state, event and stack
       cover_chan[action.chan_op]++;
-      stack_error  = 1'b0;
       next_state   = action.next_state;
       next_channel = channel;
       case (action.chan_op)
         CHAN_GOTO: next_channel = action.next_channel;
         CHAN_CALL: begin
-          if ((action.next_channel == 12'hFFF) && pc.has_flow) begin
-            if (depth + 1 + ctx.depth > 4) begin
-              stack_error = 1'b1;
-              cover_call_overflow++;
-            end else begin
-              stack[depth] = '{channel: channel, state: action.next_state};
+          stack[depth] = '{channel: channel, state: action.next_state};
+          depth++;
+          if (action.next_channel == 12'hFFF) begin
+            if (!pc.has_flow) cover_flow_no_context++;
+            flow_base   = depth;
+            flow_active = 1'b1;
+            for (int f = 0; f < ctx.depth; f++) begin
+              stack[depth] = ctx.frames[f];
               depth++;
-              flow_base   = depth;
-              flow_active = 1'b1;
-              for (int f = 0; f < ctx.depth; f++) begin
-                stack[depth] = ctx.frames[f];
-                depth++;
-              end
-              if (ctx.depth > 0) cover_flow_resume_frames++;
-              next_channel = ctx.channel;
-              next_state   = ctx.state;
             end
-          end else if (depth == 4) begin
-            stack_error = 1'b1;
-            cover_call_overflow++;
+            if (ctx.depth > 0) cover_flow_resume_frames++;
+            next_channel = ctx.channel;
+            next_state   = ctx.state;
           end else begin
-            stack[depth] = '{channel: channel, state: action.next_state};
-            depth++;
-            if (action.next_channel == 12'hFFF) begin
-              cover_flow_no_context++;
-              next_channel = class_start[class_index].new_flow.channel;
-              next_state   = class_start[class_index].new_flow.state;
-            end else begin
-              next_channel = action.next_channel;
-              next_state   = 0;
-            end
+            next_channel = action.next_channel;
+            next_state   = 0;
           end
           if (depth == 4) cover_depth4++;
         end
         CHAN_RETURN: begin
-          if (depth == 0) begin
-            stack_error = 1'b1;
-            cover_return_empty++;
-          end else begin
-            if (flow_active && (depth == flow_base)) begin
-              ctx.channel = channel;
-              ctx.state   = action.next_state;
-              ctx.depth   = 0;
-              ctx.frames  = '0;
-              flow_active = 1'b0;
-              cover_flow_leave++;
-            end
-            depth--;
-            next_channel = stack[depth].channel;
-            next_state   = stack[depth].state;
+          if (flow_active && (depth == flow_base)) begin
+            ctx.channel = channel;
+            ctx.state   = action.next_state;
+            ctx.depth   = 0;
+            ctx.frames  = '0;
+            flow_active = 1'b0;
+            cover_flow_leave++;
+            if (!pc.has_flow) cover_flow_leave_no_context++;
           end
+          depth--;
+          next_channel = stack[depth].channel;
+          next_state   = stack[depth].state;
         end
         default:   ;
       endcase
-      if (!stack_error) begin
-        state      = next_state;
-        channel    = next_channel;
-        event_code = action.next_event;
-      end
+      state      = next_state;
+      channel    = next_channel;
+      event_code = action.next_event;
 
-      // Arithmetic flags of the new key
-      if (stack_error) begin
-        reason = END_STACK;
-        break;
-      end
       if (finish) begin
         reason = END_FINISH;
         break;
@@ -875,7 +883,12 @@ module tb_engine;
     int                beat;
   } buffer_response_t;
 
-  buffer_response_t buffer_queue[$];
+  buffer_response_t buffer_queue       [$];
+
+  // Extra latency of the beats of one parity past the first cell. Responses
+  // stay in order, so a late beat also holds back those behind it.
+  int unsigned      late_extra = 0;
+  logic             late_parity = 1'b1;
 
   always @(posedge clk) begin
     read_data_valid <= 1'b0;
@@ -891,7 +904,11 @@ module tb_engine;
         $fatal(1, "FAIL: read of beat %0d past the end of packet %0d (length %0d)", read_req.beat,
                id, cases[id].packet.length);
       end
-      response.due  = cycle + BUFFER_LATENCY;
+      response.due = cycle + BUFFER_LATENCY;
+      if ((late_extra != 0) && (read_req.beat >= BEATS_PER_CELL)
+          && (read_req.beat[0] == late_parity)) begin
+        response.due += late_extra;
+      end
       response.id   = id;
       response.beat = read_req.beat;
       for (int lane = 0; lane < BEAT_BYTES; lane++) begin
@@ -1042,6 +1059,36 @@ module tb_engine;
         packets_done++;
       end
       if (stats.finished) stats_finished++;
+    end
+  end
+
+  // ===========================================================================
+  // Window hazard coverage and hang check
+  // ===========================================================================
+
+  // A read response that lands in the cycle its thread seeks to a window
+  // needing that beat must be merged into the new window. The count shows
+  // that the directed phase reached this case.
+  int unsigned same_cycle_merges = 0;
+  longint      last_progress         [T];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_window.response_valid_q && dut.u_window.seek_valid
+          && (dut.u_window.response_tag_q.thread == dut.u_window.seek_thread)
+          && (dut.u_window.response_hit != '0)) begin
+        same_cycle_merges++;
+      end
+      for (int thread = 0; thread < T; thread++) begin
+        if (!thread_busy[thread] || (search_valid && (search_tag == thread_t'(thread)))) begin
+          last_progress[thread] = cycle;
+        end else if (cycle - last_progress[thread] > HANG_LIMIT) begin
+          $fatal(1, "FAIL: thread %0d made no progress for %0d cycles on packet %0d", thread,
+                 HANG_LIMIT, thread_packet[thread]);
+        end
+      end
+    end else begin
+      for (int thread = 0; thread < T; thread++) last_progress[thread] = cycle;
     end
   end
 
@@ -1242,6 +1289,128 @@ module tb_engine;
     add_entry(CH_WALK, 0, key_any(), key_any(), action);
   endtask
 
+  // A result that fails the stack check carries an operation, an action or
+  // a seek, none of which may take effect. Port and flow pick the variant.
+  task automatic program_stack_discard();
+    action_t     action;
+    search_key_t value;
+    search_key_t mask;
+
+    // State 0 is applied: G0 := 7
+    action           = plain(1);
+    action.opcode    = OP_ADD;
+    action.dest      = 6'h20;
+    action.src_a     = SRC_IMMEDIATE;
+    action.src_b     = 6'h3D;
+    action.immediate = 24'd7;
+    add_entry(CH_STACK, 0, key_any(), key_any(), action);
+
+    // State 1: return on an empty stack
+    value              = '0;
+    mask               = '0;
+    mask.port          = '1;
+    mask.flow_valid    = 1'b1;
+    action             = plain(2);
+    action.chan_op     = CHAN_RETURN;
+    action.seek_op     = SEEK_FORWARD;
+    action.seek_amount = 14'd100;
+    action.src_a       = SRC_IMMEDIATE;
+    action.immediate   = 24'd100;
+    action.next_event  = 4'd9;
+
+    value.port         = 2'd0;
+    value.flow_valid   = 1'b0;
+    action.opcode      = OP_ADD;
+    action.dest        = 6'h21;
+    add_entry(CH_STACK, 1, value, mask, action);
+    value.flow_valid = 1'b1;
+    action.dest      = 6'h02;
+    add_entry(CH_STACK, 1, value, mask, action);
+
+    value.port       = 2'd1;
+    value.flow_valid = 1'b0;
+    action.opcode    = OP_EVENT;
+    add_entry(CH_STACK, 1, value, mask, action);
+    value.flow_valid = 1'b1;
+    add_entry(CH_STACK, 1, value, mask, action);
+
+    value.port       = 2'd2;
+    value.flow_valid = 1'b0;
+    action.opcode    = OP_SNAP;
+    add_entry(CH_STACK, 1, value, mask, action);
+    value.flow_valid = 1'b1;
+    add_entry(CH_STACK, 1, value, mask, action);
+
+    value.port       = 2'd3;
+    value.flow_valid = 1'b0;
+    action.opcode    = OP_KEEP;
+    action.immediate = 24'd3;
+    add_entry(CH_STACK, 1, value, mask, action);
+    value.flow_valid = 1'b1;
+    action.opcode    = OP_TIMEOUT;
+    action.immediate = 24'd4;
+    add_entry(CH_STACK, 1, value, mask, action);
+  endtask
+
+  // Calls to the flow channel: port 0 calls again inside the flow layer, port
+  // 1 leaves the layer and enters it again from the saved frame.
+  task automatic program_flow_twice();
+    action_t     action;
+    search_key_t value;
+    search_key_t mask;
+
+    action              = plain(1);
+    action.chan_op      = CHAN_CALL;
+    action.next_channel = FLOW_CHANNEL;
+    action.next_event   = 4'd2;
+    add_entry(CH_TWICE, 0, key_any(), key_any(), action);
+    add_entry(CH_TWICE, 1, key_any(), key_any(), action);
+
+    value               = '0;
+    mask                = '0;
+    mask.port           = '1;
+    value.port          = 2'd0;
+    action              = plain(3);
+    action.chan_op      = CHAN_CALL;
+    action.next_channel = FLOW_CHANNEL;
+    action.opcode       = OP_KEEP;
+    add_entry(CH_TWICE_FLOW, 0, value, mask, action);
+    value.port        = 2'd1;
+    action            = plain(4);
+    action.chan_op    = CHAN_RETURN;
+    action.next_event = 4'd3;
+    add_entry(CH_TWICE_FLOW, 0, value, mask, action);
+
+    action        = plain(6);
+    action.opcode = OP_FINISH;
+    add_entry(CH_TWICE_FLOW, 4, key_any(), key_any(), action);
+  endtask
+
+  // Seeks into beat b, which also fetches beat b + 1, then one beat forward.
+  // The port picks b, so that b + 1 has either parity.
+  task automatic program_same_cycle();
+    action_t     action;
+    search_key_t value;
+    search_key_t mask;
+    value = '0;
+    mask = '0;
+    mask.port = '1;
+    for (int port = 0; port < 4; port++) begin
+      value.port         = 2'(port);
+      action             = plain(1);
+      action.seek_op     = SEEK_ABSOLUTE;
+      action.seek_amount = 14'(BEAT_BYTES * (SAME_FIRST_BEAT + 3 * port) + 8);
+      add_entry(CH_SAME, 0, value, mask, action);
+    end
+    action             = plain(2);
+    action.seek_op     = SEEK_FORWARD;
+    action.seek_amount = 14'(BEAT_BYTES);
+    add_entry(CH_SAME, 1, key_any(), key_any(), action);
+    action        = plain(3);
+    action.opcode = OP_FINISH;
+    add_entry(CH_SAME, 2, key_any(), key_any(), action);
+  endtask
+
   // Random entries over four channels and eight states
   function automatic action_t random_action();
     action_t action;
@@ -1333,6 +1502,9 @@ module tb_engine;
   localparam int unsigned CLASS_WALK = 4;
   localparam int unsigned CLASS_RANDOM = 5;
   localparam int unsigned CLASS_OPERANDS = 6;
+  localparam int unsigned CLASS_STACK = 7;
+  localparam int unsigned CLASS_TWICE = 8;
+  localparam int unsigned CLASS_SAME = 9;
 
   initial begin
     int id;
@@ -1355,6 +1527,10 @@ module tb_engine;
     class_start[CLASS_RANDOM].entry    = '{channel: CH_RANDOM, state: 0};
     class_start[CLASS_OPERANDS].entry  = '{channel: CH_OPERANDS, state: 0};
     class_start[CLASS_RANDOM].new_flow = '{channel: CH_RANDOM + 12'd2, state: 3};
+    class_start[CLASS_STACK].entry     = '{channel: CH_STACK, state: 0};
+    class_start[CLASS_TWICE].entry     = '{channel: CH_TWICE, state: 0};
+    class_start[CLASS_TWICE].new_flow  = '{channel: CH_TWICE_FLOW, state: 0};
+    class_start[CLASS_SAME].entry      = '{channel: CH_SAME, state: 0};
     for (int g = 0; g < NUM_SHARED_GLOBALS; g++) shared_globals[g] = random32();
     for (int i = 0; i < IDS; i++) in_flight[i] = 1'b0;
     for (int t = 0; t < T; t++) begin
@@ -1375,6 +1551,9 @@ module tb_engine;
     program_depth();
     program_walk();
     program_operands();
+    program_stack_discard();
+    program_flow_twice();
+    program_same_cycle();
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -1418,6 +1597,63 @@ module tb_engine;
     end
     wait_done();
 
+    // Phase 2a: a result failing the stack check applies nothing. The model's
+    // expectations are checked against the values the rule gives.
+    $display("Phase 2a at cycle %0d", cycle);
+    flow_reset();
+    for (int port = 0; port < 4; port++) begin
+      for (int with_flow = 0; with_flow < 2; with_flow++) begin
+        id = make_packet(CLASS_STACK, 300 + 16 * port, (with_flow != 0) ? port : -1, port);
+        if ((expect_verdict[id].verdict.reason != END_STACK) || expect_verdict[id].verdict.keep
+            || (expect_verdict[id].globals[0] != 7) || (expect_verdict[id].globals[1] != 0)
+            || (expect_verdict[id].verdict.snap_length != cases[id].packet.length)
+            || (expect_events[id].size() != 0)
+            || ((with_flow != 0) && ((expect_retire[id].ctx.regs[2] != cases[id].ctx.regs[2])
+            || (expect_retire[id].ctx.timeout != cases[id].ctx.timeout)))) begin
+          $fatal(1, "FAIL: stack error on port %0d applied part of its result", port);
+        end
+        send(id);
+      end
+    end
+    wait_done();
+
+    // Phase 2b: flow channel calls inside and after the flow layer
+    $display("Phase 2b at cycle %0d", cycle);
+    for (int port = 0; port < 2; port++) begin
+      for (int with_flow = 0; with_flow < 2; with_flow++) begin
+        id = make_packet(CLASS_TWICE, 200, (with_flow != 0) ? 4 + port : -1, port);
+        if ((port == 0) && ((expect_verdict[id].verdict.reason != END_STACK)
+            || (expect_retire[id].ctx.channel != CH_TWICE_FLOW)
+            || (expect_retire[id].ctx.state != 0) || (expect_retire[id].ctx.depth != 0))) begin
+          $fatal(1, "FAIL: call inside the flow layer was not a stack error");
+        end
+        if ((port == 1) && ((expect_verdict[id].verdict.reason != END_FINISH)
+            || (expect_retire[id].ctx.channel != CH_TWICE_FLOW)
+            || (expect_retire[id].ctx.state != 6))) begin
+          $fatal(1, "FAIL: second entry to the flow layer did not resume at its saved state");
+        end
+        send(id);
+      end
+    end
+    wait_done();
+
+    // Phase 2c: beat b + 1 returns late, across the cycle of the seek into it
+    $display("Phase 2c at cycle %0d", cycle);
+    for (int extra = 1; extra < 32; extra++) begin
+      late_extra = extra;
+      for (int port = 0; port < 4; port++) begin
+        late_parity = 1'((SAME_FIRST_BEAT + 3 * port + 1) % 2);
+        send(make_packet(CLASS_SAME, 700 + below(800), (port < 2) ? port : -1, port));
+        wait_done();
+      end
+      late_parity = extra[0];
+      for (int port = 0; port < 4; port++) begin
+        send(make_packet(CLASS_SAME, 700 + below(800), -1, port));
+      end
+      wait_done();
+    end
+    late_extra = 0;
+
     // Phase 3: loop measurement, one packet at a time
     $display("Phase 3 at cycle %0d", cycle);
     measure_loops = 1'b1;
@@ -1437,6 +1673,8 @@ module tb_engine;
       program_depth();
       program_walk();
       program_operands();
+      program_stack_discard();
+      program_flow_twice();
       program_random();
       flow_reset();
       cfg.search_budget = (round % 3 == 0) ? 16'd40 : (round % 3 == 1) ? 16'd25 : 16'd64;
@@ -1507,6 +1745,10 @@ module tb_engine;
     if (cover_write_discarded == 0) missing = {missing, " discarded_flow_write"};
     if (cover_past_end == 0) missing = {missing, " past_end"};
     if (event_stalls == 0) missing = {missing, " event_backpressure"};
+    if (cover_flow_call_active == 0) missing = {missing, " flow_call_while_active"};
+    if (cover_flow_leave_no_context == 0) missing = {missing, " flow_leave_without_flow"};
+    if (cover_stack_discard == 0) missing = {missing, " stack_error_discard"};
+    if (same_cycle_merges == 0) missing = {missing, " same_cycle_merge"};
     if (loop_far_count == 0) missing = {missing, " far_seek"};
     if (loop_cell_count == 0) missing = {missing, " in_cell_loop"};
     if (stats_finished != packets_done) begin
@@ -1522,6 +1764,7 @@ module tb_engine;
     $display("loop, one thread: far seek max %0d cycles over %0d searches", loop_far_max,
              loop_far_count);
     $display("loop, all phases with arbitration waits: max %0d cycles", loop_busy_max);
+    $display("responses merged in the cycle of their thread's seek: %0d", same_cycle_merges);
     if (missing != "") begin
       $fatal(1, "FAIL: not exercised:%s", missing);
     end
