@@ -283,7 +283,8 @@ module jm_flowctx
   // Aging scanner
   // ===========================================================================
 
-  // One bucket per scan_interval cycles, in bucket order, one visit at a time
+  // One bucket per scan_interval cycles, in bucket order, one visit at a time,
+  // while the block is enabled
   logic [  SCAN_W-1:0] scan_next_q;
   logic [        31:0] scan_wait_q;
   logic                scan_visit_q;
@@ -307,7 +308,7 @@ module jm_flowctx
       if (!scan_request_q && !scan_visit_q && (scan_wait_q != '1)) begin
         scan_wait_q <= scan_wait_q + 1'b1;
       end
-      if (!scan_request_q && !scan_visit_q && !scan_hold && (cfg.scan_interval != '0)
+      if (!scan_request_q && !scan_visit_q && !scan_hold && cfg.enable && (cfg.scan_interval != '0)
           && (scan_wait_q >= cfg.scan_interval - 1'b1)) begin
         scan_request_q <= 1'b1;
         scan_wait_q    <= '0;
@@ -319,6 +320,11 @@ module jm_flowctx
       if (scan_visit_q && scan_done[scan_slice]) begin
         scan_visit_q <= 1'b0;
         scan_next_q  <= (scan_next_q + 1'b1 >= scan_buckets) ? '0 : scan_next_q + 1'b1;
+      end
+
+      // The sweep starts again from bucket 0 after a table clear
+      if (clear_busy) begin
+        scan_next_q <= '0;
       end
     end
   end

@@ -94,7 +94,6 @@ module jm_flowctx_fill
   logic    [WRITES-1:0] write_holds_fill_q;
   logic    [WRITES-1:0][FID_W-1:0] write_fill_q;
   logic    [WRITES-1:0] write_match;
-  logic    [WRITES-1:0] write_alloc_onehot;
   logic    [WCNT_W-1:0] busy_count;
   logic    [FCNT_W-1:0] owed_count;
 
@@ -115,18 +114,37 @@ module jm_flowctx_fill
   end
   assign writes_free = WCNT_W'(WRITES) - busy_count;
 
-  // Rule 1: a new fill waits for every write to its bucket, including one
-  // allocated in this cycle and excluding one answered in this cycle.
-  always_comb begin
-    write_alloc_onehot = '0;
-    if (write_alloc_valid) begin
-      write_alloc_onehot[write_alloc_id] = 1'b1;
+  // The entry is taken at once, and its bucket is set up one cycle later
+  // from a register, which keeps the write compares out of the decide stage.
+  // A write allocated with the fill is in the tracker by then. No write to
+  // the bucket can be allocated in the setup cycle, because its new pending
+  // line keeps every line of the bucket in place (asserted).
+  logic                setup_valid_q;
+  bucket_t             setup_bucket_q;
+  logic                setup_scan_q;
+  logic    [FID_W-1:0] setup_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_valid_q <= 1'b0;
+    end else begin
+      setup_valid_q <= alloc_valid;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    setup_bucket_q <= alloc_bucket;
+    setup_scan_q   <= alloc_scan;
+    setup_id_q     <= alloc_id;
+  end
+
+  // Rule 1: a new fill waits for every write to its bucket, excluding one
+  // answered in this cycle
+  always_comb begin
     owed_count = '0;
     for (int entry = 0; entry < WRITES; entry++) begin
-      write_match[entry] = (write_busy_q[entry] && (write_bucket_q[entry] == alloc_bucket)
-                            && !(write_done_valid && (write_done_id == WID_W'(entry))))
-                         || (write_alloc_onehot[entry] && (write_alloc_bucket == alloc_bucket));
+      write_match[entry] = write_busy_q[entry] && (write_bucket_q[entry] == setup_bucket_q)
+                         && !(write_done_valid && (write_done_id == WID_W'(entry)));
       owed_count = owed_count + FCNT_W'(write_match[entry]);
     end
   end
@@ -177,10 +195,10 @@ module jm_flowctx_fill
       end
 
       // New fills
-      if (alloc_valid) begin
-        fill_owed_q[alloc_id] <= WCNT_W'(owed_count);
+      if (setup_valid_q) begin
+        fill_owed_q[setup_id_q] <= WCNT_W'(owed_count);
         if (owed_count == '0) begin
-          fill_ready_q[alloc_id] <= 1'b1;
+          fill_ready_q[setup_id_q] <= 1'b1;
         end
         for (int entry = 0; entry < WRITES; entry++) begin
           if (write_match[entry]) begin
@@ -200,12 +218,12 @@ module jm_flowctx_fill
     if (write_alloc_valid) begin
       write_bucket_q[write_alloc_id] <= write_alloc_bucket;
     end
-    if (alloc_valid) begin
-      fill_bucket_q[alloc_id] <= alloc_bucket;
-      fill_scan_q[alloc_id]   <= alloc_scan;
+    if (setup_valid_q) begin
+      fill_bucket_q[setup_id_q] <= setup_bucket_q;
+      fill_scan_q[setup_id_q]   <= setup_scan_q;
       for (int entry = 0; entry < WRITES; entry++) begin
         if (write_match[entry]) begin
-          write_fill_q[entry] <= alloc_id;
+          write_fill_q[entry] <= setup_id_q;
         end
       end
     end
@@ -243,6 +261,11 @@ module jm_flowctx_fill
   fill_alloc_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> (fills_free != '0))
   else $error("%m: fill entry allocated with none free");
+
+  no_write_in_setup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   setup_valid_q && write_alloc_valid |-> (write_alloc_bucket != setup_bucket_q))
+  else $error("%m: write to a bucket allocated in the setup cycle of its fill");
 
   write_alloc_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) write_alloc_valid |-> (writes_free != '0))

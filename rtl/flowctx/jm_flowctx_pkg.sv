@@ -28,6 +28,39 @@ package jm_flowctx_pkg;
   } line_data_t;
 
   // ===========================================================================
+  // Set-update pipeline
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    OP_LOOKUP = 3'd0,
+    OP_READ   = 3'd1,
+    OP_WRITE  = 3'd2,
+    OP_PASS   = 3'd3,
+    OP_SCAN   = 3'd4,
+    OP_FLUSH  = 3'd5,
+    OP_AGE    = 3'd6
+  } op_kind_e;
+
+  // Fill resolution passes: pending lines, then each way of a scanner visit
+  typedef enum logic [1:0] {
+    PHASE_LINES = 2'd0,
+    PHASE_WAY0  = 2'd1,
+    PHASE_WAY1  = 2'd2
+  } pass_phase_e;
+
+  typedef enum logic [1:0] {
+    END_NONE      = 2'd0,
+    END_FROM_LINE = 2'd1,
+    END_FROM_FILL = 2'd2
+  } end_source_e;
+
+  typedef enum logic [1:0] {
+    WRITE_NONE = 2'd0,
+    WRITE_LINE = 2'd1,
+    WRITE_ZERO = 2'd2
+  } write_source_e;
+
+  // ===========================================================================
   // Memory port messages
   // ===========================================================================
 

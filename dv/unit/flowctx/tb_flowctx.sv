@@ -57,6 +57,15 @@ module tb_flowctx;
   // Flows: hot flows share few sets, cold flows come back after their timeout
   localparam int unsigned FLOWS = 40;
   localparam int unsigned COLD_FLOWS = 8;
+  localparam int unsigned DIRECTED_FLOWS = 24;
+  // The line-rate load at full size runs over many more flows, because the
+  // packets of one flow run one at a time
+`ifdef TB_FULL
+  localparam int unsigned RATE_FLOWS = 960;
+`else
+  localparam int unsigned RATE_FLOWS = 0;
+`endif
+  localparam int unsigned ALL_FLOWS = FLOWS + DIRECTED_FLOWS + RATE_FLOWS;
   localparam int unsigned HIGH_BUCKET_VALUES = 6;
 
   localparam int unsigned RANDOM_CYCLES = 60000;
@@ -295,13 +304,17 @@ module tb_flowctx;
   // Beats never written read as garbage in which every record looks valid.
   // Reads return whole bursts in any order between IDs after a random delay,
   // and writes land in memory only when their response is sent.
-  logic [AXI_DATA_W-1:0] memory[logic [63:0]];
-  int unsigned read_error_percent = 0;
-  int unsigned write_error_percent = 0;
-  int unsigned max_latency = 60;
-  int unsigned reads_failed = 0;
-  int unsigned writes_failed = 0;
-  int unsigned clear_writes = 0;
+  logic        [AXI_DATA_W-1:0] memory                  [logic [63:0]];
+  int unsigned                  read_error_percent = 0;
+  int unsigned                  write_error_percent = 0;
+  int unsigned                  max_latency = 60;
+  int unsigned                  write_latency_min = 0;
+  logic                         hold_reads = 1'b0;
+  logic                         fail_read_armed = 1'b0;
+  logic        [          63:0] fail_read_address;
+  int unsigned                  reads_failed = 0;
+  int unsigned                  writes_failed = 0;
+  int unsigned                  clear_writes = 0;
 
   function automatic logic [AXI_DATA_W-1:0] garbage(logic [63:0] address);
     logic [AXI_DATA_W-1:0] beat;
@@ -407,12 +420,16 @@ module tb_flowctx;
             pick = index;
           end
         end
-        if (pick < reads_waiting.size() && $urandom_range(3) != 0) begin
+        if (pick < reads_waiting.size() && !hold_reads && $urandom_range(3) != 0) begin
           burst = reads_waiting[pick];
           reads_waiting.delete(pick);
           burst_active = 1'b1;
           burst_beat   = 0;
           burst_failed = ($urandom_range(99) < read_error_percent);
+          if (fail_read_armed && burst.address == fail_read_address) begin
+            burst_failed    = 1'b1;
+            fail_read_armed = 1'b0;
+          end
           if (burst_failed) begin
             reads_failed++;
           end
@@ -464,7 +481,7 @@ module tb_flowctx;
         if (write_req.data.size() != write_req.beats) begin
           fail("write burst length differs from its address");
         end
-        write_req.due    = cycle + 1 + $urandom_range(max_latency);
+        write_req.due    = cycle + 1 + write_latency_min + $urandom_range(max_latency);
         write_req.failed = !write_req.id[MEM_ID_W-1] && ($urandom_range(99) < write_error_percent);
         writes_done.push_back(write_req);
       end
@@ -501,29 +518,180 @@ module tb_flowctx;
   end
 
   // ===========================================================================
+  // Bus order monitor
+  // ===========================================================================
+
+  // Rules M1 to M4 of the flow table ordering, checked on the AXI channels.
+  // A write counts from its address handshake to its response.
+  typedef struct {
+    logic [MEM_ID_W-1:0] id;
+    logic [63:0]         address;
+    logic                clear;
+    logic                zero;
+    int unsigned         serial;
+  } bus_write_t;
+
+  logic        [63:0] bus_reads                [logic [MEM_ID_W-1:0]];
+  bus_write_t         bus_writes               [$];
+  int unsigned        write_serials            [$];
+  logic               burst_zero               [$];
+  int unsigned        next_serial = 0;
+  logic               bus_beats_zero = 1'b1;
+  int unsigned        write_then_fill = 0;
+  int unsigned        zero_write_then_fill = 0;
+  logic               lookup_behind_write      [logic [        63:0]];
+  // Writes that a lookup found outstanding on its bucket, by serial
+  typedef struct {
+    logic [63:0] bucket;
+    int unsigned serial;
+  } behind_t;
+
+  behind_t     behind_list  [$];
+  logic        serial_zero  [int unsigned];
+  logic        bucket_writes[logic          [63:0]];
+  int unsigned bucket_reads [logic          [63:0]];
+
+  function automatic logic [63:0] bucket_of_address(logic [63:0] address);
+    return address & ~64'hFF;
+  endfunction
+
+  function automatic logic [63:0] bucket_address(int unsigned bucket);
+    return TABLE_BASE + 64'(bucket) * 256;
+  endfunction
+
+  always @(posedge clk) begin
+    logic       [63:0] bucket;
+    bus_write_t        write_entry;
+    int                found;
+    logic              behind_zero;
+    if (rst_n) begin
+
+      // Responses first, so that a read in the cycle of a response is legal
+      if (bvalid && bready) begin
+        found = -1;
+        foreach (bus_writes[index]) begin
+          if (found < 0 && bus_writes[index].id == bid) begin
+            found = index;
+          end
+        end
+        if (found < 0) begin
+          fail("write response with no write outstanding");
+        end else begin
+          bus_writes.delete(found);
+        end
+      end
+      if (rvalid && rready && rlast) begin
+        bus_reads.delete(rid);
+      end
+
+      // M1 and M3 at a read
+      if (arvalid && arready) begin
+        bucket = bucket_of_address(araddr);
+        foreach (bus_writes[index]) begin
+          if (bucket_of_address(bus_writes[index].address) == bucket) begin
+            fail($sformatf("M1: read of bucket %h while a write to it is out", bucket));
+          end
+        end
+        foreach (bus_reads[id]) begin
+          if (bus_reads[id] == bucket) begin
+            fail($sformatf("M3: second read of bucket %h", bucket));
+          end
+        end
+        bus_reads[arid] = bucket;
+        if (bucket_reads.exists(bucket)) begin
+          bucket_reads[bucket]++;
+        end else begin
+          bucket_reads[bucket] = 1;
+        end
+        if (lookup_behind_write.exists(bucket)) begin
+          write_then_fill++;
+          lookup_behind_write.delete(bucket);
+        end
+        behind_zero = 1'b0;
+        for (int index = behind_list.size() - 1; index >= 0; index--) begin
+          if (behind_list[index].bucket == bucket) begin
+            if (serial_zero.exists(behind_list[index].serial)) begin
+              behind_zero = behind_zero || serial_zero[behind_list[index].serial];
+            end
+            behind_list.delete(index);
+          end
+        end
+        if (behind_zero) begin
+          zero_write_then_fill++;
+        end
+      end
+
+      // M2 and M4 at a write
+      if (awvalid && awready) begin
+        bucket = bucket_of_address(awaddr);
+        foreach (bus_reads[id]) begin
+          if (bus_reads[id] == bucket) begin
+            fail($sformatf("M2: write to bucket %h while it is read", bucket));
+          end
+        end
+        foreach (bus_writes[index]) begin
+          if (bus_writes[index].address == awaddr) begin
+            fail($sformatf("M4: second write to record %h", awaddr));
+          end
+        end
+        write_entry.id      = awid;
+        write_entry.address = awaddr;
+        write_entry.clear   = awid[MEM_ID_W-1];
+        write_entry.zero    = 1'b0;
+        write_entry.serial  = next_serial;
+        bus_writes.push_back(write_entry);
+        if (!write_entry.clear) begin
+          bucket_writes[bucket] = 1'b1;
+        end
+        write_serials.push_back(next_serial);
+        next_serial++;
+      end
+
+      // Zero records, known at the last beat; data may lead its address
+      if (wvalid && wready) begin
+        bus_beats_zero = bus_beats_zero && (wdata == '0);
+        if (wlast) begin
+          burst_zero.push_back(bus_beats_zero);
+          bus_beats_zero = 1'b1;
+        end
+      end
+      while (write_serials.size() != 0 && burst_zero.size() != 0) begin
+        foreach (bus_writes[index]) begin
+          if (bus_writes[index].serial == write_serials[0]) begin
+            bus_writes[index].zero = burst_zero[0];
+          end
+        end
+        serial_zero[write_serials[0]] = burst_zero[0];
+        void'(write_serials.pop_front());
+        void'(burst_zero.pop_front());
+      end
+    end
+  end
+
+  // ===========================================================================
   // Flows and the table model
   // ===========================================================================
 
   typedef struct {
-    flow_key_t   key;
-    logic [31:0] hash;
-    logic        cold;
-    logic        context_valid;
-    reg_t        f0;
-    time_t       last_seen;
-    logic        maybe_lost;
-    logic        ended_valid;
-    reg_t        ended_f0;
-    time_t       ended_last_seen;
-    int unsigned in_flight;
-    seq_t        last_seq;
-    logic        seq_seen;
+    flow_key_t       key;
+    logic [31:0]     hash;
+    logic            cold;
+    logic            context_valid;
+    reg_t            f0;
+    time_t           last_seen;
+    logic            maybe_lost;
+    logic            ended_valid;
+    reg_t            ended_f0;
+    time_t           ended_last_seen;
+    int unsigned     in_flight;
+    longint unsigned last_serial;
+    logic            seq_seen;
   } flow_t;
 
-  flow_t flows[FLOWS];
+  flow_t flows[ALL_FLOWS];
 
   function automatic int flow_of_key(flow_key_t key);
-    for (int flow = 0; flow < FLOWS; flow ++) begin
+    for (int flow = 0; flow < ALL_FLOWS; flow ++) begin
       if (flows[flow].key == key) begin
         return flow;
       end
@@ -537,10 +705,11 @@ module tb_flowctx;
 
   // Packets in flight, by packet ID
   typedef struct {
-    logic     busy;
+    logic            busy;
     int flow;
-    pkt_t     packet;
-    logic     waited_fill;
+    pkt_t            packet;
+    logic            waited_fill;
+    longint unsigned serial;
   } packet_slot_t;
 
   packet_slot_t packets      [NP*IDS];
@@ -562,11 +731,15 @@ module tb_flowctx;
   endfunction
 
   // Builds a packet of a flow, or without a flow when flow < 0
+  int unsigned packets_refused = 0;
+  longint unsigned packet_serial = 0;
+
   function automatic void new_packet(int flow);
     pkt_t packet;
     int   slot;
     int   index;
     if (free_ids.size() == 0) begin
+      packets_refused++;
       return;
     end
     index = $urandom_range(free_ids.size() - 1);
@@ -585,6 +758,8 @@ module tb_flowctx;
     packets[slot].busy        = 1'b1;
     packets[slot].flow        = flow;
     packets[slot].waited_fill = 1'b0;
+    packets[slot].serial      = packet_serial;
+    packet_serial++;
     if (flow >= 0) begin
       packet.parse.table_hash = flows[flow].hash;
       packets[slot].packet    = packet;
@@ -627,6 +802,7 @@ module tb_flowctx;
     if (rst_n) begin
       for (int slice = 0; slice < NS; slice++) begin
         if (lookup_valid[slice] && lookup_ready[slice]) begin
+          note_lookup(slice, slice_queue[slice][0]);
           void'(slice_queue[slice].pop_front());
         end
       end
@@ -660,7 +836,9 @@ module tb_flowctx;
     longint unsigned done;
   } thread_t;
 
-  thread_t         running              [NE][$];
+  thread_t         running                 [NE][$];
+  int              force_retire_flow = -2;
+  logic            force_retire_all = 1'b0;
   int unsigned     hold_min = 1;
   int unsigned     hold_max = 40;
   int unsigned     handoffs = 0;
@@ -700,11 +878,11 @@ module tb_flowctx;
     end
 
     // Flow order
-    if (flows[flow].seq_seen && (work.packet.seq - flows[flow].last_seq) >= 16'h8000) begin
+    if (flows[flow].seq_seen && packets[slot].serial < flows[flow].last_serial) begin
       fail($sformatf("flow %0d handed off out of order", flow));
     end
     flows[flow].seq_seen = 1'b1;
-    flows[flow].last_seq = work.packet.seq;
+    flows[flow].last_serial = packets[slot].serial;
 
     // Context against the model
     fresh = '0;
@@ -796,7 +974,9 @@ module tb_flowctx;
         if (!holding) begin
           retire_valid[engine] <= 1'b0;
           for (int index = 0; index < running[engine].size(); index++) begin
-            if (running[engine][index].done <= cycle) begin
+            if (running[engine][index].done <= cycle || force_retire_all || packets[id_slot(
+                    running[engine][index].work.packet.id
+                )].flow == force_retire_flow) begin
               thread            = running[engine][index];
               presented[engine] = index;
               retire_valid[engine]       <= 1'b1;
@@ -818,6 +998,7 @@ module tb_flowctx;
   // ===========================================================================
 
   int unsigned fill_error_verdicts = 0;
+  int unsigned scanner_ends[ALL_FLOWS];
   int unsigned flow_end_records[3] = '{0, 0, 0};
 
   always @(posedge clk or negedge rst_n) begin
@@ -880,6 +1061,9 @@ module tb_flowctx;
           if (flow_end.reason != FLOW_END_HANDOFF) begin
             flows[flow].context_valid = 1'b0;
           end
+          if (flow_end.reason == FLOW_END_SCANNER) begin
+            scanner_ends[flow]++;
+          end
           flows[flow].ended_valid = 1'b0;
         end
       end
@@ -896,6 +1080,7 @@ module tb_flowctx;
   int unsigned stat_misses = 0;
   int unsigned stat_insert_fails = 0;
   int unsigned stat_fill_errors = 0;
+  int unsigned stat_stalls = 0;
   int unsigned stat_writeback_errors = 0;
   int unsigned bus_errors = 0;
 
@@ -907,8 +1092,75 @@ module tb_flowctx;
         stat_insert_fails += slice_stats[slice].insert_fail;
         stat_fill_errors += slice_stats[slice].fill_error;
         stat_writeback_errors += slice_stats[slice].writeback_error;
+        stat_stalls += slice_stats[slice].stall;
       end
       bus_errors += bus_error;
+    end
+  end
+
+  // ===========================================================================
+  // Slice operation counts and cycle logs
+  // ===========================================================================
+
+  int unsigned     slice_lookups    [NS];
+  int unsigned     slice_reads      [NS];
+  int unsigned     slice_writes     [NS];
+  int              logged_flow = -1;
+  longint unsigned logged_lookups   [ $];
+  longint unsigned logged_writes    [ $];
+
+  // Deepest queue in front of each slice during the line-rate window
+  int unsigned     queue_peak       [NS];
+  int unsigned     ids_low;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slice = 0; slice < NS; slice++) begin
+        if (slice_queue[slice].size() > queue_peak[slice]) begin
+          queue_peak[slice] = slice_queue[slice].size();
+        end
+      end
+      if (free_ids.size() < ids_low) begin
+        ids_low = free_ids.size();
+      end
+    end
+  end
+
+  // Called where a lookup leaves its queue, so that it sees the same
+  // handshake as the queue
+  function automatic void note_lookup(int slice, pkt_t packet);
+    logic    [63:0] bucket;
+    behind_t        behind_item;
+    slice_lookups[slice]++;
+
+    // Writes to the bucket that are out when the lookup is taken
+    bucket = bucket_address(packet.parse.table_hash & (BUCKETS - 1));
+    foreach (bus_writes[index]) begin
+      if (!bus_writes[index].clear && bucket_of_address(bus_writes[index].address) == bucket) begin
+        lookup_behind_write[bucket] = 1'b1;
+        behind_item.bucket = bucket;
+        behind_item.serial = bus_writes[index].serial;
+        behind_list.push_back(behind_item);
+      end
+    end
+    if (logged_flow >= 0 && packets[id_slot(packet.id)].flow == logged_flow) begin
+      logged_lookups.push_back(cycle);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slice = 0; slice < NS; slice++) begin
+        if (context_req_valid[slice] && context_req_ready[slice]) begin
+          slice_reads[slice]++;
+        end
+        if (context_write_valid[slice] && context_write_ready[slice]) begin
+          slice_writes[slice]++;
+          if (logged_flow >= 0 && slice == int'(flows[logged_flow].hash) % NS) begin
+            logged_writes.push_back(cycle);
+          end
+        end
+      end
     end
   end
 
@@ -946,6 +1198,18 @@ module tb_flowctx;
 
   int unsigned traffic_percent = 0;
   int          hot_flow = -1;
+  int unsigned line_rate_percent = 0;
+
+  // Line-rate load: one new packet every cycle and a second one in the given
+  // percentage of cycles, over every flow
+  always @(posedge clk) begin
+    if (rst_n && line_rate_percent != 0) begin
+      new_packet($urandom_range(ALL_FLOWS - 1));
+      if ($urandom_range(99) < line_rate_percent) begin
+        new_packet($urandom_range(ALL_FLOWS - 1));
+      end
+    end
+  end
 
   always @(posedge clk) begin
     int flow;
@@ -1005,7 +1269,7 @@ module tb_flowctx;
     flow_record_t record;
     int unsigned  bucket;
     int unsigned  found;
-    for (int flow = 0; flow < FLOWS; flow ++) begin
+    for (int flow = 0; flow < ALL_FLOWS; flow ++) begin
       if (flows[flow].context_valid && !flows[flow].maybe_lost) begin
         bucket = flows[flow].hash & (BUCKETS - 1);
         found  = 0;
@@ -1031,6 +1295,412 @@ module tb_flowctx;
     end
   endtask
 
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  // Hits of every directed case; a case with no hit fails the test
+  int unsigned case_hits[string];
+`ifdef TB_FULL
+  string required_cases[] = '{"T1", "T2", "T6 retire", "T6 fill", "T10", "line aging", "line rate"};
+`else
+  string required_cases[] = '{"T1", "T2", "T6 retire", "T6 fill", "T10", "line aging"};
+`endif
+
+  function automatic void hit(string name);
+    if (case_hits.exists(name)) begin
+      case_hits[name]++;
+    end else begin
+      case_hits[name] = 1;
+    end
+  endfunction
+
+  function automatic int unsigned hits_of(string name);
+    return case_hits.exists(name) ? case_hits[name] : 0;
+  endfunction
+
+  function automatic int unsigned bucket_in(int unsigned high, int unsigned set,
+                                            int unsigned slice);
+    return ((high << (SLICE_BITS + SET_BITS)) | ((set % CFG.sets_per_slice) << SLICE_BITS)
+        | (slice % NS)) & (BUCKETS - 1);
+  endfunction
+
+  // Directed flows follow the random ones in the flow table
+  function automatic int directed_flow(int unsigned number, int unsigned bucket);
+    int flow;
+    flow                     = FLOWS + number;
+    flows[flow]              = '{default: '0};
+    flows[flow].key.src_addr = {$urandom, $urandom, $urandom, $urandom};
+    flows[flow].key.dst_addr = 128'(flow);
+    flows[flow].key.src_port = 16'($urandom);
+    flows[flow].key.dst_port = 16'(flow);
+    flows[flow].key.protocol = 8'd17;
+    flows[flow].hash         = ({$urandom} & ~32'(BUCKETS - 1)) | 32'(bucket);
+    return flow;
+  endfunction
+
+  function automatic int unsigned bucket_of(int flow);
+    return flows[flow].hash & (BUCKETS - 1);
+  endfunction
+
+  // Stores a context of a flow in one way of its bucket
+  function automatic void preload(int flow, int unsigned way, time_t last_seen, reg_t f0);
+    flow_record_t record;
+    logic [63:0] address;
+    record                    = '0;
+    record.valid              = 1'b1;
+    record.key                = flows[flow].key;
+    record.last_seen          = last_seen;
+    record.ctx.state          = 12'h5A5;
+    record.ctx.channel        = 12'h3C3;
+    record.ctx.timeout        = TIMEOUT;
+    record.ctx.regs[0]        = f0;
+    address                   = bucket_address(bucket_of(flow)) + 64'(way) * 128;
+    memory[address]           = record[511:0];
+    memory[address+64]        = record[1023:512];
+    flows[flow].context_valid = 1'b1;
+    flows[flow].f0            = f0;
+    flows[flow].last_seen     = last_seen;
+  endfunction
+
+  function automatic logic flow_in_memory(int flow);
+    flow_record_t record;
+    for (int unsigned way = 0; way < 2; way++) begin
+      record = memory_record(bucket_of(flow), way);
+      if (record.valid && record.key == flows[flow].key) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Waits for a count to be reached, failing after a bound
+  task automatic wait_for_handoffs(int unsigned count, int unsigned bound, string name);
+    int unsigned waited;
+    waited = 0;
+    while (handoffs < count && waited < bound) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (handoffs < count) begin
+      fail($sformatf("%s: %0d hand-offs of %0d after %0d cycles", name, handoffs, count, bound));
+    end
+  endtask
+
+  task automatic wait_drained();
+    while (free_ids.size() != NP * IDS) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // T1: two new lines share one fill. The older record of the bucket is
+  // expired at the reference time, but its flow's packet is one of the two.
+  task automatic case_reclaim_race();
+    int          new_flow_index;
+    int          old_flow;
+    int          recent_flow;
+    int unsigned bucket;
+    int unsigned continued_before;
+    int unsigned transient_before;
+    int unsigned fails_before;
+    int unsigned reclaims_before;
+    bucket         = bucket_in(200, 1, 0);
+    new_flow_index = directed_flow(0, bucket);
+    old_flow       = directed_flow(1, bucket);
+    recent_flow    = directed_flow(2, bucket);
+    preload(old_flow, 0, block_time - 64'(TIMEOUT) + 64'(300), 32'd77);
+    preload(recent_flow, 1, block_time, 32'd88);
+    continued_before = continued;
+    transient_before = transients;
+    fails_before     = stat_insert_fails;
+    reclaims_before  = flow_end_records[FLOW_END_RECLAIM];
+    hold_reads       = 1'b1;
+    new_packet(new_flow_index);
+    wait_cycles(3);
+    new_packet(old_flow);
+    wait_cycles(40);
+    while (block_time - flows[old_flow].last_seen <= 64'(TIMEOUT) + 64'(200)) begin
+      @(posedge clk);
+    end
+    hold_reads = 1'b0;
+    wait_idle();
+    if (continued != continued_before + 1 || flows[old_flow].f0 != 32'd78) begin
+      fail("T1: the packet of the older flow did not continue its context");
+    end else if (transients != transient_before + 1 || stat_insert_fails != fails_before + 1) begin
+      fail("T1: the new flow is not transient with one insert failure");
+    end else if (flow_end_records[FLOW_END_RECLAIM] != reclaims_before) begin
+      fail("T1: a way was reclaimed");
+    end else begin
+      hit("T1");
+    end
+  endtask
+
+  // T10: a fill error with two pending lines of one bucket
+  task automatic case_fill_error();
+    int          first;
+    int          second;
+    int unsigned bucket;
+    int unsigned errors_before;
+    int unsigned reads_before;
+    int unsigned continued_before;
+    bucket = bucket_in(201, 0, 0);
+    first  = directed_flow(3, bucket);
+    second = directed_flow(4, bucket);
+    preload(first, 0, block_time, 32'd5);
+    preload(second, 1, block_time, 32'd6);
+    errors_before = fill_error_verdicts;
+    reads_before = bucket_reads.exists(bucket_address(bucket)) ?
+        bucket_reads[bucket_address(bucket)] : 0;
+    fail_read_address = bucket_address(bucket);
+    fail_read_armed = 1'b1;
+    hold_reads = 1'b1;
+    new_packet(first);
+    new_packet(second);
+    wait_cycles(40);
+    hold_reads = 1'b0;
+    wait_idle();
+    if (fill_error_verdicts != errors_before + 2 || fail_read_armed) begin
+      fail("T10: the packets of both lines did not end with the fill error");
+    end
+    continued_before = continued;
+    new_packet(first);
+    new_packet(second);
+    wait_idle();
+    if (bucket_reads[bucket_address(bucket)] != reads_before + 2) begin
+      fail("T10: the bucket was not filled again after the error");
+    end else if (continued != continued_before + 2 || flows[first].f0 != 32'd6
+                 || flows[second].f0 != 32'd7) begin
+      fail("T10: the next packets did not see the contexts from before the error");
+    end else begin
+      hit("T10");
+    end
+  endtask
+
+  // T6: a fifth flow on a full set waits for a line to be released, once by
+  // a retirement and once by fill returns
+  task automatic case_set_full(logic by_fill, int unsigned first_number, int unsigned set);
+    int          set_flows          [5];
+    int unsigned handoffs_before;
+    int unsigned retirements_before;
+    int unsigned stalls_before;
+    string       name;
+    name = by_fill ? "T6 fill" : "T6 retire";
+    for (int index = 0; index < 5; index++) begin
+      set_flows[index] = directed_flow(first_number + index, bucket_in(210 + index, set, 1));
+    end
+    handoffs_before    = handoffs;
+    retirements_before = retirements;
+    hold_min           = by_fill ? 30 : 1_000_000;
+    hold_max           = hold_min;
+    hold_reads         = by_fill;
+    for (int index = 0; index < 4; index++) begin
+      new_packet(set_flows[index]);
+    end
+    if (!by_fill) begin
+      wait_for_handoffs(handoffs_before + 4, 2000, name);
+    end else begin
+      wait_cycles(60);
+    end
+    stalls_before = stat_stalls;
+    new_packet(set_flows[4]);
+    wait_cycles(300);
+    if (handoffs != (by_fill ? handoffs_before : handoffs_before + 4)) begin
+      fail($sformatf("%s: the fifth packet did not wait for a line", name));
+    end
+    if (!by_fill) begin
+      force_retire_flow = set_flows[1];
+      while (retirements == retirements_before) begin
+        @(posedge clk);
+      end
+      force_retire_flow = -2;
+    end else begin
+      hold_reads = 1'b0;
+    end
+    wait_for_handoffs(handoffs_before + 5, 3000, name);
+    if (stat_stalls == stalls_before) begin
+      fail($sformatf("%s: no lookup stall was counted", name));
+    end else if (handoffs == handoffs_before + 5) begin
+      hit(name);
+    end
+    force_retire_all = 1'b1;
+    wait_idle();
+    force_retire_all = 1'b0;
+    hold_min = 1;
+    hold_max = 40;
+  endtask
+
+  // Scanner on the low buckets: a cached line that expired (line aging) and
+  // a memory way that expired, with a miss on that bucket sent as the
+  // scanner's zero write goes out (T2)
+  task automatic case_scanner();
+    int          cached;
+    int          stored;
+    int          late;
+    int unsigned misses_before;
+    int unsigned new_before;
+    int unsigned zero_fills_before;
+    int unsigned waited;
+    cached = directed_flow(15, 4 % BUCKETS);
+    stored = directed_flow(16, 6 % BUCKETS);
+    late   = directed_flow(17, 6 % BUCKETS);
+    preload(stored, 0, block_time - 64'(20 * TIMEOUT), 32'd9);
+    preload(cached, 1, block_time, 32'd40);
+    new_packet(cached);
+    wait_idle();
+    if (flows[cached].f0 != 32'd41) begin
+      fail("scanner: the cached flow did not continue its stored context");
+    end
+    zero_fills_before = zero_write_then_fill;
+    time_step         = 400;
+    wait_cycles(40);
+    write_latency_min = 150;
+    cfg.scan_interval = 32'd1;
+    waited            = 0;
+    while (!bucket_writes.exists(
+        bucket_address(bucket_of(stored))
+    ) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(10);
+    new_packet(late);
+    while (!bucket_reads.exists(
+        bucket_address(10)
+    ) && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    cfg.scan_interval = '0;
+    wait_idle();
+    time_step         = TIME_STEP;
+    write_latency_min = 0;
+    if (waited >= 40000) begin
+      fail("scanner: the visits did not reach bucket 10");
+    end
+    if (scanner_ends[cached] != 1 || flow_in_memory(cached)) begin
+      fail("scanner: the expired cached line was not ended and deleted");
+    end else begin
+      misses_before = stat_misses;
+      new_before    = new_flows;
+      new_packet(cached);
+      wait_idle();
+      if (stat_misses != misses_before + 1 || new_flows != new_before + 1) begin
+        fail("scanner: the next packet of the aged flow did not miss and start afresh");
+      end else begin
+        hit("line aging");
+      end
+    end
+    $display("scanner: cached flow ends %0d, stored flow ends %0d, zero writes waited for %0d",
+             scanner_ends[cached], scanner_ends[stored], zero_write_then_fill - zero_fills_before);
+    if (scanner_ends[stored] != 1 || flow_in_memory(stored)) begin
+      fail("T2: the expired way was not ended and deleted");
+    end else if (zero_write_then_fill == zero_fills_before) begin
+      fail("T2: the miss was not held behind the scanner's write");
+    end else begin
+      hit("T2");
+    end
+  endtask
+
+  // R3 and T4: the next packet of a flow at every cycle offset around the
+  // retirement of the one before. The offset is taken at the slice ports,
+  // from the context write of the first to the lookup of the second.
+  localparam int unsigned OFFSET_HOLD = 24;
+  localparam int OFFSET_REACH = 4;
+
+  task automatic case_offsets();
+    int              flow;
+    int unsigned     handoffs_before;
+    longint unsigned first_handoff;
+    longint          offset;
+    flow     = directed_flow(18, bucket_in(220, 0, 0));
+    hold_min = OFFSET_HOLD;
+    hold_max = OFFSET_HOLD;
+    new_packet(flow);
+    wait_idle();
+    logged_flow = flow;
+    for (int round = 0; round < 2; round++) begin
+      for (int shift = -16; shift <= 16; shift++) begin
+        logged_lookups.delete();
+        logged_writes.delete();
+        handoffs_before = handoffs;
+        new_packet(flow);
+        wait_for_handoffs(handoffs_before + 1, 2000, "offsets");
+        first_handoff = cycle;
+        while (cycle < first_handoff + OFFSET_HOLD + 64'(shift)) begin
+          @(posedge clk);
+        end
+        new_packet(flow);
+        wait_drained();
+        for (int waited = 0; waited < 200 && logged_writes.size() < 2; waited++) begin
+          @(posedge clk);
+        end
+        if (logged_lookups.size() != 2 || logged_writes.size() != 2) begin
+          fail($sformatf(
+               "offsets: %0d lookups and %0d context writes of the flow, expected 2",
+               logged_lookups.size(),
+               logged_writes.size()
+               ));
+        end else begin
+          offset = longint'(logged_lookups[1]) - longint'(logged_writes[0]);
+          if (offset >= -OFFSET_REACH && offset <= OFFSET_REACH) begin
+            hit($sformatf("R3 offset %0d", offset));
+          end
+        end
+      end
+    end
+    logged_flow = -1;
+    hold_min    = 1;
+    hold_max    = 40;
+  endtask
+
+  // Line-rate load at 1.24 lookups per cycle over all slices
+  localparam int unsigned RATE_WARM_CYCLES = 3000;
+  localparam int unsigned RATE_CYCLES = 10000;
+  localparam int unsigned RATE_EXTRA_PERCENT = 24;
+
+  task automatic case_line_rate();
+    int unsigned lookups;
+    int unsigned refused_before;
+    real         offered;
+    real         taken;
+    hold_min          = 1;
+    hold_max          = 6;
+    line_rate_percent = RATE_EXTRA_PERCENT;
+    wait_cycles(RATE_WARM_CYCLES);
+    for (int slice = 0; slice < NS; slice++) begin
+      slice_lookups[slice] = 0;
+      slice_reads[slice]   = 0;
+      slice_writes[slice]  = 0;
+    end
+    refused_before = packets_refused;
+    ids_low        = NP * IDS;
+    for (int slice = 0; slice < NS; slice++) begin
+      queue_peak[slice] = 0;
+    end
+    wait_cycles(RATE_CYCLES);
+    line_rate_percent = 0;
+    lookups = 0;
+    for (int slice = 0; slice < NS; slice++) begin
+      lookups += slice_lookups[slice];
+      $display(
+          "line rate: slice %0d lookups %0.3f, reads %0.3f, writes %0.3f, ops %0.3f per cycle, queue peak %0d",
+          slice, real'(slice_lookups[slice]) / RATE_CYCLES,
+          real'(slice_reads[slice]) / RATE_CYCLES, real'(slice_writes[slice]) / RATE_CYCLES,
+          real'(slice_lookups[slice] + slice_reads[slice] + slice_writes[slice]) / RATE_CYCLES,
+          queue_peak[slice]);
+    end
+    offered = 1.0 + RATE_EXTRA_PERCENT / 100.0;
+    taken   = real'(lookups) / RATE_CYCLES;
+    $display(
+        "line rate: offered %0.3f, looked up %0.3f per cycle, %0d packets refused for IDs, %0d IDs free at least",
+        offered, taken, packets_refused - refused_before, ids_low);
+    if (taken >= 0.98 * offered && packets_refused == refused_before) begin
+      hit("line rate");
+    end
+    wait_idle();
+    hold_max = 40;
+  endtask
+
   initial begin
     int unsigned high;
     int unsigned set;
@@ -1039,7 +1709,7 @@ module tb_flowctx;
 
     // Flows on few sets: every bucket has its set and slice bits in the low
     // bits and one of a few values above them
-    for (int flow = 0; flow < FLOWS; flow ++) begin
+    for (int flow = 0; flow < ALL_FLOWS; flow ++) begin
       flows[flow]              = '{default: '0};
       flows[flow].key.src_addr = {$urandom, $urandom, $urandom, $urandom};
       flows[flow].key.dst_addr = 128'(flow);
@@ -1090,6 +1760,17 @@ module tb_flowctx;
     check_clear();
     $display("table clear: %0d bucket writes", clear_writes);
 
+    // Directed cases on an empty cache
+    cfg.enable    = 1'b1;
+    last_progress = cycle;
+    case_reclaim_race();
+    case_fill_error();
+    case_set_full(1'b0, 5, 0);
+    case_set_full(1'b1, 10, 1);
+    case_offsets();
+    case_scanner();
+    $display("directed cases: %0d hand-offs", handoffs);
+
     // random_traffic: many flows on few sets, read and write errors
     cfg.enable          = 1'b1;
     read_error_percent  = 2;
@@ -1137,6 +1818,9 @@ module tb_flowctx;
     wait_cycles(200);
     time_step = TIME_STEP;
 
+    // line_rate: 1.24 lookups per cycle over all slices
+    case_line_rate();
+
     // cache flush, then every live context must be in memory
     @(posedge clk);
     cache_flush <= 1'b1;
@@ -1159,6 +1843,21 @@ module tb_flowctx;
              stat_writeback_errors, bus_errors);
     $display("flow-end records: hand-off %0d, scanner %0d, reclaim %0d, aged during fill %0d",
              flow_end_records[0], flow_end_records[1], flow_end_records[2], aged_during_fill);
+    $display("lookups behind a write to their bucket, then filled: %0d (behind a zero write %0d)",
+             write_then_fill, zero_write_then_fill);
+    foreach (case_hits[name]) begin
+      $display("case %s: %0d", name, case_hits[name]);
+    end
+    for (int offset = -OFFSET_REACH; offset <= OFFSET_REACH; offset++) begin
+      if (hits_of($sformatf("R3 offset %0d", offset)) == 0) begin
+        fail($sformatf("R3 offset %0d not reached", offset));
+      end
+    end
+    foreach (required_cases[index]) begin
+      if (hits_of(required_cases[index]) == 0) begin
+        fail($sformatf("case %s not reached", required_cases[index]));
+      end
+    end
     if (stat_writeback_errors != writes_failed) begin
       fail("write-back error count differs from the errors injected");
     end
