@@ -444,3 +444,27 @@ T10    Fill error on a bucket with two        Both packets end with the error
        on each.                               are invalid and the next packet of
                                               each flow fills again.
 =====  =====================================  ====================================
+
+10. Implementation notes
+========================
+
+The slice pipeline of ``jm_flowctx`` has more stages than model 2 (issue,
+compare, decide, data read, data out, response), so three decisions are
+realised with a small difference in timing. Each keeps the property that the
+model checks.
+
+- Under D15, a lookup issued in the cycle of a replay is cancelled on its way
+  into the compare stage instead of being kept out of the pipeline. It is
+  replayed behind the lookup that found the set full.
+- The rule 1 bookkeeping of a new fill is set up one cycle after its decide
+  stage. Sharing and release of fill entries are still decided in the decide
+  stage (D13), and an assertion checks that no write to the bucket can be
+  allocated in that cycle.
+- The reference time of reclaim and scanner expiry (D9) is taken from a
+  register one cycle old. An older reference can only spare a flow, never end
+  one that a packet in flight would continue.
+
+Directed cases T1, T2, T4, T6 and T10, the R3 offsets and scanner ageing of a
+cached line run in the unit test of ``jm_flowctx``. Cases T3, T5, T7, T8 and
+T9 are covered only by its random traffic, and T8 ordering is checked by the
+test's bus monitor rather than by a directed case.
