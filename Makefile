@@ -14,6 +14,7 @@ BUILDS        := jm_top jm_top_proof
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
+include tools/synth.mk
 -include dv/murphi/model.mk
 
 .PHONY: all lint test test-results elab clean FORCE

@@ -24,10 +24,7 @@ export SDC_FILE         = $(PROJECT_ROOT)/syn/jm_top.sdc
 # Macros
 # -----------------------------------------------------------------------------
 
-# Every macro that the RAM wrappers can choose
-JM_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
-            fakeram7_2048x39 fakeram_512x8 \
-            fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+include $(PROJECT_ROOT)/syn/macros.mk
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(JM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(JM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
@@ -49,4 +46,12 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
-export NUM_CORES        ?= $(shell nproc)
+export NUM_CORES        ?= 4
+
+# The RAM wrappers tie every write mask pin of the register file macros
+# high. One tie cell per pin would put 64 tie cells at the pin edge of each
+# macro, so the tie net is left whole for repair to buffer.
+export SKIP_REPAIR_TIE_FANOUT = 1
+
+# The units have thousands of ports, so pins may take every track
+export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
