@@ -34,7 +34,10 @@ module jm_parse_port
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned SLOTS = 4;
+  // A frame end trails the frame's first beat by the ingress frame-end delay
+  // (36 cycles at full size), so up to 19 back-to-back short frames of one
+  // port are open at once.
+  localparam int unsigned SLOTS = 32;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned HEADER_BYTES = 3 * BEAT_BYTES;
   localparam int unsigned L3_BYTES = 40;
