@@ -67,10 +67,6 @@ module jm_engine_alu
       writes_set_flags :
       assert final (!write || flags_valid)
       else $error("%m: opcode %0d writes without flags", opcode);
-
-      subtract_decoded :
-      assert final (subtract == ((opcode == OP_SUB) || (opcode == OP_CMP)))
-      else $error("%m: subtract flag disagrees with opcode %0d", opcode);
     end
   end
 `endif

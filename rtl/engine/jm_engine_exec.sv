@@ -679,6 +679,12 @@ module jm_engine_exec
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // The ALU's subtract select is decoded a stage ahead of its opcode
+  subtract_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_valid_q |-> o_subtract_q == ((o_action_q.opcode == OP_SUB) || (o_action_q.opcode == OP_CMP)))
+  else $error("%m: subtract select disagrees with opcode %0d", o_action_q.opcode);
+
   result_for_searching_thread :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid |-> (32'(result_tag) < T) && searching_q[TW'(result_tag)])

@@ -318,7 +318,7 @@ module jm_engine_retire
     capture = event_capture[event_thread];
     event_record = '{
         arrival_time: info.arrival_time,
-        flow_index: 32'(info.flow_index),
+        flow_index: info.has_flow ? 32'(info.flow_index) : '1,
         value: capture.value,
         state: capture.state,
         channel: capture.channel,

@@ -40,6 +40,7 @@ module tb_engine;
   localparam channel_t CH_TWICE = 12'h080;
   localparam channel_t CH_TWICE_FLOW = 12'h090;
   localparam channel_t CH_SAME = 12'h0A0;
+  localparam channel_t CH_FAR = 12'h300;
   localparam int unsigned SAME_FIRST_BEAT = 10;
   localparam longint unsigned HANG_LIMIT = 5000;
 
@@ -575,7 +576,7 @@ module tb_engine;
         OP_EVENT: begin
           record              = '0;
           record.arrival_time = pc.packet.arrival_time;
-          record.flow_index   = pc.flow_index;
+          record.flow_index   = pc.has_flow ? 32'(pc.flow_index) : '1;
           record.value        = a;
           record.state        = state;
           record.channel      = channel;
@@ -947,6 +948,9 @@ module tb_engine;
   int          verdict_order        [$];
   retire_t     retire_order         [$];
   int unsigned stats_finished = 0;
+  int unsigned stats_kept = 0;
+  int unsigned stats_events = 0;
+  int unsigned verdicts_kept = 0;
 
   function automatic logic needs_far(input int id, input int unsigned offset, input longint since);
     int unsigned beats [2];
@@ -1036,6 +1040,7 @@ module tb_engine;
           $fatal(1, "FAIL: packet %0d verdict\n  got      %p\n  expected %p", id, verdict,
                  expect_verdict[id]);
         end
+        if (verdict.verdict.keep) verdicts_kept++;
         verdict_order.push_back(id);
       end
       if (retire_valid && retire_ready) begin
@@ -1059,6 +1064,8 @@ module tb_engine;
         packets_done++;
       end
       if (stats.finished) stats_finished++;
+      if (stats.kept) stats_kept++;
+      if (stats.event_record) stats_events++;
     end
   end
 
@@ -1289,6 +1296,32 @@ module tb_engine;
     add_entry(CH_WALK, 0, key_any(), key_any(), action);
   endtask
 
+  // Far seeks
+  // Each port seeks to its own offset past 8 KB, then 250 bytes on, so the
+  // windows use the top bit of the frame offset.
+  task automatic program_far();
+    action_t     action;
+    search_key_t value;
+    search_key_t mask;
+    for (int port = 0; port < 4; port++) begin
+      value              = '0;
+      mask               = '0;
+      value.port         = 2'(port);
+      mask.port          = '1;
+      action             = plain(1);
+      action.seek_op     = SEEK_ABSOLUTE;
+      action.seek_amount = 14'(8192 + 300 * port + 13);
+      add_entry(CH_FAR, 0, value, mask, action);
+    end
+    action             = plain(2);
+    action.seek_op     = SEEK_FORWARD;
+    action.seek_amount = 14'd250;
+    add_entry(CH_FAR, 1, key_any(), key_any(), action);
+    action        = plain(0);
+    action.opcode = OP_FINISH;
+    add_entry(CH_FAR, 2, key_any(), key_any(), action);
+  endtask
+
   // A result that fails the stack check carries an operation, an action or
   // a seek, none of which may take effect. Port and flow pick the variant.
   task automatic program_stack_discard();
@@ -1505,6 +1538,7 @@ module tb_engine;
   localparam int unsigned CLASS_STACK = 7;
   localparam int unsigned CLASS_TWICE = 8;
   localparam int unsigned CLASS_SAME = 9;
+  localparam int unsigned CLASS_FAR = 10;
 
   initial begin
     int id;
@@ -1531,6 +1565,7 @@ module tb_engine;
     class_start[CLASS_TWICE].entry     = '{channel: CH_TWICE, state: 0};
     class_start[CLASS_TWICE].new_flow  = '{channel: CH_TWICE_FLOW, state: 0};
     class_start[CLASS_SAME].entry      = '{channel: CH_SAME, state: 0};
+    class_start[CLASS_FAR].entry       = '{channel: CH_FAR, state: 0};
     for (int g = 0; g < NUM_SHARED_GLOBALS; g++) shared_globals[g] = random32();
     for (int i = 0; i < IDS; i++) in_flight[i] = 1'b0;
     for (int t = 0; t < T; t++) begin
@@ -1707,6 +1742,15 @@ module tb_engine;
     end
     wait_done();
 
+    // Phase 6: windows past 8 KB in frames up to 9,600 bytes
+    $display("Phase 6 at cycle %0d", cycle);
+    clear_program();
+    program_far();
+    for (int n = 0; n < 2 * T; n++) begin
+      send(make_packet(CLASS_FAR, 9200 + below(401), -1, below(4)));
+    end
+    wait_done();
+
     report();
   end
 
@@ -1753,6 +1797,12 @@ module tb_engine;
     if (loop_cell_count == 0) missing = {missing, " in_cell_loop"};
     if (stats_finished != packets_done) begin
       $fatal(1, "FAIL: %0d finished pulses for %0d packets", stats_finished, packets_done);
+    end
+    if (stats_kept != verdicts_kept) begin
+      $fatal(1, "FAIL: %0d kept pulses for %0d kept verdicts", stats_kept, verdicts_kept);
+    end
+    if (stats_events != events_seen) begin
+      $fatal(1, "FAIL: %0d event record pulses for %0d event records", stats_events, events_seen);
     end
 
     $display("packets %0d, searches %0d, events %0d (%0d stall cycles)", packets_done,
