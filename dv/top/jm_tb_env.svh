@@ -1,0 +1,632 @@
+// =============================================================================
+// jm_tb_env.svh : testbench environment and common test steps
+// =============================================================================
+
+localparam longint unsigned TABLE_BASE = 64'h0000_0010_0000_0000;
+localparam longint unsigned HOST_DATA_BASE = 64'h0000_0020_0000_0000;
+localparam longint unsigned HOST_DESC_BASE = 64'h0000_0030_0000_0000;
+localparam longint unsigned HOST_RING_STRIDE = 64'h0000_0000_1000_0000;
+
+class jm_env;
+  virtual jm_axis_if axis[4];
+  virtual jm_ctrl_if ctrl;
+
+  jm_model           model;
+  jm_scoreboard      scoreboard;
+  jm_mac             macs[4];
+  jm_flow_memory     memory;
+  jm_host_memory     host;
+  jm_csr_driver      csr;
+  jm_rings           rings;
+
+  // Block state as software set it
+  bit                enabled;
+  bit                in_reset;
+  time_t             block_time = 64'd1_000_000;
+  logic [31:0]       irq_enable = '0;
+  int unsigned       table_log2 = 16;
+  string             out_dir = ".";
+  string             test_name;
+
+  // Ingress view per port
+  int                next_seq[4];
+  bit                resync[4];
+  bytes_t            partial[4];
+  time_t             partial_time[4];
+  longint unsigned   expected_port[4][8];
+  int unsigned       tready_low[4];
+  time               release_time;
+  time               first_transfer_time[4];
+  jm_packet          accepted[$];
+  longint unsigned   accept_cycle[time_t];
+  time_t             next_mac_time = 64'd1000;
+  jm_tx_frame        sent_by_time[time_t];
+
+  // Watchdog
+  longint unsigned   cycle;
+  longint unsigned   max_cycles = 400_000;
+  longint unsigned   last_progress;
+  int unsigned       stall_limit = 60_000;
+
+  // Counter groups compared at the end
+  bit                check_slice_counters;
+  longint unsigned   missing[16];
+  bit                check_ring_counters = 1;
+
+  function new(virtual jm_axis_if axis[4], virtual jm_axi_if #(8) memory_if, virtual jm_axi_if #(8) host_if,
+               virtual jm_axil_if csr_if, virtual jm_ctrl_if ctrl);
+    this.axis = axis;
+    this.ctrl = ctrl;
+    model = new();
+    scoreboard = new(model);
+    for (int p = 0; p < 4; p++) begin
+      macs[p] = new(axis[p], p);
+      void'($value$plusargs("MIN_GAP=%d", macs[p].min_gap));
+    end
+    memory = new(memory_if);
+    host = new(host_if);
+    csr = new(csr_if);
+    rings = new(host, csr, scoreboard);
+    foreach (resync[p]) resync[p] = 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Processes
+  // ---------------------------------------------------------------------------
+
+  task start();
+    csr.reset_outputs();
+    fork
+      macs[0].run();
+      macs[1].run();
+      macs[2].run();
+      macs[3].run();
+      memory.run();
+      host.run();
+      rings.run();
+      monitor_ingress();
+      watchdog();
+    join_none
+  endtask
+
+  task watchdog();
+    forever begin
+      @(ctrl.monitor);
+      cycle++;
+      jm_report::cycle = cycle;
+      if (cycle >= max_cycles) begin
+        jm_report::error($sformatf("watchdog: test ran past %0d cycles", max_cycles));
+        finish_now();
+      end
+    end
+  endtask
+
+  // Frame ends of one cycle are taken in port order, which is arrival order
+  task monitor_ingress();
+    forever begin
+      @(axis[0].monitor);
+      if (!ctrl.monitor.rst_n) begin
+        for (int p = 0; p < 4; p++) begin
+          if (axis[p].monitor.tready) jm_report::error($sformatf("port %0d: tready high during reset", p));
+          partial[p].delete();
+          resync[p] = 1;
+        end
+        continue;
+      end
+      for (int p = 0; p < 4; p++) begin
+        jm_rx_frame frame;
+        if (axis[p].monitor.tvalid && !axis[p].monitor.tready) begin
+          tready_low[p]++;
+          if (tready_low[p] == 64 && !in_reset)
+            jm_report::error($sformatf("port %0d: tready low for 64 cycles outside reset", p));
+        end else begin
+          tready_low[p] = 0;
+        end
+        if (!(axis[p].monitor.tvalid && axis[p].monitor.tready)) continue;
+        if (first_transfer_time[p] == 0) first_transfer_time[p] = $time;
+        if (partial[p].size() == 0) partial_time[p] = axis[p].monitor.tuser[63:0];
+        for (int k = 0; k < BEAT_BYTES; k++) if (axis[p].monitor.tkeep[k]) partial[p].push_back(axis[p].monitor.tdata[8*k+:8]);
+        if (!axis[p].monitor.tlast) continue;
+        frame = new();
+        frame.data = partial[p];
+        frame.port = p;
+        frame.mac_time = partial_time[p];
+        frame.fcs_error = axis[p].monitor.tuser[64];
+        frame.cycle = cycle;
+        partial[p].delete();
+        frame_end(frame);
+      end
+    end
+  endtask
+
+  // Ingress drop rules, then the model
+  function void frame_end(jm_rx_frame frame);
+    int       p = frame.port;
+    jm_packet packet;
+    last_progress = cycle;
+    if (resync[p]) begin
+      resync[p] = 0;
+      expected_port[p][PORT_RESYNC]++;
+      jm_report::debug($sformatf("port %0d: frame at %0d dropped for resynchronization", p, frame.mac_time));
+      return;
+    end
+    if (!enabled) begin
+      expected_port[p][PORT_DISABLED]++;
+      return;
+    end
+    if (frame.data.size() > 9600) begin
+      expected_port[p][PORT_GIANT]++;
+      return;
+    end
+    if (frame.data.size() < 60) begin
+      expected_port[p][PORT_RUNT]++;
+      return;
+    end
+    if (frame.fcs_error) begin
+      expected_port[p][PORT_BAD_FCS]++;
+      return;
+    end
+    expected_port[p][PORT_ACCEPTED]++;
+    accept_cycle[frame.mac_time] = frame.cycle;
+    packet = new();
+    packet.data = frame.data;
+    packet.port = p;
+    packet.seq = next_seq[p]++;
+    packet.mac_time = frame.mac_time;
+    packet.arrival_time = block_time;
+    packet.parsed = parse_frame(packet.data);
+    jm_report::debug($sformatf("port %0d seq %0d accepted, %0d bytes, bucket %0d", p, packet.seq, packet.data.size(),
+                               model.table_model.bucket_of(packet.parsed.key)));
+    accepted.push_back(packet);
+    begin
+      jm_outcome outcome = model.process(packet);
+      if (outcome.runaway)
+        jm_report::error($sformatf("port %0d seq %0d: the program runs past %0d searches without budget", p,
+                                   packet.seq, model.engine.search_limit));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset and block set-up
+  // ---------------------------------------------------------------------------
+
+  // Holds reset for the given cycles; MACs keep running
+  task apply_reset(int cycles = 16);
+    in_reset = 1;
+    memory.in_reset = 1;
+    host.in_reset = 1;
+    ctrl.rst_n <= 1'b0;
+    repeat (cycles) @(ctrl.monitor);
+    ctrl.rst_n <= 1'b1;
+    release_time = $time;
+    foreach (first_transfer_time[p]) first_transfer_time[p] = 0;
+    memory.in_reset = 0;
+    host.in_reset = 0;
+    after_reset();
+  endtask
+
+  // Forgets everything the block held
+  function void after_reset();
+    enabled = 0;
+    foreach (next_seq[p]) next_seq[p] = 0;
+    foreach (expected_port[p, c]) expected_port[p][c] = 0;
+    for (int r = 0; r < 16; r++) begin
+      model.expected[r].delete();
+      model.ring_enabled[r] = 0;
+      rings.rings[r].enabled = 0;
+    end
+    model.counts = new();
+    scoreboard.events_seen.delete();
+    model.table_model.clear();
+    model.cfg.default_keep = 0;
+    model.cfg.search_budget = 0;
+    model.cfg.event_ring = 0;
+    model.cfg.flow_end_ring = 0;
+    host.regions.delete();
+  endfunction
+
+  // Waits out the reset synchronizer
+  task wait_reset_done();
+    while (!ctrl.monitor.rst_n) @(ctrl.monitor);
+    repeat (2) @(ctrl.monitor);
+    in_reset = 0;
+  endtask
+
+  task set_time(time_t value);
+    csr.write_ok(CSR_TIME_INCREMENT, 32'h0);
+    csr.write_ok(CSR_TIME_LO, value[31:0]);
+    csr.write_ok(CSR_TIME_HI, value[63:32]);
+    block_time = value;
+  endtask
+
+  // Advances frozen block time while no frame is in flight
+  task advance_time(time_t amount);
+    set_time(block_time + amount);
+  endtask
+
+  task table_clear(int unsigned log2 = 16, bit check_memory = 1);
+    bit          done;
+    logic [31:0] status;
+    table_log2 = log2;
+    model.table_model.size_log2 = log2;
+    model.table_model.clear();
+    memory.regions.delete();
+    memory.regions.push_back('{base: TABLE_BASE, size: (64'd1 << log2) * 128, name: "flow table"});
+    csr.write64(CSR_TABLE_BASE_LO, TABLE_BASE);
+    csr.write_ok(CSR_TABLE_SIZE, log2);
+    csr.write_ok(CSR_COMMAND, 32'h1);
+    jm_report::info($sformatf("table clear of %0d records", 1 << log2));
+    csr.wait_for(CSR_STATUS, 32'h1 << STATUS_CLEAR_DONE, 32'h1 << STATUS_CLEAR_DONE, 20000, "table clear", done);
+    if (!done) return;
+    jm_report::info($sformatf("table clear done, %0d memory writes", memory.write_bursts));
+    csr.read_ok(CSR_IRQ_STATUS, status);
+    jm_report::check(status[0], $sformatf("IRQ_STATUS %08h after a table clear", status));
+    jm_report::check(ctrl.monitor.irq_block == (irq_enable[0] && status[0]),
+                     $sformatf("irq_block %0d with IRQ_STATUS %08h and IRQ_ENABLE %08h", ctrl.monitor.irq_block, status,
+                               irq_enable));
+    csr.write_ok(CSR_IRQ_STATUS, status);
+    repeat (4) @(ctrl.monitor);
+    jm_report::check(!ctrl.monitor.irq_block, "irq_block still high after IRQ_STATUS was cleared");
+    if (!check_memory) return;
+    for (longint unsigned beat = TABLE_BASE >> 6; beat < (TABLE_BASE + (64'd1 << log2) * 128) >> 6; beat++) begin
+      if (!memory.store.exists(beat) || memory.store[beat] != '0) begin
+        jm_report::error($sformatf("table clear left memory at %h nonzero", beat << 6));
+        break;
+      end
+    end
+  endtask
+
+  task write_entry(int index, tcam_entry_t entry, action_t action, bit valid = 1);
+    bit done;
+    csr.write_ok(CSR_ENTRY_INDEX, index);
+    csr.write_ok(CSR_ENTRY_VALUE + 0, entry.value[31:0]);
+    csr.write_ok(CSR_ENTRY_VALUE + 4, entry.value[63:32]);
+    csr.write_ok(CSR_ENTRY_VALUE + 8, entry.value[95:64]);
+    csr.write_ok(CSR_ENTRY_VALUE + 12, 32'(entry.value[111:96]));
+    csr.write_ok(CSR_ENTRY_MASK + 0, entry.mask[31:0]);
+    csr.write_ok(CSR_ENTRY_MASK + 4, entry.mask[63:32]);
+    csr.write_ok(CSR_ENTRY_MASK + 8, entry.mask[95:64]);
+    csr.write_ok(CSR_ENTRY_MASK + 12, 32'(entry.mask[111:96]));
+    csr.write_ok(CSR_ENTRY_ACTION + 0, action[31:0]);
+    csr.write_ok(CSR_ENTRY_ACTION + 4, action[63:32]);
+    csr.write_ok(CSR_ENTRY_ACTION + 8, action[95:64]);
+    csr.write_ok(CSR_ENTRY_COMMAND, valid ? 32'h1 : 32'h2);
+    csr.wait_for(CSR_STATUS, 32'h1 << STATUS_ENTRY_BUSY, 32'h0, 1000, "entry update", done);
+  endtask
+
+  task write_class(int index, class_start_t start);
+    csr.write_ok(CSR_CLASS_BASE + 16'(8 * index), {8'h0, start.entry.channel, start.entry.state});
+    csr.write_ok(CSR_CLASS_BASE + 16'(8 * index + 4), {8'h0, start.new_flow.channel, start.new_flow.state});
+  endtask
+
+  // Loads a program through the registers and hands it to the model
+  task load_program(jm_program prog);
+    for (int c = 0; c < 16; c++) write_class(c, prog.classes[c]);
+    for (int i = 0; i < 512; i++) if (prog.valid[i]) write_entry(i, prog.entry[i], prog.action[i]);
+    model.set_program(prog);
+  endtask
+
+  task load_program_file(string path, output jm_program prog);
+    string error;
+    prog = new();
+    if (!prog.load(path, error)) begin
+      jm_report::error(error);
+      return;
+    end
+    load_program(prog);
+  endtask
+
+  task set_global(int index, reg_t value);
+    csr.write_ok(CSR_GLOBAL_BASE + 16'(4 * (index - 4)), value);
+    model.cfg.globals[index] = value;
+  endtask
+
+  task configure_ring(int r, int data_log2 = 16, int desc_log2 = 12, int irq_count = 0, int irq_timer = 0);
+    longint unsigned data_base = HOST_DATA_BASE + HOST_RING_STRIDE * r;
+    longint unsigned desc_base = HOST_DESC_BASE + HOST_RING_STRIDE * r;
+    rings.start(r, data_base, data_log2, desc_base, desc_log2);
+    host.regions.push_back('{base: data_base, size: 64'd1 << data_log2, name: $sformatf("ring %0d data", r)});
+    host.regions.push_back('{base: desc_base, size: 64'd1 << desc_log2, name: $sformatf("ring %0d descriptors", r)});
+    csr.write64(ring_register(r, RING_DATA_BASE_LO), data_base);
+    csr.write_ok(ring_register(r, RING_DATA_SIZE), data_log2);
+    csr.write64(ring_register(r, RING_DESC_BASE_LO), desc_base);
+    csr.write_ok(ring_register(r, RING_DESC_SIZE), desc_log2);
+    csr.write_ok(ring_register(r, RING_DATA_READ), 0);
+    csr.write_ok(ring_register(r, RING_DESC_READ), 0);
+    csr.write_ok(ring_register(r, RING_IRQ_COUNT), irq_count);
+    csr.write_ok(ring_register(r, RING_IRQ_TIMER), irq_timer);
+    csr.write_ok(ring_register(r, RING_CTRL), 32'h1);
+    rings.rings[r].enabled = 1;
+    model.ring_enabled[r] = 1;
+  endtask
+
+  task configure_block(bit default_keep, int budget = 0, logic [47:0] timeout = 48'd1_000_000_000,
+                       int event_ring = 0, int flow_end_ring = 0, int block_idle = 64);
+    csr.write_ok(CSR_SEARCH_BUDGET, budget);
+    csr.write_ok(CSR_TIMEOUT_LO, timeout[31:0]);
+    csr.write_ok(CSR_TIMEOUT_HI, 32'(timeout[47:32]));
+    csr.write_ok(CSR_RING_SELECT, {20'h0, 4'(flow_end_ring), 4'h0, 4'(event_ring)});
+    csr.write_ok(CSR_BLOCK_IDLE, block_idle);
+    model.cfg.default_keep = default_keep;
+    model.cfg.search_budget = budget;
+    model.cfg.default_timeout = timeout;
+    model.cfg.event_ring = event_ring;
+    model.cfg.flow_end_ring = flow_end_ring;
+    csr.write_ok(CSR_CTRL, {30'h0, default_keep, 1'b0});
+  endtask
+
+  // Ports resynchronize on every enable, so they must be idle around it
+  task set_enable(bit value);
+    logic [31:0] ctrl_value;
+    csr.read_ok(CSR_CTRL, ctrl_value);
+    ctrl_value[0] = value;
+    csr.write_ok(CSR_CTRL, ctrl_value);
+    if (value && !enabled) foreach (resync[p]) resync[p] = 1;
+    enabled = value;
+    repeat (8) @(ctrl.monitor);
+  endtask
+
+  // One sacrificial frame per port absorbs the resynchronization drop
+  task resync_ports();
+    for (int p = 0; p < 4; p++) if (resync[p]) begin
+      bytes_t filler;
+      for (int k = 0; k < 60; k++) filler.push_back(8'hEE);
+      void'(send(p, filler, -1, 1));
+    end
+    wait_ports_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+
+  // Queues one frame; the FCS is appended here
+  function jm_tx_frame send(int port, bytes_t data, int source = -1, int gap = 0, bit fcs_error = 0,
+                            bit add_fcs = 1);
+    jm_tx_frame frame = new();
+    frame.data = data;
+    if (add_fcs) begin
+      while (frame.data.size() < 60) frame.data.push_back(8'h00);
+      append_fcs(frame.data);
+    end
+    if (fcs_error) begin
+      int last;
+      last = frame.data.size() - 1;
+      frame.data[last] = frame.data[last] ^ 8'hFF;
+    end
+    frame.fcs_error = fcs_error;
+    frame.mac_time = next_mac_time;
+    next_mac_time += 100;
+    frame.gap = gap;
+    frame.source = source;
+    if (source >= 0) rings.source_of[frame.mac_time] = source;
+    sent_by_time[frame.mac_time] = frame;
+    macs[port].queue.push_back(frame);
+    return frame;
+  endfunction
+
+  function bit read_pcap(string name, ref jm_pcap_frame frames[$]);
+    return jm_pcap::read({"dv/tests/cases/", name}, frames);
+  endfunction
+
+  task wait_ports_idle();
+    while (!(macs[0].idle() && macs[1].idle() && macs[2].idle() && macs[3].idle())) @(ctrl.monitor);
+    repeat (4) @(ctrl.monitor);
+  endtask
+
+  // Waits until every expected record has arrived or nothing moves
+  // Polls the engine counters until every packet the model ran has finished
+  task wait_finished(int unsigned quiet_cycles = 20000);
+    longint unsigned previous = 0;
+    longint unsigned quiet_since = cycle;
+    forever begin
+      longint unsigned finished = 0;
+      logic [31:0]     value;
+      for (int e = 0; e < 4; e++) begin
+        csr.read_ok(CSR_COUNTER_BASE + 16'h80 + 16'(32 * e), value);
+        finished += value;
+      end
+      if (finished == model.counts.engine[ENGINE_FINISHED]) break;
+      if (finished != previous) begin
+        previous = finished;
+        quiet_since = cycle;
+      end
+      if (cycle - quiet_since > quiet_cycles) break;
+      repeat (200) @(ctrl.monitor);
+    end
+  endtask
+
+  task wait_drained(int unsigned quiet_cycles = 20000);
+    longint unsigned last_seen;
+    longint unsigned quiet_since;
+    wait_ports_idle();
+    wait_finished();
+    last_seen = rings.records_seen;
+    quiet_since = cycle;
+    while (scoreboard.outstanding() > 0 || cycle - quiet_since < 200) begin
+      @(ctrl.monitor);
+      if (rings.records_seen != last_seen) begin
+        last_seen = rings.records_seen;
+        quiet_since = cycle;
+      end
+      if (cycle - quiet_since > quiet_cycles) break;
+    end
+    while (!memory.quiet() || !host.quiet()) @(ctrl.monitor);
+    repeat (2 * rings.poll_interval + 50) @(ctrl.monitor);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+
+  static function string counter_name(string group, int index);
+    string port_names[8] = '{"accepted", "runt", "giant", "bad_fcs", "no_cell", "no_id", "disabled", "resync"};
+    string engine_names[8] = '{"finished", "kept", "dropped", "default_verdict", "no_match", "budget", "stack_error",
+                               "event_record"};
+    string slice_names[8] = '{"hit", "miss", "insert_fail", "flow_end", "expired", "fill_error", "writeback_error",
+                              "stall"};
+    string ring_names[4] = '{"record", "ring_full", "overload", "disabled"};
+    case (group)
+      "port": return port_names[index];
+      "engine": return engine_names[index];
+      "slice": return slice_names[index];
+      default: return ring_names[index];
+    endcase
+  endfunction
+
+  task check_counters();
+    logic [31:0]     value;
+    longint unsigned engine_sum[8];
+    longint unsigned slice_sum[8];
+    for (int p = 0; p < 4; p++) begin
+      for (int c = 0; c < 8; c++) begin
+        csr.read_ok(CSR_COUNTER_BASE + 16'(32 * p + 4 * c), value);
+        if (value != 32'(expected_port[p][c]))
+          jm_report::error($sformatf("port %0d counter %s = %0d, expected %0d", p, counter_name("port", c), value,
+                                     expected_port[p][c]));
+      end
+    end
+    for (int e = 0; e < 4; e++) begin
+      for (int c = 0; c < 8; c++) begin
+        csr.read_ok(CSR_COUNTER_BASE + 16'h80 + 16'(32 * e + 4 * c), value);
+        engine_sum[c] += value;
+      end
+    end
+    for (int c = 0; c < 8; c++)
+      if (32'(engine_sum[c]) != 32'(model.counts.engine[c]))
+        jm_report::error($sformatf("engine counter %s sums to %0d, expected %0d", counter_name("engine", c),
+                                   engine_sum[c], model.counts.engine[c]));
+    for (int s = 0; s < 4; s++) begin
+      for (int c = 0; c < 8; c++) begin
+        csr.read_ok(CSR_COUNTER_BASE + 16'h100 + 16'(32 * s + 4 * c), value);
+        slice_sum[c] += value;
+      end
+    end
+    if (check_slice_counters) begin
+      foreach (slice_sum[c]) begin
+        if (!(c inside {SLICE_INSERT_FAIL, SLICE_EXPIRED, SLICE_FLOW_END})) continue;
+        if (32'(slice_sum[c]) != 32'(model.counts.slice[c]))
+          jm_report::error($sformatf("slice counter %s sums to %0d, expected %0d", counter_name("slice", c),
+                                     slice_sum[c], model.counts.slice[c]));
+      end
+    end
+    if (check_ring_counters) begin
+      for (int r = 0; r < 16; r++) begin
+        longint unsigned counts[4];
+        if (scoreboard.lossy[r]) continue;
+        for (int c = 0; c < 4; c++) begin
+          csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * c), value);
+          counts[c] = value;
+        end
+        if (counts[RING_RECORD] + missing[r] != model.counts.ring[r][RING_RECORD] ||
+            counts[RING_FULL] + counts[RING_OVERLOAD] != missing[r] ||
+            counts[RING_DISABLED] != model.counts.ring[r][RING_DISABLED])
+          jm_report::error($sformatf("ring %0d counters record %0d ring_full %0d overload %0d disabled %0d, expected %0d records of which %0d dropped at admission, %0d disabled",
+                                     r, counts[0], counts[1], counts[2], counts[3], model.counts.ring[r][RING_RECORD],
+                                     missing[r], model.counts.ring[r][RING_DISABLED]));
+      end
+    end
+    csr.read_ok(CSR_COUNTER_BASE + 16'h308, value);
+    if (value != 32'(model.counts.misc[MISC_FILL_VERDICT]))
+      jm_report::error($sformatf("fill_error_verdict counter = %0d, expected %0d", value,
+                                 model.counts.misc[MISC_FILL_VERDICT]));
+    csr.read_ok(CSR_COUNTER_BASE + 16'h30C, value);
+    if (value != 32'(model.counts.misc[MISC_NO_FLOW]))
+      jm_report::error($sformatf("no_flow counter = %0d, expected %0d", value, model.counts.misc[MISC_NO_FLOW]));
+  endtask
+
+  function string captured_path();
+    return {out_dir, "/", test_name, "_captured.pcap"};
+  endfunction
+
+  function void write_captures();
+    jm_pcap::write(captured_path(), rings.captured);
+  endfunction
+
+  // tshark over the input and the captured frames; a filter of "" compares decodes
+  function void tshark_check(string input_path, string display_filter = "");
+    string command;
+    int    status;
+    write_captures();
+    if (display_filter == "")
+      command = $sformatf("python3 dv/tests/tshark_check.py decode %s %s", input_path, captured_path());
+    else
+      command = $sformatf("python3 dv/tests/tshark_check.py filter %s %s '%s'", input_path, captured_path(),
+                          display_filter);
+    status = $system(command);
+    if (status != 0) jm_report::error($sformatf("tshark check failed (%0d): %s", status, command));
+  endfunction
+
+  // Writes the cache back and compares the table in memory with the model
+  task flush_and_check_table();
+    bit              done;
+    logic [31:0]     status;
+    int              checked = 0;
+    longint unsigned records = 64'd1 << table_log2;
+    csr.write_ok(CSR_COMMAND, 32'h2);
+    csr.wait_for(CSR_STATUS, 32'h1 << STATUS_FLUSH_DONE, 32'h1 << STATUS_FLUSH_DONE, 5000, "cache flush", done);
+    csr.read_ok(CSR_IRQ_STATUS, status);
+    csr.write_ok(CSR_IRQ_STATUS, status);
+    while (!memory.quiet()) @(ctrl.monitor);
+    if (!done) return;
+    for (longint unsigned index = 0; index < records; index++) begin
+      flow_record_t stored = memory.record_at(TABLE_BASE + index * 128);
+      if (model.table_model.records.exists(index)) begin
+        flow_record_t expected = model.table_model.records[index].packed_record();
+        if (stored != expected) begin
+          jm_report::error($sformatf("flow record %0d after flush: expected %p, observed %p", index, expected,
+                                     stored));
+        end
+        checked++;
+      end else if (stored.valid) begin
+        jm_report::error($sformatf("flow record %0d valid in memory but not in the model: %p", index, stored));
+      end
+    end
+    jm_report::info($sformatf("flow table after flush: %0d records compared", checked));
+  endtask
+
+  function void finish_now();
+    jm_report::finish_line();
+    $finish;
+  endfunction
+
+  // Ring state for a report of missing records
+  task dump_rings();
+    logic [31:0] value;
+    for (int r = 0; r < 16; r++) begin
+      string text;
+      if (scoreboard.outstanding_on(r) == 0) continue;
+      text = $sformatf("ring %0d: %0d records consumed, %0d descriptors written;", r, rings.rings[r].desc_count,
+                       rings.rings[r].desc_written);
+      csr.read_ok(ring_register(r, RING_STATUS), value);
+      text = {text, $sformatf(" status %08h", value)};
+      csr.read_ok(ring_register(r, RING_DATA_WRITE), value);
+      text = {text, $sformatf(" data_write %0d", value)};
+      csr.read_ok(ring_register(r, RING_DESC_WRITE), value);
+      text = {text, $sformatf(" desc_write %0d", value)};
+      for (int c = 0; c < 4; c++) begin
+        csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * c), value);
+        text = {text, $sformatf(" %s %0d", counter_name("ring", c), value)};
+      end
+      jm_report::info(text);
+    end
+  endtask
+
+  task finish();
+    longint unsigned drops[16];
+    logic [31:0]     value;
+    wait_drained();
+    dump_rings();
+    for (int r = 0; r < 16; r++) begin
+      csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * RING_FULL), value);
+      drops[r] = value;
+      csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * RING_OVERLOAD), value);
+      drops[r] += value;
+      missing[r] = scoreboard.outstanding_on(r);
+    end
+    scoreboard.final_check(drops);
+    check_counters();
+    write_captures();
+    finish_now();
+  endtask
+endclass

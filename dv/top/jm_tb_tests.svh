@@ -1,0 +1,998 @@
+// =============================================================================
+// jm_tb_tests.svh : top-level tests
+// =============================================================================
+
+class jm_tests;
+  jm_env env;
+  string cases_dir = "dv/tests/cases";
+  string programs_dir = "dv/programs";
+
+  function new(jm_env env);
+    this.env = env;
+    void'($value$plusargs("CASES=%s", cases_dir));
+    void'($value$plusargs("PROGRAMS=%s", programs_dir));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Shared steps
+  // ---------------------------------------------------------------------------
+
+  function bit read_case(string name, ref jm_pcap_frame frames[$]);
+    return jm_pcap::read({cases_dir, "/", name}, frames);
+  endfunction
+
+  task load_program_named(string name, output jm_program prog);
+    env.load_program_file({programs_dir, "/", name, ".hex"}, prog);
+  endtask
+
+  // Reset and frozen time. The clear of a 64K table takes 131K cycles, so most
+  // tests start from zeroed flow memory instead, which leaves the table in the
+  // state a clear would; smoke, reset_mid_frame, aging and insert_curve clear
+  // random memory.
+  task bring_up(bit clear = 0, int unsigned table_log2 = 16);
+    env.wait_reset_done();
+    env.set_time(env.block_time);
+    if (clear || $test$plusargs("CLEAR")) begin
+      env.table_clear(table_log2);
+    end else begin
+      env.memory.garbage = 0;
+      env.table_log2 = table_log2;
+      env.model.table_model.size_log2 = table_log2;
+      env.memory.regions.push_back('{base: TABLE_BASE, size: (64'd1 << table_log2) * 128, name: "flow table"});
+      env.csr.write64(CSR_TABLE_BASE_LO, TABLE_BASE);
+      env.csr.write_ok(CSR_TABLE_SIZE, table_log2);
+    end
+  endtask
+
+  // Enable with idle ports and absorb the resynchronization frame
+  task go();
+    env.set_enable(1);
+    env.resync_ports();
+  endtask
+
+  // One input file round robin over the ports
+  task send_case(jm_pcap_frame frames[$], int ports = 4, int max_gap = 4);
+    foreach (frames[i]) void'(env.send(i % ports, frames[i].data, i, $urandom_range(max_gap)));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // smoke
+  // ---------------------------------------------------------------------------
+
+  task smoke();
+    logic [31:0]  value;
+    logic [31:0]  later;
+    logic [1:0]   response;
+    jm_program    prog = new("keep-all");
+    jm_pcap_frame frames[$];
+    search_key_t  zero = '0;
+
+    env.wait_reset_done();
+
+    // Reset values
+    env.csr.read_ok(CSR_ID, value);
+    jm_report::check(value == JM_ID_VALUE, $sformatf("ID reads %08h", value));
+    env.csr.read_ok(CSR_CTRL, value);
+    jm_report::check(value == 0, $sformatf("CTRL reads %08h after reset", value));
+    env.csr.read_ok(CSR_STATUS, value);
+    jm_report::check(value == 1, $sformatf("STATUS reads %08h after reset", value));
+    env.csr.read_ok(CSR_TABLE_SIZE, value);
+    jm_report::check(value == 32'h10, $sformatf("TABLE_SIZE reads %08h after reset", value));
+    env.csr.read_ok(CSR_IRQ_STATUS, value);
+    jm_report::check(value == 0, $sformatf("IRQ_STATUS reads %08h after reset", value));
+    env.csr.read_ok(CSR_IRQ_ENABLE, value);
+    jm_report::check(value == 0, $sformatf("IRQ_ENABLE reads %08h after reset", value));
+    env.csr.read_ok(CSR_SEARCH_BUDGET, value);
+    jm_report::check(value == 0, $sformatf("SEARCH_BUDGET reads %08h after reset", value));
+    env.csr.read_ok(CSR_SCAN_INTERVAL, value);
+    jm_report::check(value == 0, $sformatf("SCAN_INTERVAL reads %08h after reset", value));
+    env.csr.read_ok(CSR_TIME_INCREMENT, value);
+    jm_report::check(value == TIME_INCREMENT_RESET, $sformatf("TIME_INCREMENT reads %08h after reset", value));
+    for (int r = 0; r < 16; r++) begin
+      logic [31:0] expected[5] = '{32'h0, 32'h1, 32'hC, 32'h8, 32'h0};
+      logic [15:0] offsets[5] = '{RING_CTRL, RING_STATUS, RING_DATA_SIZE, RING_DESC_SIZE, RING_IRQ};
+      foreach (offsets[i]) begin
+        env.csr.read_ok(ring_register(r, offsets[i]), value);
+        jm_report::check(value == expected[i], $sformatf("ring %0d register %02h reads %08h after reset", r,
+                                                         offsets[i], value));
+      end
+    end
+    env.csr.read(16'h0FFC, value, response);
+    jm_report::check(response == 2'b10 && value == 0,
+                     $sformatf("undefined address read gave %08h response %0d", value, response));
+    env.csr.write(CSR_ID, 32'h1234_5678, response);
+    jm_report::check(response == 2'b10, $sformatf("write to ID gave response %0d", response));
+    env.csr.read_ok(CSR_ID, value);
+    jm_report::check(value == JM_ID_VALUE, $sformatf("ID reads %08h after a write", value));
+
+    // Block time runs at the reset increment: 1000 cycles are 2083 ns
+    env.csr.read_ok(CSR_TIME_LO, value);
+    repeat (1000) @(env.ctrl.monitor);
+    env.csr.read_ok(CSR_TIME_LO, later);
+    jm_report::check(later - value >= 2060 && later - value <= 2110,
+                     $sformatf("block time advanced %0d ns in 1000 cycles", later - value));
+
+    env.set_time(env.block_time);
+    env.irq_enable = 32'h1;
+    env.csr.write_ok(CSR_IRQ_ENABLE, env.irq_enable);
+    env.table_clear();
+    env.irq_enable = 0;
+    env.csr.write_ok(CSR_IRQ_ENABLE, 0);
+
+    // One entry matching everything; the default verdict keeps
+    prog.classes[0].entry = '{channel: 12'd1, state: 12'd0};
+    for (int c = 0; c < 16; c++) prog.classes[c] = prog.classes[0];
+    prog.set_entry(0, '{value: zero, mask: zero}, make_action(CHAN_STAY, 0, 0, OP_FINISH));
+    env.load_program(prog);
+    env.configure_ring(0, 16, 12, 4);
+    env.configure_block(1);
+    go();
+
+    if (!read_case("smoke.pcap", frames)) return;
+    for (int p = 0; p < 4; p++) foreach (frames[i]) void'(env.send(p, frames[i].data, i, $urandom_range(3)));
+    env.wait_drained();
+    env.tshark_check({cases_dir, "/smoke.pcap"});
+
+    // Descriptor count interrupt, cleared by software
+    jm_report::check(env.ctrl.monitor.irq_ring == 16'h0001, $sformatf("irq_ring %04h after %0d records with IRQ_COUNT 4",
+                                                                    env.ctrl.monitor.irq_ring, env.rings.records_seen));
+    env.csr.read_ok(ring_register(0, RING_IRQ), value);
+    jm_report::check(value == 1, $sformatf("RING_IRQ[0] reads %08h", value));
+    env.csr.write_ok(ring_register(0, RING_IRQ), 1);
+    repeat (4) @(env.ctrl.monitor);
+    jm_report::check(env.ctrl.monitor.irq_ring == 16'h0, $sformatf("irq_ring %04h after clearing", env.ctrl.monitor.irq_ring));
+  endtask
+
+  // IPv4 frames without FCS; the payload starts with the given text
+  static function bytes_t ip_frame(logic [7:0] protocol, logic [31:0] source, logic [31:0] destination,
+                                   logic [15:0] source_port, logic [15:0] destination_port, int payload_bytes,
+                                   string first = "");
+    bytes_t      frame = '{8'h02, 8'h00, 8'h00, 8'h00, 8'h00, 8'h01, 8'h02, 8'h00, 8'h00, 8'h00, 8'h00, 8'h02,
+                           8'h08, 8'h00};
+    int          header = (protocol == 8'd6) ? 20 : 8;
+    logic [15:0] total = 16'(20 + header + payload_bytes);
+    frame = {frame, 8'h45, 8'h00, total[15:8], total[7:0], 8'h00, 8'h01, 8'h40, 8'h00, 8'h40, protocol, 8'h00,
+             8'h00};
+    for (int k = 3; k >= 0; k--) frame.push_back(source[8*k+:8]);
+    for (int k = 3; k >= 0; k--) frame.push_back(destination[8*k+:8]);
+    frame = {frame, source_port[15:8], source_port[7:0], destination_port[15:8], destination_port[7:0]};
+    if (protocol == 8'd6)
+      frame = {frame, 8'h00, 8'h00, 8'h00, 8'h01, 8'h00, 8'h00, 8'h00, 8'h00, 8'h50, 8'h18, 8'h20, 8'h00, 8'h00,
+               8'h00, 8'h00, 8'h00};
+    else
+      frame = {frame, 8'(header + payload_bytes >> 8), 8'(header + payload_bytes), 8'h00, 8'h00};
+    for (int k = 0; k < payload_bytes; k++) frame.push_back((k < first.len()) ? first.getc(k) : 8'(8'h6B + k % 15));
+    return frame;
+  endfunction
+
+  static function bytes_t tcp_frame(logic [31:0] source, logic [31:0] destination, logic [15:0] source_port,
+                                    logic [15:0] destination_port, int payload_bytes, string first = "");
+    return ip_frame(8'd6, source, destination, source_port, destination_port, payload_bytes, first);
+  endfunction
+
+  static function bytes_t udp_frame(logic [31:0] source, logic [31:0] destination, logic [15:0] source_port,
+                                    logic [15:0] destination_port, int payload_bytes, string first = "");
+    return ip_frame(8'd17, source, destination, source_port, destination_port, payload_bytes, first);
+  endfunction
+
+  // Two frames whose last beats arrive on two ports in consecutive cycles
+  task send_pair(int port_a, bytes_t data_a, int source_a, int port_b, bytes_t data_b, int source_b);
+    jm_tx_frame first;
+    jm_tx_frame second;
+    int         beats_a;
+    int         beats_b;
+    env.wait_ports_idle();
+    first = env.send(port_a, data_a, source_a);
+    second = env.send(port_b, data_b, source_b);
+    beats_a = (first.data.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+    beats_b = (second.data.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+    if (beats_a + 1 >= beats_b) second.gap = beats_a + 1 - beats_b;
+    else first.gap = beats_b - beats_a - 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference programs
+  // ---------------------------------------------------------------------------
+
+  task cellcount();
+    jm_program    prog;
+    jm_pcap_frame frames[$];
+    string        watched = {"(ip.src==10.1.0.1 && ip.dst==10.2.0.1) || (ip.src==10.1.0.2 && ip.dst==10.2.0.2) || ",
+                             "(ip.src==10.1.0.3 && ip.dst==10.2.0.3)"};
+    bring_up();
+    load_program_named("cellcount", prog);
+    env.configure_ring(1);
+    env.configure_ring(2);
+    env.configure_ring(3);
+    env.configure_block(0, 0, 48'd1_000_000_000, 3);
+    go();
+    if (!read_case("cellcount.pcap", frames)) return;
+    send_case(frames);
+    env.wait_drained();
+    env.tshark_check({cases_dir, "/cellcount.pcap"});
+    env.tshark_check({cases_dir, "/cellcount.pcap"}, watched);
+    env.set_enable(0);
+    env.flush_and_check_table();
+  endtask
+
+  task pattern1();
+    jm_program    prog;
+    jm_pcap_frame frames[$];
+    bring_up();
+    load_program_named("pattern1", prog);
+    env.configure_ring(1);
+    env.configure_block(0);
+    go();
+    if (!read_case("pattern1.pcap", frames)) return;
+    send_case(frames);
+    env.wait_drained();
+    env.tshark_check({cases_dir, "/pattern1.pcap"});
+    env.tshark_check({cases_dir, "/pattern1.pcap"}, "frame contains \"abcdefgh\"");
+  endtask
+
+  // Frames 2k and 2k+1 are one flow with the string split between them
+  task pattern2();
+    jm_program    prog;
+    jm_pcap_frame frames[$];
+    int           flows;
+    bring_up();
+    load_program_named("pattern2", prog);
+    env.configure_ring(2);
+    env.configure_ring(3);
+    env.configure_block(0, 0, 48'd1_000_000_000, 3);
+    go();
+    if (!read_case("pattern2.pcap", frames)) return;
+    flows = frames.size() / 2;
+
+    // Both packets of a new flow one cycle apart on two ports, context missing
+    for (int f = 0; f < flows / 2; f++)
+      send_pair(f % 4, frames[2*f].data, 2 * f, (f + 1) % 4, frames[2*f+1].data, 2 * f + 1);
+    env.wait_drained();
+
+    // Second halves resume from contexts written back to memory
+    for (int f = flows / 2; f < flows; f++) void'(env.send(f % 4, frames[2*f].data, 2 * f));
+    env.wait_drained();
+    env.set_enable(0);
+    env.flush_and_check_table();
+    go();
+    for (int f = flows / 2; f < flows; f++) void'(env.send((f + 2) % 4, frames[2*f+1].data, 2 * f + 1));
+    env.wait_drained();
+    env.tshark_check({cases_dir, "/pattern2.pcap"});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Frames without a flow, malformed headers and ingress drops
+  // ---------------------------------------------------------------------------
+
+  task nonflow_mix();
+    jm_program    prog;
+    jm_pcap_frame frames[$];
+    bytes_t       runt;
+    bytes_t       giant;
+    bytes_t       largest;
+    bring_up();
+    load_program_named("nonflow", prog);
+    env.configure_ring(4);
+    env.configure_ring(5);
+    env.configure_ring(6);
+    env.configure_block(0, 0, 48'd1_000_000_000, 6);
+    go();
+    if (!read_case("nonflow_mix.pcap", frames)) return;
+    send_case(frames, 4, 2);
+
+    // Ingress drops between good frames
+    for (int k = 0; k < 55; k++) runt.push_back(8'(k));
+    largest = frames[2].data;
+    while (largest.size() < 9596) largest.push_back(8'h5A);
+    giant = largest;
+    giant.push_back(8'h5B);
+    void'(env.send(0, runt, -1, 1, 0, 0));
+    void'(env.send(1, frames[8].data, 8, 0, 1));
+    void'(env.send(2, giant, -1, 3));
+    void'(env.send(3, largest, -1, 0));
+    send_case(frames, 4, 0);
+    env.wait_drained();
+    env.tshark_check({cases_dir, "/nonflow_mix.pcap"});
+  endtask
+
+  // Three frames on one port, far apart: the shortest parse check
+  task parse_probe();
+    jm_program    prog;
+    jm_pcap_frame frames[$];
+    bring_up();
+    load_program_named("nonflow", prog);
+    env.configure_ring(4);
+    env.configure_ring(5);
+    env.configure_ring(6);
+    env.configure_block(0, 0, 48'd1_000_000_000, 6);
+    go();
+    if (!read_case("smoke.pcap", frames)) return;
+    for (int i = 0; i < 3; i++) begin
+      void'(env.send(0, frames[i].data, i, 0));
+      env.wait_drained();
+    end
+
+    // Back to back on one port
+    for (int i = 0; i < 6; i++) void'(env.send(0, flow_frame(i, 10 + i), -1, 0));
+    env.wait_drained();
+  endtask
+
+  // Directed probe for short cases: +PROBE_BYTES, +PROBE_COUNT, +PROBE_GAP, +PROBE_PORTS
+  task probe();
+    jm_program prog;
+    int        bytes = 64;
+    int        count = 1;
+    int        gap = 50;
+    int        ports = 1;
+    void'($value$plusargs("PROBE_BYTES=%d", bytes));
+    void'($value$plusargs("PROBE_COUNT=%d", count));
+    void'($value$plusargs("PROBE_GAP=%d", gap));
+    void'($value$plusargs("PROBE_PORTS=%d", ports));
+    bring_up();
+    load_program_named("nonflow", prog);
+    env.configure_ring(4);
+    env.configure_ring(5);
+    env.configure_ring(6);
+    env.configure_block(0, 0, 48'd1_000_000_000, 6);
+    go();
+    for (int n = 0; n < count; n++) void'(env.send(n % ports, flow_frame(n, bytes - 58), -1, gap));
+    env.wait_drained();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Budget, no match and call stack limits
+  // ---------------------------------------------------------------------------
+
+  task budget_nomatch_stack();
+    jm_program prog;
+    bytes_t    frame;
+    bring_up();
+    load_program_named("budget", prog);
+    env.configure_ring(7);
+    env.configure_ring(8);
+    env.configure_block(1, 20);
+    go();
+
+    // UDP runs into the budget; TCP destination ports 1 to 6 pick the path
+    frame = udp_frame(32'h0a0b0001, 32'h0a0b0002, 100, 200, 300);
+    void'(env.send(0, frame));
+    for (int path = 1; path <= 6; path++) begin
+      frame = tcp_frame(32'h0a0c0001, 32'h0a0c0002, 16'(1000 + path), 16'(path), 40, "A");
+      void'(env.send(path % 4, frame));
+    end
+
+    // One flow: three layers deep, then an overflow with a caller layer, then a resume
+    frame = tcp_frame(32'h0a0d0001, 32'h0a0d0002, 5555, 4, 40, "A");
+    void'(env.send(1, frame, -1, 20));
+    env.wait_drained();
+    frame = tcp_frame(32'h0a0d0001, 32'h0a0d0002, 5555, 4, 40, "B");
+    void'(env.send(2, frame));
+    env.wait_drained();
+    frame = tcp_frame(32'h0a0d0001, 32'h0a0d0002, 5555, 4, 40, "A");
+    void'(env.send(3, frame));
+    env.wait_drained();
+    env.set_enable(0);
+    env.flush_and_check_table();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset in mid-traffic and mid-frame
+  // ---------------------------------------------------------------------------
+
+  // Keep-all with the default verdict, to one ring
+  function jm_program keep_all();
+    jm_program   prog = new("keep-all");
+    search_key_t zero = '0;
+    for (int c = 0; c < 16; c++) prog.classes[c].entry = '{channel: 12'd1, state: 12'd0};
+    prog.set_entry(0, '{value: zero, mask: zero}, make_action(CHAN_STAY, 0, 0, OP_FINISH));
+    return prog;
+  endfunction
+
+  task start_keep_all(int ring = 0);
+    env.load_program(keep_all());
+    env.configure_ring(ring);
+    env.configure_block(1);
+    go();
+  endtask
+
+  // Flows 0..count-1 with distinct addresses
+  function bytes_t flow_frame(int flow, int payload_bytes, bit udp = 0, int direction = 0);
+    logic [31:0] a = 32'h0b00_0000 + flow;
+    logic [31:0] b = 32'h0c00_0000 + flow;
+    logic [15:0] pa = 16'(10000 + flow % 50000);
+    logic [15:0] pb = 16'(80 + flow % 7);
+    if (direction) return udp ? udp_frame(b, a, pb, pa, payload_bytes) : tcp_frame(b, a, pb, pa, payload_bytes);
+    return udp ? udp_frame(a, b, pa, pb, payload_bytes) : tcp_frame(a, b, pa, pb, payload_bytes);
+  endfunction
+
+  task reset_mid_frame();
+    time          accept_edge;
+    logic [31:0]  value;
+    logic [1:0]   response;
+    bit           aw_seen;
+
+    bring_up(1);
+    start_keep_all(0);
+
+    for (int round = 0; round < 1; round++) begin
+      // Long frames on every port, then reset while each is mid-frame
+      for (int p = 0; p < 4; p++) for (int n = 0; n < 6; n++) void'(env.send(p, flow_frame(16 * p + n, 1400), -1, 0));
+      repeat (150 + 37 * round) @(env.ctrl.monitor);
+      for (int p = 0; p < 4; p++)
+        if (env.partial[p].size() == 0) jm_report::error($sformatf("port %0d not mid-frame at reset", p));
+      env.scoreboard.make_optional(0);
+
+      // A register write waits at the port through reset
+      fork
+        begin
+          env.apply_reset(12 + 5 * round);
+        end
+        begin
+          repeat (3) @(env.ctrl.monitor);
+          env.csr.write(CSR_IRQ_ENABLE, 32'h7F, response);
+        end
+      join
+
+      // The first cycle after the synchronized reset takes both
+      accept_edge = env.release_time + 3 * CLOCK_PS;
+      repeat (6) @(env.ctrl.monitor);
+      for (int p = 0; p < 4; p++)
+        if (env.first_transfer_time[p] != accept_edge)
+          jm_report::error($sformatf("port %0d: first beat after reset taken at %0t, expected %0t", p,
+                                     env.first_transfer_time[p], accept_edge));
+      if (env.csr.last_aw_time != accept_edge)
+        jm_report::error($sformatf("register write after reset accepted at %0t, expected %0t", env.csr.last_aw_time,
+                                   accept_edge));
+      env.in_reset = 0;
+      env.csr.read_ok(CSR_IRQ_ENABLE, value);
+      jm_report::check(value == 32'h7F, $sformatf("IRQ_ENABLE written in the first cycle reads %08h", value));
+      env.csr.write_ok(CSR_IRQ_ENABLE, 0);
+
+      // Everything again from a cleared table; ports drop one frame each
+      env.wait_ports_idle();
+      env.set_time(env.block_time);
+      env.table_clear();
+      start_keep_all(0);
+      for (int p = 0; p < 4; p++) for (int n = 0; n < 3; n++) void'(env.send(p, flow_frame(16 * p + n, 200 + 100 * n), -1, 2));
+      env.wait_drained();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Program store rewrite under traffic with a ring full
+  // ---------------------------------------------------------------------------
+
+  task ring_full_rewrite();
+    jm_program   prog;
+    jm_program   next;
+    bit          done;
+    logic [31:0] value;
+    longint unsigned udp_sent;
+
+    bring_up();
+    load_program_named("rewrite", prog);
+    env.configure_ring(1, 12, 8);
+    env.configure_ring(2);
+    env.configure_ring(3);
+    env.configure_block(0);
+    go();
+
+    // Ring 1 fills: its host stops reading
+    env.rings.rings[1].consume = 0;
+    env.scoreboard.lossy[1] = 1;
+    env.scoreboard.lossy[2] = 1;
+    env.scoreboard.ring_alias[2] = 1;
+    for (int n = 0; n < 200; n += 4) begin
+      for (int k = n; k < n + 4; k++) begin
+        void'(env.send(k % 4, flow_frame(k, 100 + (k % 5) * 100, k % 3 != 0), -1, k % 3));
+        if (k % 3 != 0) udp_sent++;
+      end
+      env.wait_ports_idle();
+      env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 + 4 * RING_FULL), value);
+      if (value != 0) break;
+    end
+
+    // Entry 5 moves UDP to ring 2 while frames keep coming
+    for (int k = 200; k < 240; k++) begin
+      void'(env.send(k % 4, flow_frame(k, 100 + (k % 5) * 100, k % 3 != 0), -1, k % 3));
+      if (k % 3 != 0) udp_sent++;
+    end
+    repeat (50) @(env.ctrl.monitor);
+    next = prog.copy();
+    next.action[5] = make_action(CHAN_STAY, 1, 0, OP_KEEP, 0, 0, 0, 2);
+    env.write_entry(5, next.entry[5], next.action[5]);
+    env.csr.write_ok(CSR_COMMAND, 32'h4);
+    env.csr.wait_for(CSR_STATUS, 32'h1 << STATUS_BARRIER_DONE, 32'h1 << STATUS_BARRIER_DONE, 2000, "barrier", done);
+    env.wait_ports_idle();
+    env.model.set_program(next);
+    env.scoreboard.lossy[2] = 0;
+
+    // After the barrier every UDP packet goes to ring 2
+    for (int n = 240; n < 280; n++) begin
+      void'(env.send(n % 4, flow_frame(n, 300, n % 3 != 0), -1, 1));
+      if (n % 3 != 0) udp_sent++;
+    end
+    env.wait_drained();
+
+    // No search saw a gap: every UDP packet was kept explicitly
+    env.check_ring_counters = 0;
+    for (int r = 1; r <= 2; r++) begin
+      longint unsigned counts[4];
+      for (int c = 0; c < 4; c++) begin
+        env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * c), value);
+        counts[c] = value;
+      end
+      jm_report::info($sformatf("ring %0d: %0d records, %0d ring full, %0d overload, %0d disabled", r, counts[0],
+                                counts[1], counts[2], counts[3]));
+      if (r == 1 && counts[1] == 0) jm_report::error("ring 1 never filled");
+      udp_sent -= counts[0] + counts[1] + counts[2];
+    end
+    if (udp_sent != 0) jm_report::error($sformatf("%0d UDP packets neither recorded nor dropped full", udp_sent));
+    env.rings.rings[1].consume = 1;
+    env.scoreboard.lossy[1] = 0;
+    env.scoreboard.lossy[2] = 0;
+    for (int i = 0; i < env.model.expected[1].size(); i++) env.model.expected[1][i].optional = 1;
+    for (int i = 0; i < env.model.expected[2].size(); i++) env.model.expected[2][i].optional = 1;
+    env.wait_drained();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ring disable and reconfiguration under traffic
+  // ---------------------------------------------------------------------------
+
+  task ring_disable_reconfig();
+    logic [31:0] value;
+    logic [1:0]  response;
+    bit          done;
+    bring_up();
+    start_keep_all(0);
+    for (int n = 0; n < 80; n++) void'(env.send(n % 4, flow_frame(n, 64 + 40 * (n % 9)), -1, 2));
+    for (int wait_cycles = 0; wait_cycles < 4000 && env.rings.rings[0].desc_count < 10; wait_cycles++)
+      @(env.ctrl.monitor);
+
+    // Disable under traffic: the ring drains and reports idle
+    env.csr.write_ok(ring_register(0, RING_CTRL), 0);
+    env.scoreboard.make_optional(0);
+    env.model.ring_draining[0] = 1;
+    env.wait_ports_idle();
+    env.csr.wait_for(ring_register(0, RING_STATUS), 32'h1, 32'h1, 4000, "ring idle", done);
+    env.wait_drained();
+    env.model.ring_draining[0] = 0;
+    env.model.ring_enabled[0] = 0;
+    env.rings.rings[0].enabled = 0;
+    jm_report::info($sformatf("ring 0 idle after %0d records", env.rings.rings[0].desc_count));
+
+    // Reconfigure to new areas; the old ones must stay untouched
+    env.host.regions.delete();
+    begin
+      longint unsigned data_base = HOST_DATA_BASE + 64'h0800_0000;
+      longint unsigned desc_base = HOST_DESC_BASE + 64'h0800_0000;
+      env.rings.start(0, data_base, 15, desc_base, 10);
+      env.host.regions.push_back('{base: data_base, size: 64'd1 << 15, name: "ring 0 data"});
+      env.host.regions.push_back('{base: desc_base, size: 64'd1 << 10, name: "ring 0 descriptors"});
+      env.csr.write64(ring_register(0, RING_DATA_BASE_LO), data_base);
+      env.csr.write_ok(ring_register(0, RING_DATA_SIZE), 15);
+      env.csr.write64(ring_register(0, RING_DESC_BASE_LO), desc_base);
+      env.csr.write_ok(ring_register(0, RING_DESC_SIZE), 10);
+      env.csr.write_ok(ring_register(0, RING_DATA_READ), 0);
+      env.csr.write_ok(ring_register(0, RING_DESC_READ), 0);
+      env.csr.write_ok(ring_register(0, RING_CTRL), 1);
+      env.rings.rings[0].enabled = 1;
+      env.model.ring_enabled[0] = 1;
+
+      // Configuration writes to an enabled ring are refused
+      env.csr.write(ring_register(0, RING_DATA_BASE_LO), 32'h1234_0000, response);
+      jm_report::check(response == 2'b10, $sformatf("DATA_BASE_LO write to an enabled ring: response %0d", response));
+      env.csr.read_ok(ring_register(0, RING_STATUS), value);
+      jm_report::check(value[1], $sformatf("RING_STATUS %08h: CONFIG_REJECTED not set", value));
+      env.csr.read_ok(ring_register(0, RING_DATA_BASE_LO), value);
+      jm_report::check(value == data_base[31:0], $sformatf("DATA_BASE_LO changed to %08h while enabled", value));
+    end
+    for (int n = 0; n < 60; n++) void'(env.send(n % 4, flow_frame(n, 64 + 40 * (n % 9)), -1, 2));
+    env.wait_drained();
+    env.check_ring_counters = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flow table: fills, eviction, aging and insertion
+  // ---------------------------------------------------------------------------
+
+  // A flow frame whose table bucket has the given low bits
+  function bytes_t frame_in_set(int flow, logic [9:0] set_bits, int payload_bytes, int salt = 0);
+    for (int port = 0; port < 65536; port++) begin
+      bytes_t        frame = tcp_frame(32'h0d00_0000 + flow, 32'h0e00_0000 + salt, 16'(port), 16'd443, payload_bytes);
+      parse_result_t parsed = parse_frame(frame);
+      if (parsed.parse.table_hash[9:0] == set_bits) return frame;
+    end
+    jm_report::error("no flow found for a cache set");
+    return tcp_frame(0, 0, 0, 0, payload_bytes);
+  endfunction
+
+  // Two new flows of one bucket end in the same cycle on ports 3 and 2: the
+  // lower port is earlier in arrival order and takes way 0. Source port 14014
+  // puts the second flow in the bucket of the first (12911 of a 64K table).
+  task insert_order();
+    jm_program    prog;
+    bytes_t       first = tcp_frame(32'h0a140001, 32'h0a150001, 1000, 443, 40);
+    bytes_t       second = tcp_frame(32'h0a140002, 32'h0a150001, 14014, 443, 40);
+    jm_tx_frame   frames[2];
+    bring_up();
+    load_program_named("counter", prog);
+    configure_all_rings();
+    env.configure_block(0);
+    go();
+    if (env.model.table_model.bucket_of(parse_frame(first).key) != env.model.table_model.bucket_of(parse_frame(second).key))
+      jm_report::error("insert_order: the two flows are not in one bucket");
+    env.wait_ports_idle();
+    frames[0] = env.send(3, first);
+    frames[1] = env.send(2, second);
+    env.wait_drained();
+
+    // Again with two more new flows of the same cache set on ports 0 and 1 and
+    // fills answered out of order. Source port 29363 shares bucket 21023.
+    env.memory.jitter = 300;
+    env.memory.write_latency = 400;
+    first = tcp_frame(32'h0a140003, 32'h0a150001, 1000, 443, 40);
+    second = tcp_frame(32'h0a140004, 32'h0a150001, 29363, 443, 40);
+    env.wait_ports_idle();
+    void'(env.send(0, frame_in_set(7, 10'd543, 40, 1)));
+    void'(env.send(1, frame_in_set(8, 10'd543, 40, 2)));
+    void'(env.send(3, first));
+    void'(env.send(2, second));
+    env.wait_drained();
+    env.set_enable(0);
+    env.flush_and_check_table();
+  endtask
+
+  task configure_all_rings(int event_ring = 0);
+    for (int r = 0; r < 16; r++) env.configure_ring(r);
+  endtask
+
+  task fill_reorder();
+    jm_program prog;
+    bytes_t    victim;
+    bytes_t    others[$];
+    bring_up();
+    env.memory.jitter = 300;
+    env.memory.write_latency = 400;
+    load_program_named("counter", prog);
+    configure_all_rings();
+    env.configure_block(0);
+    go();
+
+    // Many flows with fills answered out of order
+    for (int n = 0; n < 200; n++) void'(env.send(n % 4, flow_frame(n % 50, 64 + n % 200), -1, n % 2));
+    env.wait_drained();
+
+    // Five flows of one cache set: the fifth evicts the first, which returns at once
+    victim = frame_in_set(1, 10'h2A5, 100);
+    for (int n = 0; n < 5; n++) others.push_back(frame_in_set(100 + n, 10'h2A5, 100, n));
+    for (int round = 0; round < 6; round++) begin
+      void'(env.send(0, victim, -1, 1));
+      foreach (others[i]) void'(env.send(1 + i % 3, others[i], -1, 1));
+      void'(env.send(0, victim, -1, 0));
+    end
+    env.wait_drained();
+    env.set_enable(0);
+    env.flush_and_check_table();
+
+    // A fill answered with an error drops the waiting packet and keeps memory
+    begin
+      parse_result_t   parsed = parse_frame(victim);
+      longint unsigned bucket = env.model.table_model.bucket_of(parsed.key);
+      logic [31:0]     status;
+      go();
+      env.csr.write_ok(CSR_IRQ_STATUS, 32'hFFFF_FFFF);
+      env.memory.fail_read[(TABLE_BASE >> 8) + bucket] = 1;
+      env.model.fill_errors[$sformatf("%h", parsed.key)] = 1;
+      void'(env.send(2, victim));
+      env.wait_drained();
+      env.memory.fail_read.delete();
+      env.csr.read_ok(CSR_IRQ_STATUS, status);
+      jm_report::check(status[3], $sformatf("IRQ_STATUS %08h: FLOW_BUS_ERROR not set after a fill error", status));
+      env.csr.read_ok(CSR_COUNTER_BASE + 16'h308, status);
+      jm_report::check(status == 1, $sformatf("fill_error_verdict counter %0d, expected 1", status));
+      void'(env.send(3, victim));
+      env.wait_drained();
+    end
+  endtask
+
+  task aging();
+    jm_program       prog;
+    bytes_t          flows[4];
+    longint unsigned timeout = 10_000;
+    bring_up(1);
+    load_program_named("counter", prog);
+    configure_all_rings();
+    env.configure_block(0, 0, timeout, 0, 15);
+    env.check_slice_counters = 1;
+    go();
+    foreach (flows[f]) flows[f] = flow_frame(300 + f, 80);
+
+    // Flows 0 and 1 resident, 2 and 3 only in memory
+    foreach (flows[f]) void'(env.send(f, flows[f]));
+    env.wait_drained();
+    env.set_enable(0);
+    env.flush_and_check_table();
+    go();
+    for (int f = 0; f < 2; f++) void'(env.send(f, flows[f]));
+    env.wait_drained();
+
+    // A gap of exactly the timeout keeps the flow, resident or filled
+    env.memory.read_latency = 800;
+    env.advance_time(timeout);
+    void'(env.send(0, flows[0]));
+    void'(env.send(2, flows[2]));
+    env.wait_drained();
+
+    // One nanosecond more ends it, also while the packet waits on its fill
+    env.advance_time(1);
+    void'(env.send(1, flows[1]));
+    void'(env.send(3, flows[3]));
+    env.wait_drained();
+    env.memory.read_latency = 192;
+
+    // Scanner: a full sweep ends every remaining flow
+    env.advance_time(timeout * 3);
+    env.csr.write_ok(CSR_SCAN_INTERVAL, 1);
+    repeat ((1 << (env.table_log2 - 1)) + 2000) @(env.ctrl.monitor);
+    env.csr.write_ok(CSR_SCAN_INTERVAL, 0);
+    env.model.sweep(env.block_time);
+    env.wait_drained();
+    env.set_enable(0);
+    env.flush_and_check_table();
+  endtask
+
+  task far_seek();
+    jm_program prog;
+    bring_up();
+    load_program_named("farseek", prog);
+    env.configure_ring(1);
+    env.configure_ring(2);
+    env.configure_block(0, 0, 48'd1_000_000_000, 2);
+    go();
+    for (int i = 0; i < 4; i++) begin
+      int     sizes[4] = '{9554, 1400, 18, 6000};
+      bytes_t frame = udp_frame(32'h0a0f0001, 32'h0a0f0002, 16'(i), 16'd7, sizes[i]);
+      for (int k = 42; k < frame.size(); k++) frame[k] = 8'($urandom);
+      void'(env.send(i, frame));
+    end
+    env.wait_drained();
+  endtask
+
+  task bidir_conversations();
+    jm_program prog;
+    logic [31:0] value;
+    bring_up();
+    load_program_named("counter", prog);
+    configure_all_rings();
+    env.configure_block(0, 0, 48'd1_000_000_000, 0);
+    env.check_slice_counters = 1;
+    go();
+    for (int round = 0; round < 3; round++)
+      for (int c = 0; c < 150; c++) begin
+        void'(env.send((2 * c) % 4, flow_frame(c, 20 + round, c % 2, 0), -1, 0));
+        void'(env.send((2 * c + 1) % 4, flow_frame(c, 30 + round, c % 2, 1), -1, 0));
+      end
+    env.wait_drained();
+    jm_report::check(env.model.counts.slice[SLICE_INSERT_FAIL] == 0,
+                     $sformatf("model predicts %0d insert failures", env.model.counts.slice[SLICE_INSERT_FAIL]));
+    env.set_enable(0);
+    env.flush_and_check_table();
+  endtask
+
+  task insert_curve();
+    jm_program       prog;
+    int              total = 0;
+    logic [31:0]     value;
+    longint unsigned failures;
+    int              steps[4] = '{8192, 8192, 8192, 8192};
+    env.max_cycles = 700_000;
+    bring_up(1);
+    load_program_named("touch", prog);
+    env.configure_block(0);
+    env.check_slice_counters = 1;
+    go();
+    foreach (steps[s]) begin
+      for (int n = 0; n < steps[s]; n++) begin
+        // Every packet misses, so the rate stays well under the fill rate
+        void'(env.send(n % 4, flow_frame(total, 6, 1), -1, 18));
+        total++;
+      end
+      env.wait_ports_idle();
+      repeat (3000) @(env.ctrl.monitor);
+      failures = 0;
+      for (int slice = 0; slice < 4; slice++) begin
+        env.csr.read_ok(CSR_COUNTER_BASE + 16'h100 + 16'(32 * slice + 4 * SLICE_INSERT_FAIL), value);
+        failures += value;
+      end
+      $display("INSERT_CURVE load %0.1f%% flows %0d insert_failures %0d (%0.1f%%) model %0d (%0.1f%%)",
+               100.0 * total / (1 << env.table_log2), total, failures, 100.0 * failures / total,
+               env.model.counts.slice[SLICE_INSERT_FAIL], 100.0 * env.model.counts.slice[SLICE_INSERT_FAIL] / total);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Targets
+  // ---------------------------------------------------------------------------
+
+  // A missed target fails the test, so that it is listed
+  function void target_line(string name, real figure, string unit, bit met);
+    $display("TARGET %s %0.2f %s %s", name, figure, unit, met ? "met" : "missed");
+    if (!met) jm_report::error($sformatf("target %s missed: %0.2f %s", name, figure, unit));
+  endfunction
+
+  // Sum of one port counter over the ports
+  task read_port_counter(port_counter_e which, output longint unsigned total);
+    logic [31:0] value;
+    total = 0;
+    for (int p = 0; p < 4; p++) begin
+      env.csr.read_ok(CSR_COUNTER_BASE + 16'(32 * p + 4 * which), value);
+      total += value;
+    end
+  endtask
+
+  // Line-rate frames on every port: hot flows hit, the rest are new
+  task line_rate(string name, string program_name, int frame_bytes, int frames, int miss_percent);
+    jm_program       prog;
+    int              hot = 256;
+    int              fresh = 100000;
+    longint unsigned dropped;
+    longint unsigned accepted;
+    longint unsigned first_cycle;
+    longint unsigned no_cell;
+    real             offered;
+    bring_up();
+    load_program_named(program_name, prog);
+    env.configure_block(0);
+    go();
+
+    // Warm the cache with the hot flows
+    for (int f = 0; f < hot; f++) void'(env.send(f % 4, flow_frame(f, frame_bytes - 46, 1), -1, 4));
+    env.wait_drained();
+
+    foreach (env.macs[p]) env.macs[p].pace = 1;
+    first_cycle = env.cycle;
+    for (int n = 0; n < frames; n++) begin
+      int flow = $urandom_range(hot - 1);
+      if ($urandom_range(99) < miss_percent) flow = fresh++;
+      void'(env.send(n % 4, flow_frame(flow, frame_bytes - 46, 1)));
+    end
+    env.wait_ports_idle();
+    foreach (env.macs[p]) env.macs[p].pace = 0;
+    offered = frames * (frame_bytes + 20) * 8.0 / ((env.cycle - first_cycle) * 2.083);
+    jm_report::info($sformatf("%s: %0d frames of %0d bytes offered in %0d cycles (%0.1f Gb/s)", name, frames,
+                              frame_bytes, env.cycle - first_cycle, offered));
+    if (offered < 396.0) jm_report::error($sformatf("%s: offered only %0.1f Gb/s", name, offered));
+    env.wait_drained();
+    read_port_counter(PORT_NO_CELL, no_cell);
+    read_port_counter(PORT_NO_ID, dropped);
+    dropped += no_cell;
+    read_port_counter(PORT_ACCEPTED, accepted);
+    target_line(name, dropped, "dropped_frames", dropped == 0);
+    if (dropped != 0) begin
+      // The model cannot tell which frames the block dropped
+      env.scoreboard.lossy = '{default: 1};
+      jm_report::error($sformatf("%s: %0d of %0d frames dropped at ingress", name, dropped, accepted + dropped));
+      return;
+    end
+
+    // Every flow counted its packets
+    env.set_enable(0);
+    env.flush_and_check_table();
+  endtask
+
+  task target_64b();
+    env.max_cycles = 200_000;
+    line_rate("target_64b", "touch", 64, 4000, 10);
+  endtask
+
+  task target_512b();
+    env.max_cycles = 200_000;
+    line_rate("target_512b", "walk16", 512, 2000, 40);
+  endtask
+
+  task target_capture();
+    longint unsigned first_cycle;
+    longint unsigned beats;
+    longint unsigned busy;
+    longint unsigned cycles;
+    real             rate;
+    real             utilization;
+    int              frames = 600;
+    env.max_cycles = 300_000;
+    bring_up();
+    env.host.write_latency = 480;
+    env.load_program(keep_all());
+    env.configure_ring(0, 21, 14);
+    env.configure_block(1, 0, 48'd1_000_000_000, 0, 0, 16);
+    go();
+
+    // Two ports at 100 Gb/s of 1,500-byte frames, every one kept
+    env.macs[0].pace = 1;
+    env.macs[1].pace = 1;
+    beats = env.host.write_beats;
+    busy = env.host.busy_write_cycles;
+    first_cycle = env.cycle;
+    for (int n = 0; n < frames; n++) void'(env.send(n % 2, flow_frame(n % 64, 1500 - 46, 1)));
+    env.wait_ports_idle();
+    cycles = env.cycle - first_cycle;
+    env.wait_drained();
+    beats = env.host.write_beats - beats;
+    busy = env.host.busy_write_cycles - busy;
+    rate = frames * 1520 * 8.0 / (cycles * 2.083);
+    utilization = 100.0 * busy / cycles;
+    jm_report::info($sformatf("target_capture: offered %0.1f Gb/s, %0d write beats, write data busy %0.1f%% of %0d cycles",
+                              rate, beats, utilization, cycles));
+    target_line("target_capture", env.scoreboard.matched[0] * 1520 * 8.0 / (cycles * 2.083), "Gb/s",
+                env.scoreboard.matched[0] == frames);
+  endtask
+
+  // Loop time from the latency difference of two packets alone in the block
+  task search_loop();
+    jm_program       prog;
+    longint unsigned latency[2];
+    int              budgets[2] = '{10, 410};
+    real             loop;
+    bring_up();
+    load_program_named("loop", prog);
+    env.configure_ring(0);
+    env.configure_block(1, 10, 48'd1_000_000_000, 0, 0, 4);
+    go();
+    for (int k = 0; k < 2; k++) begin
+      jm_tx_frame frame;
+      env.csr.write_ok(CSR_SEARCH_BUDGET, budgets[k]);
+      env.model.cfg.search_budget = budgets[k];
+      frame = env.send(0, udp_frame(32'h0a100001, 32'h0a100002, 1, 2, 20));
+      env.wait_drained();
+      if (!env.accept_cycle.exists(frame.mac_time) || !env.rings.descriptor_cycle.exists(frame.mac_time)) begin
+        jm_report::error($sformatf("search_loop: packet at %0d accepted %0d, descriptor seen %0d", frame.mac_time,
+                                   env.accept_cycle.exists(frame.mac_time),
+                                   env.rings.descriptor_cycle.exists(frame.mac_time)));
+        target_line("search_loop", 0, "cycles", 0);
+        return;
+      end
+      latency[k] = env.rings.descriptor_cycle[frame.mac_time] - env.accept_cycle[frame.mac_time];
+    end
+    loop = real'(latency[1] - latency[0]) / (budgets[1] - budgets[0]);
+    jm_report::info($sformatf("search_loop: latency %0d cycles at %0d searches, %0d at %0d", latency[0], budgets[0],
+                              latency[1], budgets[1]));
+    target_line("search_loop", loop, "cycles", loop <= 12.0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+
+  task run(string name);
+    env.test_name = name;
+    case (name)
+      "smoke": smoke();
+      "cellcount": cellcount();
+      "pattern1": pattern1();
+      "pattern2": pattern2();
+      "nonflow_mix": nonflow_mix();
+      "parse_probe": parse_probe();
+      "probe": probe();
+      "budget_nomatch_stack": budget_nomatch_stack();
+      "reset_mid_frame": reset_mid_frame();
+      "ring_full_rewrite": ring_full_rewrite();
+      "ring_disable_reconfig": ring_disable_reconfig();
+      "fill_reorder": fill_reorder();
+      "insert_order": insert_order();
+      "aging": aging();
+      "far_seek": far_seek();
+      "bidir_conversations": bidir_conversations();
+      "insert_curve": insert_curve();
+      "target_64b": target_64b();
+      "target_512b": target_512b();
+      "target_capture": target_capture();
+      "search_loop": search_loop();
+      default: begin
+        jm_report::error($sformatf("unknown test '%s'", name));
+        env.finish_now();
+      end
+    endcase
+    env.finish();
+  endtask
+endclass
