@@ -16,6 +16,7 @@ BUILDS        := jm_top jm_top_proof
 include tools/tools.mk
 include tools/synth.mk
 -include dv/murphi/model.mk
+-include dv/formal/formal.mk
 
 .PHONY: all lint test test-results elab clean FORCE
 

@@ -12,3 +12,5 @@ registers, and the review table keeps the faults found in its plan.
    interface
    design_review
    flow_protocol
+   formal
+   physical

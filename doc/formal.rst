@@ -1,0 +1,347 @@
+========================
+Jember-DPI formal proofs
+========================
+
+1 Design
+========
+
+Five properties of the block are proved with SymbiYosys on the units that
+implement them, at the proof size of the interface specification (section
+1.2): two ports, sixteen cells, one engine of four threads, eight program
+store entries and one cache slice of two sets of four lines. The whole top
+level at that size is too large for the engines, so each proof holds one
+unit, or one unit with its own sub-blocks, in a harness.
+
+A harness holds three parts:
+
+- the unit, built from the shipped RTL with ``JM_CFG_PROOF``;
+- a shadow model of the unit's neighbours, written from the interface
+  contracts, that records which packets, cells, lines and memory requests
+  are in flight;
+- assumptions that keep the free inputs within those contracts, and the
+  properties as immediate assertions inside clocked blocks, the form that the
+  formal flow of Yosys accepts.
+
+The shadow models are separate modules. Each is also instantiated by a
+checker module that holds the same properties, and the assumptions, as
+concurrent assertions. A small testbench per harness binds that checker into
+the unit and drives it with random traffic that obeys the contracts, so
+every property also runs in the simulator. An assumption that the testbench
+breaks is reported there as an assertion failure.
+
+``make formal`` runs every proof and every simulation (section 6). The
+proofs are built in ``$(BUILD)/formal``.
+
+2 Properties and harnesses
+==========================
+
+The table below maps each property of the requirements to its proofs. A
+proof is named by its harness and its task, as ``make formal`` reports it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 52
+
+   * - Property
+     - Proofs
+     - What is proved
+   * - No cell is lost or allocated twice
+     - ``cells.unique``, ``cells.starve``, ``cells.bmc``, ``release.prove``,
+       ``release.bmc``
+     - The free-cell pool of ``jm_ingress`` (``jm_cell_pool``) never hands out
+       a cell that a user holds, never hands one cell to both ports in one
+       cycle, and never leaves both stashes empty for more than 8 cycles while
+       it owns a cell. A release lane of ``jm_pktbuf``
+       (``jm_pktbuf_release``) frees exactly the cells of each released
+       packet (its first cell, then list entries 1 to count-1), each once and
+       in order, looks up only those entries, and frees each packet ID
+       once.
+   * - No flow is held by two threads
+     - ``dispatch.lock``, ``dispatch.bmc``
+     - ``jm_dispatch`` never hands a packet of a line to a thread while
+       another thread holds that line.
+   * - Per-flow dispatch order equals arrival order
+     - ``parse.order``, ``parse.known``, ``parse.bmc``, ``dispatch.order``,
+       ``dispatch.bmc``
+     - ``jm_parse`` issues lookups in arrival order, and each lookup or
+       bypass is a packet that arrived and has not left. ``jm_dispatch``
+       hands the packets of one line to threads in the order they arrived,
+       hands off only packets that wait on that line, and ends with an error
+       verdict only packets that wait on a failed line.
+   * - At most one fill is outstanding per flow
+     - ``flowctx.bmc``
+     - ``jm_flowctx`` never issues a bucket read while an earlier read of the
+       same bucket has not returned its last beat, never issues one while a
+       write to the bucket waits for its response, and never reuses a fill
+       ID in flight.
+   * - Every accepted packet reaches exactly one verdict within a bound
+     - ``verdict.known``, ``verdict.bound``, ``verdict.bmc``, ``parse.bound``
+     - ``jm_verdict`` releases every packet whose verdict it took exactly
+       once, on the capture lanes if kept and the release lanes if dropped,
+       within 16 cycles once the verdicts of the packet and of every older
+       packet of its port are in. ``jm_parse`` passes every arrived packet
+       to the lookup or bypass outputs within 24 cycles.
+
+Cycles in the bounds are counted only while every output of the unit is
+ready, so the bounds hold under any back-pressure. A bound is checked on one
+watched packet slot, held by a register that is never written and so takes
+every value in the proofs. The simulation checkers watch every slot.
+
+3 Environment assumptions
+=========================
+
+3.1 Common
+----------
+
+Reset is asserted in the first cycle and released for ever after. Data
+fields that a unit carries but never tests are tied to zero, which the
+properties do not depend on: frame lengths, times, keys, contexts,
+verdict details and register settings. Every valid/ready offer toward the
+unit is held stable until it is taken.
+
+3.2 Per harness
+---------------
+
+The assumptions of each harness are given in the following table. Each
+follows a rule of the interface specification or of the unit port lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Harness
+     - Assumptions
+   * - ``parse``
+     - A frame end with ``accepted`` carries its port in the ID, a local ID
+       below 8 that no waiting packet of the port holds, and the next
+       sequence number of the port, whose slot modulo 8 is free. Header
+       beats are free. The flow-valid bit of each parse result is a free cut
+       point, because only that bit steers a packet (one slice at the proof
+       size), so the header decoders and the hash are left out.
+   * - ``verdict``
+     - Verdicts on the engine and error sources name a packet of a valid
+       port with a local ID below 8 that no open verdict of the port holds,
+       and a sequence number within 8 of the oldest packet of the port
+       without an outcome. Each packet gets one verdict, and the two sources
+       never offer the same packet at once.
+   * - ``cells``
+     - Ports take a cell only when their stash offers one. A return lane
+       offers only a cell that a user holds and does not offer on another
+       lane.
+   * - ``release``
+     - A release names 1 to 38 cells and a first cell below 4,096. At most 8
+       releases have cells not yet freed. The cell list returns, the cycle
+       after a granted lookup, an entry that is a fixed function of the
+       port, the low ID bits and the index, with bit 12 set, so every entry
+       of a packet differs from its first cell and from its other entries.
+       Lookup grants and the free lanes' ready are free.
+   * - ``dispatch``
+     - A lookup names a packet that is not waiting and a line of the slice.
+       A hit needs a valid line with no fill outstanding. A miss joins the
+       fill of its line or starts one on a line that no packet references.
+       Line events come only for lines with a fill outstanding. Context
+       responses come in order, only for requests taken. Threads retire only
+       lines they hold. Bypass packets are free.
+   * - ``flowctx``
+     - Sixteen flows (four bits of the source port) map to four buckets by
+       their two low bits. At most 16 packets are in flight, one per packet
+       ID. Dispatch releases a reference only for a line with a packet
+       attached and, for a packet that waited on a fill, after the line's
+       event. The memory answers every read with four beats of one ID in a
+       row, the last with ``rlast``, in any order between IDs, and may
+       return read errors. It answers a write only after the data of every
+       write address taken. Read data is zero except each record's valid bit
+       and four key bits. Times, timeouts and the scanner interval are zero,
+       and table clear and cache flush are not used, so no flow expires and
+       the scanner does not run. Context reads are not issued.
+
+4 Engines and results
+=====================
+
+Unbounded proofs use ``abc pdr``. Bounded proofs use ``abc bmc3`` and hold
+for every trace of the stated depth in cycles from reset. The ``bmc`` task
+of a harness checks its safety properties only, without the bounds of
+section 2, and so stands in for its unbounded tasks to that depth. A proof
+that ends neither proved nor failed is undecided, and an undecided proof is
+a failure of ``make formal``.
+
+The results below were measured by ``make formal`` with ``FORMAL_JOBS`` of
+22 and ``FORMAL_TIMEOUT`` of 3,000 s, on the shared eight-core machine with a
+load average between 30 and 38 from other jobs. The run times are
+wall-clock seconds and would be much shorter on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 40 20
+
+   * - Proof
+     - Engine
+     - Depth
+     - Result
+     - Run time
+   * - ``parse.order``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 12)
+     - 3,000 s (limit)
+   * - ``parse.known``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 13)
+     - 3,000 s (limit)
+   * - ``parse.bound``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 27)
+     - 3,000 s (limit)
+   * - ``parse.bmc``
+     - ``abc bmc3``
+     - 16
+     - Proved to depth 16
+     - 495 s
+   * - ``verdict.known``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 8)
+     - 3,000 s (limit)
+   * - ``verdict.bound``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 12)
+     - 3,000 s (limit)
+   * - ``verdict.bmc``
+     - ``abc bmc3``
+     - 16
+     - Undecided at the time limit, no counterexample in the first 11 cycles
+     - 3,000 s (limit)
+   * - ``cells.unique``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 11)
+     - 3,000 s (limit)
+   * - ``cells.starve``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 12)
+     - 3,000 s (limit)
+   * - ``cells.bmc``
+     - ``abc bmc3``
+     - 16
+     - Undecided at the time limit, no counterexample in the first 13 cycles
+     - 3,000 s (limit)
+   * - ``release.prove``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 25)
+     - 3,000 s (limit)
+   * - ``release.bmc``
+     - ``abc bmc3``
+     - 16
+     - Undecided at the time limit, no counterexample in the first 13 cycles
+     - 3,000 s (limit)
+   * - ``dispatch.lock``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 9)
+     - 3,000 s (limit)
+   * - ``dispatch.order``
+     - ``abc pdr``
+     - none
+     - Undecided at the time limit, no counterexample (PDR frame 17)
+     - 3,000 s (limit)
+   * - ``dispatch.bmc``
+     - ``abc bmc3``
+     - 16
+     - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
+     - 363 s
+   * - ``flowctx.bmc``
+     - ``abc bmc3``
+     - 12
+     - Proved to depth 12
+     - 1,166 s
+
+No proof found a counterexample, so no fault of the RTL is known from these
+runs. A PDR frame number is the depth to which that run had excluded a
+counterexample, and is given for information only. The undecided proofs are
+listed as known issues in section 7. ``make formal`` therefore fails.
+
+5 Assertion checks in simulation
+================================
+
+Each harness has a checker (``jm_<harness>_sva``) and a testbench
+(``tb_<harness>_sva``) in its folder under ``dv/formal``. The testbench runs
+20,000 cycles of random traffic with random back-pressure, drains the unit
+and fails unless every packet, cell or reference it started has left and
+both kinds of outcome were seen. The results below were measured by
+``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Testbench
+     - Traffic seen (seed 1)
+     - Result
+   * - ``tb_parse_sva``
+     - 3,485 lookups, 3,483 bypasses
+     - PASS, 3 s
+   * - ``tb_verdict_sva``
+     - 3,425 captures, 3,542 releases
+     - PASS, 7 s
+   * - ``tb_cells_sva``
+     - 15,049 hand-outs and returns, every cell held at once in 513 cycles
+     - PASS, 2 s
+   * - ``tb_release_sva``
+     - 1,967 releases, 12,643 cells freed
+     - PASS, 1 s
+   * - ``tb_dispatch_sva``
+     - 3,663 hand-offs, 34 error verdicts
+     - PASS, 2 s
+   * - ``tb_flowctx_sva``
+     - 2,723 results, 1,122 fills
+     - PASS, 4 s
+
+6 Running
+=========
+
+``make formal`` needs ``sby``, ``yosys`` with ``read_slang``, ``yosys-abc``
+and the simulator. It runs ``FORMAL_JOBS`` proofs at a time (4 by default)
+and stops each after ``FORMAL_TIMEOUT`` seconds (3,600 by default). A proof
+that fails, times out or ends undecided fails the target, and so does a
+missing tool or file. The summary is written to
+``$(BUILD)/formal/results/summary.txt``, and each proof keeps its SymbiYosys
+folder and log beside it, with the counterexample trace of a failed proof.
+
+7 Known issues and what is not proved
+=====================================
+
+The known issues are the proofs that ended undecided in section 4:
+
+- No property is proved unbounded. Every ``abc pdr`` task ran to the time
+  limit without a result.
+- ``verdict.bmc``, ``cells.bmc`` and ``release.bmc`` did not reach their
+  depth of 16, so properties 1 and 5 have no bounded proof either. Only the
+  simulation checks cover them.
+- Properties 2 and 3 are proved to depth 16 on ``jm_dispatch`` and
+  ``jm_parse``, and property 4 to depth 12 on ``jm_flowctx``, without their
+  bounds of property 5.
+
+The proofs cover single units. The paths between them, the top level and
+the units not named in section 2 are not proved. In particular:
+
+- The cell list (``jm_cell_list``), its arbitration between lanes and
+  readers, and the packet buffer around the release lanes are not in a
+  proof. The release lane proof takes the list as a fixed function, and the
+  cell pool proof takes its returns as free inputs, so the path from a
+  verdict to the pool is covered only lane by lane.
+- The ingress ports, which take cells, drop frames and return their cells,
+  are not in a proof. Their use of the pool is covered only as far as the
+  pool's contract.
+- The bound of property 5 covers ``jm_parse`` and ``jm_verdict`` alone. The
+  time a packet spends in the flow cache, dispatch and the engines depends
+  on the search budget, memory latency and queue depths and is not proved.
+- ``jm_flowctx`` is proved with expiry, the scanner, table clear, cache
+  flush and context reads off, with at most four buckets, and only to the
+  depth given in section 4.
+- Reset is applied only at the start. Resets in mid-traffic are not
+  explored.

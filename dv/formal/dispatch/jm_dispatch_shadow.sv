@@ -1,0 +1,202 @@
+// =============================================================================
+// jm_dispatch_shadow.sv : line and packet bookkeeping for dispatch properties
+// =============================================================================
+
+module jm_dispatch_shadow
+  import jm_pkg::*;
+#(
+    parameter jm_cfg_t     CFG     = JM_CFG_PROOF,
+    parameter int unsigned STAMP_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Slice side
+    input logic           lookup_valid,
+    input logic           lookup_ready,
+    input lookup_resp_t   lookup,
+    input logic           line_event_valid,
+    input logic           line_event_ready,
+    input line_event_t    line_event,
+    input logic           context_req_valid,
+    input logic           context_req_ready,
+    input logic           context_resp_valid,
+    input logic           context_write_valid,
+    input logic           context_write_ready,
+    input context_write_t context_write,
+
+    // Engine side
+    input logic         handoff_valid,
+    input logic         handoff_ready,
+    input handoff_t     handoff,
+    input logic         retire_valid,
+    input logic         retire_ready,
+    input retire_t      retire,
+    input logic         error_valid,
+    input logic         error_ready,
+    input verdict_msg_t error,
+
+    // Contract of the flow cache slice and the threads
+    output logic lookup_well_formed,
+    output logic event_well_formed,
+    output logic response_expected,
+    output logic retire_of_held_line,
+
+    // Hand-offs and error verdicts checked against the arrivals
+    output logic handoff_fire,
+    output logic handoff_line_free,
+    output logic handoff_of_waiting_packet,
+    output logic handoff_in_line_order,
+    output logic error_fire,
+    output logic error_of_waiting_packet
+);
+
+  localparam int unsigned LINES = CFG.num_slices * CFG.sets_per_slice * CFG.lines_per_set;
+  localparam int unsigned LINE_BITS = $clog2(LINES);
+  localparam int unsigned PACKETS = CFG.num_ports * CFG.ids_per_port;
+  localparam int unsigned LOCAL_BITS = $clog2(CFG.ids_per_port);
+  localparam int unsigned INDEX_BITS = $clog2(PACKETS);
+  localparam int unsigned REF_W = INDEX_BITS + 1;
+  localparam int unsigned FLIGHT_W = 5;
+
+  typedef logic [LINE_BITS-1:0] slot_t;
+  typedef logic [INDEX_BITS-1:0] index_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  function automatic logic older(stamp_t first, stamp_t second);
+    stamp_t difference;
+    difference = first - second;
+    return difference[STAMP_W-1];
+  endfunction
+
+  function automatic index_t index_of(pkt_id_t id);
+    return index_t'({id[LOCAL_ID_W+:PORT_W], id[LOCAL_BITS-1:0]});
+  endfunction
+
+  function automatic logic id_in_range(pkt_id_t id);
+    return (32'(id[PKT_ID_W-1-:PORT_W]) < CFG.num_ports) && (id[LOCAL_ID_W-1:LOCAL_BITS] == '0);
+  endfunction
+
+  function automatic logic line_in_range(line_t line);
+    return (32'(line) < LINES);
+  endfunction
+
+  // ===========================================================================
+  // Line model of the flow cache: fill outstanding, valid, references
+  // ===========================================================================
+
+  logic   [   LINES-1:0]            pending_q;
+  logic   [   LINES-1:0]            valid_q;
+  logic   [   LINES-1:0][REF_W-1:0] refs_q;
+  logic   [   LINES-1:0]            held_q;
+  logic   [FLIGHT_W-1:0]            flight_q;
+
+  // Packets waiting for a thread, by packet index
+  logic   [ PACKETS-1:0]            waiting_q;
+  slot_t  [ PACKETS-1:0]            line_q;
+  stamp_t [ PACKETS-1:0]            stamp_q;
+  stamp_t                           next_stamp_q;
+
+  logic                             lookup_fire;
+  logic                             event_fire;
+  logic                             retire_fire;
+  logic                             write_fire;
+  slot_t                            lookup_slot;
+  slot_t                            event_slot;
+  slot_t                            retire_slot;
+  slot_t                            write_slot;
+  slot_t                            handoff_slot;
+  index_t                           lookup_index;
+  index_t                           handoff_index;
+  index_t                           error_index;
+
+  always_comb begin
+    lookup_fire = lookup_valid && lookup_ready;
+    event_fire = line_event_valid && line_event_ready;
+    retire_fire = retire_valid && retire_ready;
+    write_fire = context_write_valid && context_write_ready;
+    handoff_fire = handoff_valid && handoff_ready && handoff.has_flow;
+    error_fire = error_valid && error_ready;
+    lookup_slot = slot_t'(lookup.line);
+    event_slot = slot_t'(line_event.line);
+    retire_slot = slot_t'(retire.line);
+    write_slot = slot_t'(context_write.line);
+    handoff_slot = slot_t'(handoff.line);
+    lookup_index = index_of(lookup.packet.id);
+    handoff_index = index_of(handoff.packet.id);
+    error_index = index_of(error.packet.id);
+
+    // A hit needs a valid line. A miss joins the line's fill or starts one on
+    // a line that nothing references.
+    lookup_well_formed = id_in_range(lookup.packet.id) && line_in_range(lookup.line) && !waiting_q[
+        lookup_index] && (lookup.line_valid ? (valid_q[lookup_slot] && !pending_q[lookup_slot]) :
+                          (pending_q[lookup_slot] || (refs_q[lookup_slot] == '0)));
+    event_well_formed = line_in_range(line_event.line) && pending_q[event_slot];
+    response_expected = (flight_q != '0);
+    retire_of_held_line = retire.has_flow && line_in_range(retire.line) && held_q[retire_slot];
+
+    handoff_line_free = line_in_range(handoff.line) && !held_q[handoff_slot];
+    handoff_of_waiting_packet = id_in_range(handoff.packet.id) && waiting_q[handoff_index] &&
+        (line_q[handoff_index] == handoff_slot);
+    handoff_in_line_order = 1'b1;
+    for (int unsigned index = 0; index < PACKETS; index++) begin
+      if (waiting_q[index] && (line_q[index] == handoff_slot) && older(
+              stamp_q[index], stamp_q[handoff_index]
+          )) begin
+        handoff_in_line_order = 1'b0;
+      end
+    end
+    error_of_waiting_packet = id_in_range(error.packet.id) && waiting_q[error_index] &&
+        !held_q[line_q[error_index]] && !valid_q[line_q[error_index]];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q    <= '0;
+      valid_q      <= '0;
+      refs_q       <= '0;
+      held_q       <= '0;
+      flight_q     <= '0;
+      waiting_q    <= '0;
+      next_stamp_q <= '0;
+    end else begin
+      flight_q <= flight_q + FLIGHT_W'(context_req_valid && context_req_ready)
+          - FLIGHT_W'(context_resp_valid);
+      for (int unsigned line = 0; line < LINES; line++) begin
+        refs_q[line] <= refs_q[line]
+            + REF_W'(lookup_fire && (32'(lookup_slot) == line))
+            - REF_W'(write_fire && (32'(write_slot) == line));
+      end
+      if (lookup_fire) begin
+        waiting_q[lookup_index] <= 1'b1;
+        next_stamp_q            <= next_stamp_q + 1'b1;
+        if (!lookup.line_valid && !pending_q[lookup_slot]) begin
+          pending_q[lookup_slot] <= 1'b1;
+          valid_q[lookup_slot]   <= 1'b0;
+        end
+      end
+      if (event_fire) begin
+        pending_q[event_slot] <= 1'b0;
+        valid_q[event_slot]   <= (line_event.kind == LINE_FILL_DONE);
+      end
+      if (retire_fire && retire.has_flow) begin
+        held_q[retire_slot] <= 1'b0;
+      end
+      if (handoff_fire) begin
+        held_q[handoff_slot]     <= 1'b1;
+        waiting_q[handoff_index] <= 1'b0;
+      end
+      if (error_fire) begin
+        waiting_q[error_index] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_fire) begin
+      line_q[lookup_index]  <= lookup_slot;
+      stamp_q[lookup_index] <= next_stamp_q;
+    end
+  end
+
+endmodule

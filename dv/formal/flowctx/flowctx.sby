@@ -1,0 +1,90 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 12
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang -D FORMAL \
+  fakeram7_2048x39.sv \
+  fakeram7_256x256.sv \
+  fakeram7_64x256.sv \
+  fakeram_256x128.sv \
+  fakeram_256x64.sv \
+  fakeram_512x8.sv \
+  fakeregfile_128x64.sv \
+  fakeregfile_32x46.sv \
+  fakeregfile_64x64.sv \
+  fakeram7_2048x39.sv \
+  fakeram7_256x256.sv \
+  fakeram7_64x256.sv \
+  fakeram_256x128.sv \
+  fakeram_256x64.sv \
+  fakeram_512x8.sv \
+  fakeregfile_128x64.sv \
+  fakeregfile_32x46.sv \
+  fakeregfile_64x64.sv \
+  jm_pkg.sv \
+  jm_ram_sp.sv \
+  jm_fifo.sv \
+  jm_ram_1r1w.sv \
+  jm_rr_arb.sv \
+  jm_reg_slice.sv \
+  jm_flowctx_pkg.sv \
+  jm_flowctx_fill.sv \
+  jm_flowctx_mem.sv \
+  jm_flowctx_issue.sv \
+  jm_flowctx_pick.sv \
+  jm_flowctx_decide.sv \
+  jm_flowctx_data.sv \
+  jm_flowctx_slice.sv \
+  jm_flowctx.sv \
+  jm_flowctx_shadow.sv \
+  jm_flowctx_fv.sv \
+  --top jm_flowctx_fv
+prep -top jm_flowctx_fv
+flatten
+
+[files]
+rtl/common/macros/fakeram7_2048x39.sv
+rtl/common/macros/fakeram7_256x256.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/common/macros/fakeram_256x128.sv
+rtl/common/macros/fakeram_256x64.sv
+rtl/common/macros/fakeram_512x8.sv
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/macros/fakeram7_2048x39.sv
+rtl/common/macros/fakeram7_256x256.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/common/macros/fakeram_256x128.sv
+rtl/common/macros/fakeram_256x64.sv
+rtl/common/macros/fakeram_512x8.sv
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/jm_pkg.sv
+rtl/common/jm_ram_sp.sv
+rtl/common/jm_fifo.sv
+rtl/common/jm_ram_1r1w.sv
+rtl/common/jm_rr_arb.sv
+rtl/common/jm_reg_slice.sv
+rtl/flowctx/jm_flowctx_pkg.sv
+rtl/flowctx/jm_flowctx_fill.sv
+rtl/flowctx/jm_flowctx_mem.sv
+rtl/flowctx/jm_flowctx_issue.sv
+rtl/flowctx/jm_flowctx_pick.sv
+rtl/flowctx/jm_flowctx_decide.sv
+rtl/flowctx/jm_flowctx_data.sv
+rtl/flowctx/jm_flowctx_slice.sv
+rtl/flowctx/jm_flowctx.sv
+dv/formal/flowctx/jm_flowctx_shadow.sv
+dv/formal/flowctx/jm_flowctx_fv.sv

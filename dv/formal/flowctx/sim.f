@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/flowctx/flowctx.f
+dv/formal/flowctx/jm_flowctx_shadow.sv
+dv/formal/flowctx/jm_flowctx_sva.sv
+dv/formal/flowctx/tb_flowctx_sva.sv

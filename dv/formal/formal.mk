@@ -1,0 +1,85 @@
+# =============================================================================
+# formal.mk : unit proofs and their assertion checks in simulation
+# =============================================================================
+
+# Each proof is a harness and a task of its .sby file. Every proof must end
+# in PASS: a failed, undecided or timed-out proof fails the target, and so
+# does a missing tool. The simulation runs bind the same properties as
+# concurrent assertions into the units and drive them with random traffic.
+FORMAL_BUILD   := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 3600
+FORMAL_JOBS    ?= 4
+FORMAL_TOOLS   := sby yosys yosys-abc
+FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
+                  verdict.known verdict.bound verdict.bmc \
+                  cells.unique cells.starve cells.bmc \
+                  release.prove release.bmc \
+                  dispatch.lock dispatch.order dispatch.bmc \
+                  flowctx.bmc
+FORMAL_SIMS    := parse verdict cells release dispatch flowctx
+FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
+                  $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)
+
+.PHONY: formal formal-results
+
+formal:
+	@rm -rf $(FORMAL_BUILD)/results
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(FORMAL_JOBS) --output-sync=target \
+	  formal-results
+	@passed=0; failed=0; \
+	for item in $(FORMAL_PROOFS:%=proof/%) $(FORMAL_SIMS:%=sim/%); do \
+	  verdict=$$(cat $(FORMAL_BUILD)/results/$$item.result 2>/dev/null || echo "FAIL no result"); \
+	  printf '%-22s  %s\n' "$$item" "$$verdict" | tee -a $(FORMAL_BUILD)/results/summary.txt; \
+	  case "$$verdict" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+formal-results: $(FORMAL_RESULTS)
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+
+# The result holds PASS and the wall-clock seconds, or FAIL and the reason
+$(FORMAL_BUILD)/results/proof/%.result: FORCE
+	@mkdir -p $(dir $@)
+	@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	work=$(FORMAL_BUILD)/$${name}_$$task; \
+	for tool in $(FORMAL_TOOLS); do \
+	  if ! command -v $$tool > /dev/null; then echo "FAIL $$tool missing" > $@; exit 0; fi; \
+	done; \
+	if [ ! -f dv/formal/$$name/$$name.sby ]; then echo "FAIL dv/formal/$$name/$$name.sby missing" > $@; exit 0; fi; \
+	start=$$(date +%s); \
+	timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $$work dv/formal/$$name/$$name.sby $$task \
+	  > $$work.log 2>&1; code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	status=$$(awk 'NR == 1 {print $$1}' $$work/status 2>/dev/null); \
+	if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
+	  echo "FAIL undecided after $(FORMAL_TIMEOUT) s" > $@; \
+	elif [ $$code -eq 0 ] && [ "$$status" = PASS ]; then \
+	  echo "PASS $$seconds s" > $@; \
+	else \
+	  echo "FAIL $${status:-ERROR} (sby exit $$code) after $$seconds s, see $$work.log" > $@; \
+	fi
+
+# -----------------------------------------------------------------------------
+# Assertion checks in simulation
+# -----------------------------------------------------------------------------
+
+$(FORMAL_BUILD)/results/sim/%.result: FORCE
+	@mkdir -p $(dir $@) $(FORMAL_BUILD)/sim/$*
+	@log=$(FORMAL_BUILD)/sim/$*/run.log; \
+	if [ -z "$(strip $(call sim_run,x,y,z))" ]; then echo "FAIL simulator command undefined" > $@; exit 0; fi; \
+	if [ ! -f dv/formal/$*/sim.f ]; then echo "FAIL dv/formal/$*/sim.f missing" > $@; exit 0; fi; \
+	start=$$(date +%s); \
+	timeout --kill-after=10 $(FORMAL_TIMEOUT) \
+	  $(call sim_run,dv/formal/$*/sim.f,tb_$*_sva,+OUTDIR=$(FORMAL_BUILD)/sim/$*) > $$log 2>&1; \
+	code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq 124 ]; then echo "FAIL timed out after $(FORMAL_TIMEOUT) s" > $@; \
+	elif grep -q '^FAIL' $$log; then grep -m1 '^FAIL' $$log > $@; \
+	elif [ $$code -ne 0 ]; then echo "FAIL exit code $$code, see $$log" > $@; \
+	elif grep -qx '[[:space:]]*PASS[[:space:]]*' $$log; then echo "PASS $$seconds s" > $@; \
+	else echo "FAIL no PASS line, see $$log" > $@; fi
+
+FORCE:

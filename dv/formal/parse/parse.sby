@@ -1,0 +1,67 @@
+[tasks]
+order
+known
+bound
+bmc
+
+[options]
+order: mode prove
+known: mode prove
+bound: mode prove
+bmc: mode bmc
+bmc: depth 16
+
+[engines]
+order: abc pdr
+known: abc pdr
+bound: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang -D FORMAL \
+  fakeram7_2048x39.sv \
+  fakeram7_256x256.sv \
+  fakeram7_64x256.sv \
+  fakeram_256x128.sv \
+  fakeram_256x64.sv \
+  fakeram_512x8.sv \
+  fakeregfile_128x64.sv \
+  fakeregfile_32x46.sv \
+  fakeregfile_64x64.sv \
+  jm_pkg.sv \
+  jm_fifo.sv \
+  jm_ram_1r1w.sv \
+  jm_rr_arb.sv \
+  jm_crc32c.sv \
+  jm_parse_port.sv \
+  jm_parse.sv \
+  jm_parse_shadow.sv \
+  jm_parse_fv.sv \
+  --top jm_parse_fv
+prep -top jm_parse_fv
+flatten
+bmc: chformal -remove c:packet_leaves_within_bound
+cutpoint w:u_parse.g_port?*?.u_parser.parse
+order: chformal -remove c:*of_waiting_packet c:packet_leaves_within_bound
+known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
+bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order
+
+[files]
+rtl/common/macros/fakeram7_2048x39.sv
+rtl/common/macros/fakeram7_256x256.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/common/macros/fakeram_256x128.sv
+rtl/common/macros/fakeram_256x64.sv
+rtl/common/macros/fakeram_512x8.sv
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/jm_pkg.sv
+rtl/common/jm_fifo.sv
+rtl/common/jm_ram_1r1w.sv
+rtl/common/jm_rr_arb.sv
+rtl/parse/jm_crc32c.sv
+rtl/parse/jm_parse_port.sv
+rtl/parse/jm_parse.sv
+dv/formal/parse/jm_parse_shadow.sv
+dv/formal/parse/jm_parse_fv.sv

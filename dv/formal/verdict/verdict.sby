@@ -1,0 +1,60 @@
+[tasks]
+known
+bound
+bmc
+
+[options]
+known: mode prove
+bound: mode prove
+bmc: mode bmc
+bmc: depth 16
+
+[engines]
+known: abc pdr
+bound: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang -D FORMAL \
+  fakeram7_2048x39.sv \
+  fakeram7_256x256.sv \
+  fakeram7_64x256.sv \
+  fakeram_256x128.sv \
+  fakeram_256x64.sv \
+  fakeram_512x8.sv \
+  fakeregfile_128x64.sv \
+  fakeregfile_32x46.sv \
+  fakeregfile_64x64.sv \
+  jm_pkg.sv \
+  jm_fifo.sv \
+  jm_ram_1r1w.sv \
+  jm_rr_arb.sv \
+  jm_reg_slice.sv \
+  jm_verdict.sv \
+  jm_verdict_shadow.sv \
+  jm_verdict_fv.sv \
+  --top jm_verdict_fv
+prep -top jm_verdict_fv
+flatten
+bmc: chformal -remove c:packet_released_within_bound
+known: chformal -remove c:packet_released_within_bound
+bound: chformal -remove c:*_packet c:one_outcome_per_packet_per_cycle
+
+[files]
+rtl/common/macros/fakeram7_2048x39.sv
+rtl/common/macros/fakeram7_256x256.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/common/macros/fakeram_256x128.sv
+rtl/common/macros/fakeram_256x64.sv
+rtl/common/macros/fakeram_512x8.sv
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/macros/fakeregfile_32x46.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/jm_pkg.sv
+rtl/common/jm_fifo.sv
+rtl/common/jm_ram_1r1w.sv
+rtl/common/jm_rr_arb.sv
+rtl/common/jm_reg_slice.sv
+rtl/verdict/jm_verdict.sv
+dv/formal/verdict/jm_verdict_shadow.sv
+dv/formal/verdict/jm_verdict_fv.sv
