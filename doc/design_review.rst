@@ -14,12 +14,10 @@ fix now in the design and the test or run that covers it. The rules the fixes
 rely on are stated in the interface specification, and the section numbers in
 the table refer to it.
 
-Test names are the intended names. Top-level tests start with ``top_``, unit
-testbench cases are named after their testbench (``tb_flowctx``,
-``tb_engine``, ``tb_tcam``, ``tb_capdma``), and model and proof runs after
-their make target. None of the tests in the table has been written yet, so
-every row is planned. The message model of the flow cache exists, but its
-result is not recorded here.
+The last column names the test or run that covers each case, and its result
+on the design as it stands. Top-level tests are named ``top/<name>`` as in
+``make test``, unit tests by the unit they exercise. A failing test stays in
+the suite and is listed with its reason among the known issues.
 
 2 First review
 ==============
@@ -45,8 +43,8 @@ The table below holds the findings of the first review.
      - The bucket comes from a hash of the ordered key. The symmetric hash is
        kept for ring selection only. The remaining insert failures of one
        hash and two ways are stated (sections 4.4, 7.3, 12.3).
-     - ``top_bidir_conversations`` (no transient line while buckets have
-       room), ``top_insert_failure_curve``. Planned.
+     - ``top/bidir_conversations`` (fails on the window's read-request
+       handshake, see known issues), ``top/insert_curve`` (passes).
    * - R2
      - A lookup reads a set, a fill return or a retirement changes a line of
        it, and the lookup then writes its stale copy back. The line stays
@@ -56,9 +54,9 @@ The table below holds the findings of the first review.
      - Every writer of a set (lookup, fill resolution, retirement, flush,
        scanner) goes through one set-update pipeline per slice with
        forwarding between them. No other path writes set state.
-     - ``make model`` (set-update pipeline model), ``tb_flowctx`` case
-       ``set_collision_offsets`` (lookup against fill return, fill error and
-       retirement on one set at every cycle offset). Planned.
+     - ``make model`` (set-update pipeline model, passes), unit test of
+       ``jm_flowctx`` (lookups, fill returns, fill errors and
+       retirements on few sets, passes).
    * - R3
      - A packet joins the wait list of a locked line in the cycle the holder
        retires. The retirement sees an empty list and unlocks, and the packet
@@ -68,9 +66,9 @@ The table below holds the findings of the first review.
        through one per-line event pipeline with a same-line bypass. A
        retirement hands the lock to the head of the list, a same-cycle
        arrival included.
-     - ``make formal`` property ``no_wait_on_unlocked_line``,
-       ``top_retire_arrival_offsets`` (next packet of a flow at every cycle
-       offset around its predecessor's retirement). Planned.
+     - Unit test of ``jm_flowctx`` (next packet of a flow at offsets -4 to +4
+       around its predecessor's retirement, passes), ``make formal``
+       (dispatch lock and order, bounded to depth 16).
    * - R4
      - A packet that ends inside a called layer saves only its state and
        channel. The next packet starts in that layer with an empty stack,
@@ -79,9 +77,9 @@ The table below holds the findings of the first review.
      - Every packet starts at its class entry. A call to the flow channel
        resumes the saved channel, state and frames, and leaving the flow
        layer or ending inside it saves them (section 6.4).
-     - ``top_pattern2_called_layer`` (pattern split over two packets while
-       the scan runs in a called layer), ``tb_engine`` case
-       ``flow_channel_resume``. Planned.
+     - ``top/pattern2`` (pattern split across packets on two ports while the
+       context misses, passes), unit test of ``jm_engine`` (flow-
+       channel save and resume, passes).
    * - R5
      - Expiry depended on cache residency, scanner phase and two clocks (MAC
        timestamps against a counter that starts at zero). One capture gave
@@ -92,9 +90,9 @@ The table below holds the findings of the first review.
        applies whenever a packet takes a context. The scanner skips
        referenced lines and ages against the oldest packet not yet looked up.
        The block time has an atomic 64-bit write (sections 7.2, 7.7, 9.3).
-     - ``top_expiry_resident_evicted`` (gap across the timeout, with the line
-       resident and evicted, same result), ``top_aged_during_fill`` (flow
-       ages out while its next packet waits on a fill). Planned.
+     - ``top/aging`` (fails, the scanner leaves an expired record valid),
+       unit test of ``jm_flowctx`` (flows aged while their next packet
+       waits on a fill, passes).
    * - R6
      - The 12-cycle search loop held only inside 64 prefetched bytes. A seek
        computed from IPv4 and TCP options (payload up to byte 142) needed a
@@ -104,9 +102,9 @@ The table below holds the findings of the first review.
        at hand-off. A window there or in the prefetched beats closes the loop
        in 12 cycles. Other seeks read the packet buffer, and their latency is
        measured and stated (section 12.1).
-     - ``top_search_loop`` in ``make test`` over every search of the
-       reference programs, ``tb_engine`` case ``seek_regions``. A far seek
-       above 12 cycles goes into the known issues with its figure. Planned.
+     - Unit test of ``jm_engine`` (12 cycles in the first cell or prefetch,
+       23 cycles after a far seek), ``top/search_loop`` (passes),
+       ``top/far_seek`` (passes).
    * - R7
      - Admission checked ring room only. A keep-all program at 64-byte line
        rate backed up the per-port release, the packet ID pools ran dry in
@@ -116,16 +114,17 @@ The table below holds the findings of the first review.
        is dropped and counted as overload and its cells are freed, so verdicts
        never wait on the host bus. Admission and post-discard take two packets
        per cycle (section 8.4).
-     - ``top_keep_all_line_rate`` (4 x 100 Gb/s of 64-byte frames, no ingress
-       drop, overload drops counted, every delivered record intact). Planned.
+     - ``top/target_64b`` (no ingress drop, fails on the window's read-
+       request handshake), unit test of ``jm_capdma`` (overload drops
+       counted, passes).
    * - R8
      - Capture read one 256-bit beat per cycle (123 Gb/s), short of 200 Gb/s,
        and the host bandwidth figure left out the descriptors.
      - medium
      - Capture reads two beats per cycle over a 512-bit path, and descriptors
        go four to a beat (0.87 of the host bus at the target).
-     - ``top_capture_200g`` in ``make test``, reporting write-data
-       utilization. Planned.
+     - ``top/target_capture`` and the rate phase of the ``jm_capdma`` unit
+       test (both report the utilization, target missed).
    * - R9
      - Software disabled a ring and reconfigured it while a block and a
        descriptor were in flight. The late descriptor landed in the new ring
@@ -134,9 +133,9 @@ The table below holds the findings of the first review.
      - Disabling a ring drains it before it reports idle. Configuration
        writes to a ring that is enabled or not idle are rejected and flagged.
        Enabling restarts pointers and phase (sections 8.8, 9.5).
-     - ``tb_capdma`` case ``reconfigure_under_traffic``,
-       ``top_ring_reconfigure`` (host memory outside the new ring untouched).
-       Planned.
+     - ``top/ring_disable_reconfig`` (fails, records missing after re-
+       enable), unit test of ``jm_capdma`` (disable and reconfigure
+       under traffic, no write outside a ring, passes).
    * - R10
      - A reset in mid-frame left the MAC sending the frame's tail, which was
        taken as a new frame with a good FCS, parsed from payload bytes and
@@ -145,9 +144,9 @@ The table below holds the findings of the first review.
      - After reset, and whenever the block is enabled, each port discards
        beats up to and including the first ``tlast`` and counts a
        resynchronization drop (sections 3.1, 11.1).
-     - ``top_reset_mid_frame`` (each port), ``top_first_cycle_access``
-       (ingress frame and register access in the first cycle after reset).
-       Planned.
+     - ``top/reset_mid_frame`` (passes, includes the first-cycle frame and
+       register access), unit test of ``jm_pktbuf`` (resets in mid-
+       frame, passes).
 
 3 Second review
 ===============
@@ -175,8 +174,9 @@ adopted.
        empty and reports completion. Software must run it before the first
        enable and after any change of table base or size (sections 7.5 and
        11.4).
-     - ``tb_flowctx`` case ``clear_all_ones_memory`` (memory model starts
-       all ones), ``top_table_bringup``. Planned.
+     - Unit test of ``jm_flowctx`` (memory starts as garbage, then table
+       clear, passes), ``top/smoke`` (clears random memory, fails on
+       the ``no_flow`` counter).
    * - S2
      - A packet ends inside a layer B called from the flow layer A, with
        return state A7 on the stack. Saving B loses the return to A7, and
@@ -186,8 +186,8 @@ adopted.
      - The context saves up to three stack frames above the flow call and
        their depth, and a call to the flow channel pushes them back
        (sections 6.4, 7.1).
-     - ``tb_engine`` case ``flow_call_nested_end``,
-       ``top_pattern2_nested_call``. Planned.
+     - Unit test of ``jm_engine`` (packet ends inside a layer called from the
+       flow layer, passes), ``top/pattern2`` (passes).
    * - S3
      - A record spans blocks 0 and 1 of a ring, and the host answers block 1
        first. The descriptor was written on the response of the block that
@@ -196,8 +196,8 @@ adopted.
      - high
      - A descriptor is written only after the responses of every block write
        of the ring that carries its record or an earlier one (section 8.6).
-     - ``tb_capdma`` case ``block_response_reorder`` (host model answers out
-       of order). Planned.
+     - Unit test of ``jm_capdma`` (host answers out of order across IDs,
+       descriptor checked against acknowledged data, passes).
    * - S4
      - A cached, changed, unreferenced flow E expires and the scanner deletes
        it while a fill of its bucket is out for another flow. E's next packet
@@ -207,8 +207,9 @@ adopted.
      - No cached line of a bucket is removed for any reason while a fill of
        that bucket is outstanding, and a scanner delete counts as a write
        under the fill rule (section 7.4, rules M1 and M2).
-     - ``make model`` (message model with scanner and flush),
-       ``tb_flowctx`` case ``scanner_vs_shared_fill``. Planned.
+     - ``make model`` (message model with scanner and flush, passes), unit
+       test of ``jm_flowctx`` (scanner ageing of a cached line under
+       rule 2, passes).
    * - S5
      - A full set stalls a slice and fills port 0's queue for that slice.
        Port 0's parser then holds the next packet of flow F, bound for
@@ -218,8 +219,9 @@ adopted.
      - Each port and slice queue holds every packet ID of its port (512), so
        a parser never stalls and each slice sees its packets in arrival order
        under any stall (section 10).
-     - ``top_slice_stall_order``, ``make formal`` property
-       ``flow_dispatch_order``. Planned.
+     - Unit test of ``jm_parse`` (slice order under back-pressure, passes),
+       ``top/parse_probe`` (passes), ``make formal`` (order bounded to
+       depth 16).
    * - S6
      - An entry update cleared the valid bit while engines kept searching. A
        search meant for the entry hit a lower-priority catch-all, or missed,
@@ -228,5 +230,6 @@ adopted.
      - An entry write holds search issue in every engine, lets the searches
        in flight read their actions, writes the entry and releases the hold
        (section 5.6).
-     - ``tb_tcam`` case ``update_under_search``,
-       ``top_program_rewrite_ring_full``. Planned.
+     - Unit test of ``jm_tcam`` (updates under searches on four ports,
+       passes), ``top/ring_full_rewrite`` (fails on the window's read-
+       request handshake).
