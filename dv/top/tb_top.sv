@@ -155,7 +155,9 @@ module tb_top;
 
     name = "smoke";
     seed = 1;
-    ctrl_if.rst_n = 1'b0;
+    // Reset falls after time zero so that every register sees the edge
+    ctrl_if.rst_n = 1'b1;
+    #1 ctrl_if.rst_n = 1'b0;
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(seed);
