@@ -17,6 +17,7 @@ include tools/tools.mk
 include tools/synth.mk
 -include dv/murphi/model.mk
 -include dv/formal/formal.mk
+-include dv/mutants/mutants.mk
 
 .PHONY: all lint test test-results elab clean FORCE
 

@@ -1,0 +1,159 @@
+# =============================================================================
+# mutants.mk : run the mutant table against the unit tests
+# =============================================================================
+
+# Each row of the table is a deliberate test bug. It is applied to a copy of
+# rtl/ and dv/ under $(MUTANT_DIR)/<id>, never to the design, and the copy's
+# own unit test is built and run from there with the options of make test.
+
+ifndef MUTANT_SELF
+MUTANT_SELF := $(lastword $(MAKEFILE_LIST))
+
+.PHONY: mutants mutant-results
+
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_WAIVERS := dv/mutants/waivers.txt
+MUTANT_DIR     := $(abspath $(BUILD))/mutants
+MUTANT_JOBS    ?= 4
+MUTANT_TIMEOUT ?= 900
+MUTANT_WAIVER_LIMIT := 2
+
+MUTANT_ROWS    := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F'\t' '/^m[0-9]/ {print $$1 "/" $$8}' $(MUTANT_TABLE)))
+MUTANT_IDS     := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst /, ,$(row))))
+MUTANT_UNITS   := dv/unit/tests.txt
+MUTANT_LISTED  := $(if $(wildcard $(MUTANT_UNITS)),$(shell sed -e 's/#.*//' $(MUTANT_UNITS)))
+
+# A row of a listed unit waits for that unit's unmutated run
+$(foreach row,$(MUTANT_ROWS),$(eval \
+  $(MUTANT_DIR)/$(firstword $(subst /tb_, ,$(row)))/result: \
+  $(addprefix $(MUTANT_DIR)/base/,$(addsuffix /result,$(filter $(lastword $(subst /tb_, ,$(row))),$(MUTANT_LISTED))))))
+
+# $(call mutant_field,ID,COLUMN) prints one field of a row
+mutant_field = awk -F'\t' -v id=$(1) '$$1 == id {print $$$(2); exit}' $(MUTANT_TABLE)
+
+# =============================================================================
+# One copy, build and run
+# =============================================================================
+
+# $(call mutant_copy,DIR) starts DIR afresh with rtl/ and dv/
+define mutant_copy
+rm -rf $(1); mkdir -p $(1); cp -r rtl dv $(1)/
+endef
+
+# $(call mutant_run,DIR,UNIT) builds and runs tb_UNIT in DIR and writes
+# DIR/verdict: PASS, FAIL with the reason, build error or time-out.
+define mutant_run
+cd $(1); \
+if ! $(VERILATOR_TEST) -f dv/unit/$(2)/tb.f --top-module tb_$(2) -Mdir obj > build.log 2>&1; then \
+  echo "build error: see $(1)/build.log"; \
+else \
+  timeout --kill-after=10 $(MUTANT_TIMEOUT) obj/Vtb_$(2) $(VERILATOR_RUN) +OUTDIR=$(1) \
+    > run.log 2>&1; code=$$?; \
+  if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then echo "time-out: after $(MUTANT_TIMEOUT) s"; \
+  elif grep -q '^FAIL' run.log; then grep -m1 '^FAIL' run.log; \
+  elif [ $$code -ne 0 ]; then \
+    echo "FAIL: exit code $$code $$(grep -m1 -o '%Error.*' run.log | cut -c1-100)"; \
+  elif grep -qx '[[:space:]]*PASS[[:space:]]*' run.log; then echo PASS; \
+  else echo "FAIL: no PASS line"; fi; \
+fi > $(1)/verdict
+endef
+
+# =============================================================================
+# Unmutated runs
+# =============================================================================
+
+# A kill counts only when the same test passes on the unmutated copy
+$(MUTANT_DIR)/base/%/result:
+	@$(call mutant_copy,$(dir $@)tree); \
+	$(call mutant_run,$(dir $@)tree,$*); \
+	cp $(dir $@)tree/verdict $@; \
+	rm -rf $(dir $@)tree/obj
+
+# =============================================================================
+# Mutants
+# =============================================================================
+
+# Result lines: killed, survived, build error, time-out, gone, not run or
+# no baseline, each with its detail.
+$(MUTANT_DIR)/%/result: FORCE
+	@file=$$($(call mutant_field,$*,2)); line=$$($(call mutant_field,$*,3)); \
+	old=$$($(call mutant_field,$*,4)); new=$$($(call mutant_field,$*,5)); \
+	test=$$($(call mutant_field,$*,8)); unit=$${test#tb_}; \
+	mkdir -p $(dir $@); \
+	if ! echo " $(MUTANT_LISTED) " | grep -q " $$unit "; then \
+	  echo "not run: $$test is not in $(MUTANT_UNITS)" > $@; exit 0; fi; \
+	if [ "$$(sed -n "$${line}p" $$file 2>/dev/null)" != "$$old" ]; then \
+	  echo "gone: old text is not at $$file:$$line" > $@; exit 0; fi; \
+	base=$$(cat $(MUTANT_DIR)/base/$$unit/result); \
+	if [ "$$base" != PASS ]; then echo "no baseline: unmutated $$test gave $$base" > $@; exit 0; fi; \
+	tree=$(dir $@)tree; \
+	$(call mutant_copy,$$tree); \
+	NEW="$$new" LINE="$$line" \
+	  awk 'FNR == ENVIRON["LINE"] {print ENVIRON["NEW"]; next} {print}' $$file > $$tree/$$file; \
+	$(call mutant_run,$$tree,$$unit); \
+	verdict=$$(cat $$tree/verdict); \
+	case "$$verdict" in \
+	  PASS) echo "survived: $$test passes" ;; \
+	  FAIL*) echo "killed: $${verdict#FAIL: }" ;; \
+	  *) echo "$$verdict" ;; \
+	esac > $@; \
+	rm -rf $$tree/obj
+
+mutant-results: $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
+
+# =============================================================================
+# Summary
+# =============================================================================
+
+# Survivors pass only as a listed waiver (id, a colon and the reason) or with
+# a passing proof of equivalence in dv/mutants/<id>.eqy. Rows whose unit test
+# is not listed yet are reported and fail nothing.
+mutants:
+	@start=$$(date +%s); \
+	rm -rf $(MUTANT_DIR); mkdir -p $(MUTANT_DIR); \
+	status=0; \
+	if [ ! -f $(MUTANT_TABLE) ]; then echo "mutants: $(MUTANT_TABLE) missing"; exit 1; fi; \
+	bad=$$(awk -F'\t' '!/^#/ && !/^id\t/ && (NF != 8 || $$1 !~ /^m[0-9]+$$/)' $(MUTANT_TABLE)); \
+	if [ -n "$$bad" ]; then echo "mutants: unparsed table rows:"; echo "$$bad"; status=1; fi; \
+	if [ -z "$(MUTANT_IDS)" ]; then echo "mutants: no rows in $(MUTANT_TABLE)"; exit 1; fi; \
+	waivers=0; \
+	if [ -f $(MUTANT_WAIVERS) ]; then \
+	  waivers=$$(grep -cv '^[[:space:]]*\(#\|$$\)' $(MUTANT_WAIVERS)); \
+	  if grep -v '^[[:space:]]*\(#\|$$\)' $(MUTANT_WAIVERS) | grep -qv '^m[0-9]*:[[:space:]]*[^[:space:]]'; then \
+	    echo "mutants: a waiver without an id and a reason"; status=1; fi; \
+	fi; \
+	if [ $$waivers -gt $(MUTANT_WAIVER_LIMIT) ]; then \
+	  echo "mutants: $$waivers waivers, at most $(MUTANT_WAIVER_LIMIT) allowed"; status=1; fi; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f $(MUTANT_SELF) \
+	  -j$(MUTANT_JOBS) --output-sync=target mutant-results; \
+	killed=0; survived=0; equivalent=0; waived=0; gone=0; waiting=0; broken=0; \
+	for id in $(MUTANT_IDS); do \
+	  result=$$(cat $(MUTANT_DIR)/$$id/result 2>/dev/null || echo "no result"); \
+	  where=$$($(call mutant_field,$$id,2)):$$($(call mutant_field,$$id,3)); \
+	  test=$$($(call mutant_field,$$id,8)); note=""; \
+	  case "$$result" in \
+	    killed*) killed=$$((killed + 1)) ;; \
+	    gone*) gone=$$((gone + 1)) ;; \
+	    "not run"*) waiting=$$((waiting + 1)) ;; \
+	    survived*) \
+	      survived=$$((survived + 1)); \
+	      reason=$$(sed -n "s/^$$id:[[:space:]]*//p" $(MUTANT_WAIVERS) 2>/dev/null); \
+	      if [ -f dv/mutants/$$id.eqy ]; then \
+	        rm -rf $(MUTANT_DIR)/$$id/eqy; \
+	        if eqy -f dv/mutants/$$id.eqy -d $(MUTANT_DIR)/$$id/eqy \
+	             > $(MUTANT_DIR)/$$id/eqy.log 2>&1; then \
+	          equivalent=$$((equivalent + 1)); note=" (equivalent, $$id.eqy)"; \
+	        else note=" (equivalence not proved, see $(MUTANT_DIR)/$$id/eqy.log)"; status=1; fi; \
+	      elif [ -n "$$reason" ]; then waived=$$((waived + 1)); note=" (waived: $$reason)"; \
+	      else status=1; fi ;; \
+	    *) broken=$$((broken + 1)); status=1 ;; \
+	  esac; \
+	  printf '%-4s %-11s %-40s %s%s\n' $$id $$test $$where "$$result" "$$note"; \
+	done; \
+	echo "$$killed killed, $$survived survived ($$equivalent equivalent, $$waived waived)," \
+	     "$$broken build errors, time-outs or missing baselines, $$gone gone," \
+	     "$$waiting not run"; \
+	echo "mutants: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+endif
