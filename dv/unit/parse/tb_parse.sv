@@ -495,8 +495,12 @@ module tb_parse;
     end
   end
 
-  // Oldest: never later than a packet still waiting for its lookup
+  // Oldest: none before the first frame, and never later than a packet
+  // still waiting for its lookup
   always @(posedge clk) begin
+    if (rst_n && frames_sent == 0 && oldest_valid != '0) begin
+      fail($sformatf("oldest valid %b before any frame", oldest_valid));
+    end
     if (rst_n) begin
       for (int slice = 0; slice < NS; slice++) begin
         if (slice_expect[slice].size() != 0) begin
