@@ -141,6 +141,9 @@ run in `make test` and are reported there. The other known issues are:
   far-seek latency at the top is not measured.
 - The window changes a packet-buffer read request before it is taken, which
   the packet buffer's handshake assertion refuses under load.
+- Under Verilator the verdict unit's `released_in_sequence` assertion fires
+  on port 1 in most top-level tests, so those tests fail there while the
+  records reach the host in order in both simulators.
 - The cell-list table has 64 entries per packet ID where 38 are needed, and
   dispatch keeps a descriptor RAM per slice indexed by packet ID.
 - `jm_verdict` has no unit testbench. The formal checkers run only in their
