@@ -120,8 +120,10 @@ run in `make test` and are reported there. The other known issues are:
   2.5 M cells) was not synthesized in one piece.
 - Formal: no property is proved unbounded, so `make formal` fails. Properties
   1 (cells) and 5 (verdict bound) have no completed proof at any depth.
-- `make coverage` is not built, and the mutation run (`dv/mutants/`) is not
-  part of CI yet.
+- `make coverage` is not built. `make mutants` fails: of 30 deliberate test
+  bugs, 21 are killed, 7 survive (2 of them waived with reasons), 1 row's
+  line is gone and 1 has no unit test (`jm_verdict`). The mutation run is
+  not part of CI yet.
 - The `no_flow` and `fill_error_verdict` counters take one event per cycle,
   so simultaneous events are undercounted. Ring counters buffer up to seven
   pending events per field and lose counts beyond that.
