@@ -2184,7 +2184,7 @@ at consecutive words, in the order given.
      - Ring *r*: ``record``, ``ring_full``, ``overload``, ``disabled``
    * - 0x2300
      - ``flow_bus_error``, ``host_bus_error``, ``fill_error_verdict``,
-       ``no_flow``, ``config_rejected``
+       ``no_flow``, ``config_rejected``, ``ring_unknown``
 
 The counters not defined elsewhere count the events in the table below.
 
@@ -2213,6 +2213,9 @@ The counters not defined elsewhere count the events in the table below.
        is referenced or waiting for a fill
    * - ``no_flow``
      - A packet with ``flow_valid`` = 0 is handed to a thread
+   * - ``ring_unknown``
+     - A record names a ring number that the configuration does not have,
+       and is dropped
 
 10 Contention and ordering
 ==========================

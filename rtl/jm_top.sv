@@ -195,8 +195,8 @@ module jm_top
   logic                   error_valid;
   logic                   error_ready;
   verdict_msg_t           error;
-  logic                   stat_fill_error;
-  logic                   stat_no_flow;
+  stat_count_t            stat_fill_error;
+  stat_count_t            stat_no_flow;
 
   // Engines to program store, packet buffer, verdict and capture
   logic          [NE-1:0]              search_valid;
@@ -253,10 +253,11 @@ module jm_top
 
   assign irq_ring   = ring_irq_pending;
   assign misc_stats = '{
-          flow_bus_error: flow_bus_error,
-          host_bus_error: host_bus_error,
+          flow_bus_error: stat_count_t'(flow_bus_error),
+          host_bus_error: stat_count_t'(host_bus_error),
           fill_error_verdict: stat_fill_error,
-          no_flow: stat_no_flow
+          no_flow: stat_no_flow,
+          ring_unknown: '0
       };
 
   // ===========================================================================

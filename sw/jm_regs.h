@@ -187,5 +187,6 @@
 #define JM_MISC_FILL_ERROR_VERDICT   2u
 #define JM_MISC_NO_FLOW              3u
 #define JM_MISC_CONFIG_REJECTED      4u
+#define JM_MISC_RING_UNKNOWN         5u
 
 #endif /* JM_REGS_H */

@@ -92,7 +92,6 @@ module jm_capdma
   localparam int unsigned MISC_DEPTH = 2;
   localparam int unsigned CREDIT_W = $clog2(SB + 1);
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned STAT_W = 3;
   localparam int unsigned STAGE_AW = $clog2(SB * BEATS_PER_BLOCK);
   localparam int unsigned RING_IW = (NR > 1) ? $clog2(NR) : 1;
   localparam int unsigned NE_IW = (NE > 1) ? $clog2(NE) : 1;
@@ -958,43 +957,32 @@ module jm_capdma
   // Statistics
   // ===========================================================================
 
-  // Lanes of one cycle hit different rings, but a lost event or flow-end
-  // record can meet them on a counter, so events wait here and leave one per
-  // cycle.
-  logic [NR-1:0][3:0][STAT_W-1:0] stat_pending_q;
-
+  // Lanes of one cycle, lost event records and a lost flow-end record can
+  // meet on one ring, so each field carries the count of the cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_pending_q <= '0;
-      stats          <= '0;
+      stats <= '0;
     end else begin
       for (int unsigned index = 0; index < NR; index++) begin
-        logic [3:0][STAT_W-1:0] add;
+        ring_stats_t add;
         add = '0;
         for (int unsigned lane_index = 0; lane_index < LANES; lane_index++) begin
           if (dec_valid_q[lane_index] && (32'(dec_record_q[lane_index].ring) == index)) begin
-            add[3] = add[3] + STAT_W'(dec_admit_q[lane_index]);
-            add[2] = add[2] + STAT_W'(dec_full_q[lane_index]);
-            add[1] = add[1] + STAT_W'(dec_overload_q[lane_index]);
-            add[0] = add[0] + STAT_W'(dec_disabled_q[lane_index]);
+            add.record    = add.record + stat_count_t'(dec_admit_q[lane_index]);
+            add.ring_full = add.ring_full + stat_count_t'(dec_full_q[lane_index]);
+            add.overload  = add.overload + stat_count_t'(dec_overload_q[lane_index]);
+            add.disabled  = add.disabled + stat_count_t'(dec_disabled_q[lane_index]);
           end
         end
         for (int unsigned engine = 0; engine < NE; engine++) begin
           if (event_lost[engine] && (32'(event_ring_q) == index)) begin
-            add[1] = add[1] + 1'b1;
+            add.overload = add.overload + 1'b1;
           end
         end
         if (flow_end_lost && (32'(flow_end_ring_q) == index)) begin
-          add[1] = add[1] + 1'b1;
+          add.overload = add.overload + 1'b1;
         end
-        for (int unsigned field = 0; field < 4; field++) begin
-          logic [STAT_W+1:0] total;
-          total = (STAT_W + 2)'(stat_pending_q[index][field]) + (STAT_W + 2)'(add[field]);
-          stats[index][field] <= (total != '0);
-          total = (total != '0) ? total - 1'b1 : total;
-          stat_pending_q[index][field] <= (total > (STAT_W + 2)'({STAT_W{1'b1}}))
-              ? '1 : STAT_W'(total);
-        end
+        stats[index] <= add;
       end
     end
   end

@@ -697,19 +697,24 @@ package jm_pkg;
     logic stall;
   } slice_stats_t;
 
+  // Event counts of one cycle, for sources that can report several at once
+  localparam int unsigned STAT_COUNT_W = 3;
+  typedef logic [STAT_COUNT_W-1:0] stat_count_t;
+
   // Per ring
   typedef struct packed {
-    logic record;
-    logic ring_full;
-    logic overload;
-    logic disabled;
+    stat_count_t record;
+    stat_count_t ring_full;
+    stat_count_t overload;
+    stat_count_t disabled;
   } ring_stats_t;
 
   typedef struct packed {
-    logic flow_bus_error;
-    logic host_bus_error;
-    logic fill_error_verdict;
-    logic no_flow;
+    stat_count_t flow_bus_error;
+    stat_count_t host_bus_error;
+    stat_count_t fill_error_verdict;
+    stat_count_t no_flow;
+    stat_count_t ring_unknown;
   } misc_stats_t;
 
 endpackage

@@ -42,7 +42,7 @@ module jm_csr_counters
   localparam int unsigned UNIT_FIELDS = 8;
   localparam int unsigned RING_FIELDS = 4;
   localparam int unsigned MISC_FIELDS = 4;
-  localparam int unsigned MISC_COUNTERS = MISC_FIELDS + 1;
+  localparam int unsigned MISC_COUNTERS = MISC_FIELDS + 2;
 
   // Slots: ports, engines, slices, rings, then the block's own
   localparam int unsigned PORT_BASE = 0;
@@ -83,35 +83,57 @@ module jm_csr_counters
   // Events
   // ===========================================================================
 
-  logic [COUNTERS-1:0] events;
+  logic        [COUNTERS-1:0] events;
+  stat_count_t [COUNTERS-1:0] event_counts;
+  stat_count_t [ RING_FIELDS-1:0] ring_fields[NR];
+  stat_count_t [MISC_FIELDS-1:0]  misc_fields;
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < NR; unit++) begin
+      ring_fields[unit] = ring_stats[unit];
+    end
+    misc_fields = {
+      misc_stats.flow_bus_error,
+      misc_stats.host_bus_error,
+      misc_stats.fill_error_verdict,
+      misc_stats.no_flow
+    };
+  end
 
   // Within a unit the first field of its struct has the lowest address
   always_comb begin
-    events = '0;
+    event_counts = '0;
     for (int unsigned unit = 0; unit < NP; unit++) begin
       for (int unsigned field = 0; field < UNIT_FIELDS; field++) begin
-        events[PORT_BASE+UNIT_FIELDS*unit+field] = port_stats[unit][UNIT_FIELDS-1-field];
+        event_counts[PORT_BASE+UNIT_FIELDS*unit+field] =
+            stat_count_t'(port_stats[unit][UNIT_FIELDS-1-field]);
       end
     end
     for (int unsigned unit = 0; unit < NE; unit++) begin
       for (int unsigned field = 0; field < UNIT_FIELDS; field++) begin
-        events[ENGINE_BASE+UNIT_FIELDS*unit+field] = engine_stats[unit][UNIT_FIELDS-1-field];
+        event_counts[ENGINE_BASE+UNIT_FIELDS*unit+field] =
+            stat_count_t'(engine_stats[unit][UNIT_FIELDS-1-field]);
       end
     end
     for (int unsigned unit = 0; unit < NS; unit++) begin
       for (int unsigned field = 0; field < UNIT_FIELDS; field++) begin
-        events[SLICE_BASE+UNIT_FIELDS*unit+field] = slice_stats[unit][UNIT_FIELDS-1-field];
+        event_counts[SLICE_BASE+UNIT_FIELDS*unit+field] =
+            stat_count_t'(slice_stats[unit][UNIT_FIELDS-1-field]);
       end
     end
     for (int unsigned unit = 0; unit < NR; unit++) begin
       for (int unsigned field = 0; field < RING_FIELDS; field++) begin
-        events[RING_BASE+RING_FIELDS*unit+field] = ring_stats[unit][RING_FIELDS-1-field];
+        event_counts[RING_BASE+RING_FIELDS*unit+field] = ring_fields[unit][RING_FIELDS-1-field];
       end
     end
     for (int unsigned field = 0; field < MISC_FIELDS; field++) begin
-      events[MISC_BASE+field] = misc_stats[MISC_FIELDS-1-field];
+      event_counts[MISC_BASE+field] = misc_fields[MISC_FIELDS-1-field];
     end
-    events[MISC_BASE+MISC_FIELDS] = config_rejected;
+    event_counts[MISC_BASE+MISC_FIELDS]   = stat_count_t'(config_rejected);
+    event_counts[MISC_BASE+MISC_FIELDS+1] = misc_stats.ring_unknown;
+    for (int unsigned index = 0; index < COUNTERS; index++) begin
+      events[index] = |event_counts[index];
+    end
   end
 
   // ===========================================================================
@@ -129,7 +151,7 @@ module jm_csr_counters
     end else begin
       for (int unsigned index = 0; index < COUNTERS; index++) begin
         if (events[index]) begin
-          count_q[index] <= count_q[index] + 1'b1;
+          count_q[index] <= count_q[index] + CSR_DATA_W'(event_counts[index]);
         end
       end
     end
@@ -158,7 +180,7 @@ module jm_csr_counters
   else $error("%m: counter slot %0d past %0d", read_slot[SLOT_W-1:0], COUNTERS);
 
   events_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(events))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(event_counts))
   else $error("%m: counter event unknown");
 `endif
 

@@ -56,8 +56,8 @@ module jm_dispatch
     output verdict_t_ error,
 
     // Statistics
-    output logic stat_fill_error,
-    output logic stat_no_flow
+    output stat_count_t stat_fill_error,
+    output stat_count_t stat_no_flow
 );
 
   // ===========================================================================
@@ -293,11 +293,11 @@ module jm_dispatch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_fill_error <= 1'b0;
-      stat_no_flow    <= 1'b0;
+      stat_fill_error <= '0;
+      stat_no_flow    <= '0;
     end else begin
-      stat_fill_error <= error_valid && error_ready;
-      stat_no_flow    <= |(bypass_valid & bypass_ready);
+      stat_fill_error <= stat_count_t'(error_valid && error_ready);
+      stat_no_flow    <= stat_count_t'($countones(bypass_valid & bypass_ready));
     end
   end
 

@@ -706,10 +706,10 @@ module tb_capdma;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int ring = 0; ring < NR; ring++) begin
-        if (stats[ring].record) counted[ring][0]++;
-        if (stats[ring].ring_full) counted[ring][1]++;
-        if (stats[ring].overload) counted[ring][2]++;
-        if (stats[ring].disabled) counted[ring][3]++;
+        counted[ring][0] += stats[ring].record;
+        counted[ring][1] += stats[ring].ring_full;
+        counted[ring][2] += stats[ring].overload;
+        counted[ring][3] += stats[ring].disabled;
         if (ring_irq[ring] && !ring_irq_clear[ring]) irq_seen[ring]++;
       end
       if (!capture_ready[0]) capture_pauses++;

@@ -320,7 +320,7 @@ module tb_csr;
   int unsigned   engine_count    [NE] [8];
   int unsigned   slice_count     [NS] [8];
   int unsigned   ring_count      [NR] [4];
-  int unsigned   misc_count      [ 4];
+  int unsigned   misc_count      [ 5];
 
   // Program store: takes an update after a few cycles and reports it done later
   initial begin
@@ -359,8 +359,8 @@ module tb_csr;
       for (int unsigned unit = 0; unit < NP; unit++) port_stats[unit] = 8'($urandom);
       for (int unsigned unit = 0; unit < NE; unit++) engine_stats[unit] = 8'($urandom);
       for (int unsigned unit = 0; unit < NS; unit++) slice_stats[unit] = 8'($urandom);
-      for (int unsigned unit = 0; unit < NR; unit++) ring_stats[unit] = 4'($urandom);
-      misc_stats = 4'($urandom);
+      for (int unsigned unit = 0; unit < NR; unit++) ring_stats[unit] = ring_stats_t'($urandom);
+      misc_stats = misc_stats_t'($urandom);
     end else begin
       port_stats   = '0;
       engine_stats = '0;
@@ -383,8 +383,12 @@ module tb_csr;
       slice_count[unit][field] += slice_stats[unit][7-field];
       for (int unsigned unit = 0; unit < NR; unit++)
       for (int unsigned field = 0; field < 4; field++)
-      ring_count[unit][field] += ring_stats[unit][3-field];
-      for (int unsigned field = 0; field < 4; field++) misc_count[field] += misc_stats[3-field];
+      ring_count[unit][field] += ring_stats[unit][STAT_COUNT_W*(3-field)+:STAT_COUNT_W];
+      misc_count[0] += misc_stats.flow_bus_error;
+      misc_count[1] += misc_stats.host_bus_error;
+      misc_count[2] += misc_stats.fill_error_verdict;
+      misc_count[3] += misc_stats.no_flow;
+      misc_count[4] += misc_stats.ring_unknown;
     end
   end
 
@@ -476,7 +480,7 @@ module tb_csr;
         16'h1000 + addr_t'(64 * NR),
         16'h103C,
         16'h2180,
-        16'h2314,
+        16'h2318,
         16'h3000,
         16'hFFFC,
         16'h0005,
@@ -696,6 +700,7 @@ module tb_csr;
     for (int unsigned field = 0; field < 4; field++) begin
       read_expect(16'h2300 + addr_t'(4 * field), misc_count[field], OKAY, "block counter");
     end
+    read_expect(16'h2314, misc_count[4], OKAY, "unknown ring counter");
   endtask
 
   task automatic test_time();
