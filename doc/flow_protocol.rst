@@ -463,8 +463,20 @@ model checks.
 - The reference time of reclaim and scanner expiry (D9) is taken from a
   register one cycle old. An older reference can only spare a flow, never end
   one that a packet in flight would continue.
+- Pending lines of one bucket resolve in the arrival order of their first
+  packets, as the interface specification requires. Each pending line holds
+  a rank, the number of older pending lines of its bucket, and the line of
+  rank 0 resolves first. Model 1 resolves in line order, but a miss may take
+  any eligible line there, so every arrival order is among its states.
+- A scanner visit with its fill out is recorded with its set, beside the set
+  state, and is forwarded in the same way (D12), so visits of several sets
+  can be out at once. A visit that meets a fill of its bucket, or another
+  visit on its set, is issued again later, which is the guard of the visit
+  rule of model 1. It is never dropped.
 
-Directed cases T1, T2, T4, T6 and T10, the R3 offsets and scanner ageing of a
-cached line run in the unit test of ``jm_flowctx``. Cases T3, T5, T7, T8 and
+Directed cases T1, T2, T4, T6 and T10, the R3 offsets, scanner ageing of a
+cached line, the insertion order of two new flows of one bucket, and a
+scanner visit that meets a fill of its bucket after a jump of block time run
+in the unit test of ``jm_flowctx``. Cases T3, T5, T7, T8 and
 T9 are covered only by its random traffic, and T8 ordering is checked by the
 test's bus monitor rather than by a directed case.

@@ -1390,8 +1390,13 @@ bucket as a fill does, under rules M1 to M3, and then acts as follows:
   deleted the same way, invalidated and reported.
 
 The scanner never ends a flow that a packet in flight would have continued.
-A visit that cannot issue its read waits, so the sweep time of section 12.4
-is a minimum.
+Visits of buckets in different cache sets can be outstanding at the same
+time, up to one per set and limited by the slice's fill entries. A visit to a
+bucket whose fill is outstanding, or to a set that has a visit outstanding,
+waits and is issued again once that fill has resolved, so no bucket is
+skipped. A visit that cannot issue its read waits, so the sweep time of
+section 12.4 is a minimum. Each visit reads four beats, so with one read data
+channel a sweep takes at least 4 x buckets cycles whatever the interval.
 
 7.8 Flow-end records
 --------------------

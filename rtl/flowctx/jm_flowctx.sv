@@ -128,7 +128,6 @@ module jm_flowctx
   flow_end_record_t              [   NS-1:0]            end_record;
   logic                          [   NS-1:0]            scan_valid;
   logic                          [   NS-1:0]            scan_ready;
-  logic                          [   NS-1:0]            scan_done;
   logic                          [   NS-1:0]            flush_idle;
   slice_stats_t                  [   NS-1:0]            slice_stats;
   jm_flowctx_pkg::bucket_t                              scan_bucket;
@@ -181,7 +180,6 @@ module jm_flowctx
         .scan_valid         (scan_valid[slice]),
         .scan_ready         (scan_ready[slice]),
         .scan_bucket        (scan_bucket),
-        .scan_done          (scan_done[slice]),
         .flush_start        (flush_start),
         .flush_idle         (flush_idle[slice]),
         .stats              (slice_stats[slice])
@@ -283,43 +281,40 @@ module jm_flowctx
   // Aging scanner
   // ===========================================================================
 
-  // One bucket per scan_interval cycles, in bucket order, one visit at a time,
-  // while the block is enabled
+  // One bucket per scan_interval cycles, in bucket order, while the block is
+  // enabled. A slice takes a visit into its own register, so visits of
+  // several buckets can be out at once.
   logic [  SCAN_W-1:0] scan_next_q;
   logic [        31:0] scan_wait_q;
-  logic                scan_visit_q;
   logic                scan_request_q;
   logic [  SCAN_W-1:0] scan_buckets;
   logic [SLICE_IW-1:0] scan_slice;
   logic                scan_hold;
+  logic                scan_taken;
 
   assign scan_buckets = SCAN_W'(1) << (cfg.table_size_log2 - 5'd1);
   assign scan_bucket  = jm_flowctx_pkg::bucket_t'(scan_next_q);
   assign scan_slice   = (NS > 1) ? scan_next_q[SLICE_IW-1:0] : '0;
   assign scan_hold    = flush_busy_q || clear_busy;
+  assign scan_taken   = scan_request_q && (|(scan_valid & scan_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_next_q    <= '0;
       scan_wait_q    <= '0;
-      scan_visit_q   <= 1'b0;
       scan_request_q <= 1'b0;
     end else begin
-      if (!scan_request_q && !scan_visit_q && (scan_wait_q != '1)) begin
+      if (!scan_request_q && (scan_wait_q != '1)) begin
         scan_wait_q <= scan_wait_q + 1'b1;
       end
-      if (!scan_request_q && !scan_visit_q && !scan_hold && cfg.enable && (cfg.scan_interval != '0)
+      if (!scan_request_q && !scan_hold && cfg.enable && (cfg.scan_interval != '0)
           && (scan_wait_q >= cfg.scan_interval - 1'b1)) begin
         scan_request_q <= 1'b1;
         scan_wait_q    <= '0;
       end
-      if (scan_request_q && scan_ready[scan_slice]) begin
+      if (scan_taken) begin
         scan_request_q <= 1'b0;
-        scan_visit_q   <= 1'b1;
-      end
-      if (scan_visit_q && scan_done[scan_slice]) begin
-        scan_visit_q <= 1'b0;
-        scan_next_q  <= (scan_next_q + 1'b1 >= scan_buckets) ? '0 : scan_next_q + 1'b1;
+        scan_next_q    <= (scan_next_q + 1'b1 >= scan_buckets) ? '0 : scan_next_q + 1'b1;
       end
 
       // The sweep starts again from bucket 0 after a table clear
@@ -330,18 +325,23 @@ module jm_flowctx
   end
 
   always_comb begin
-    scan_valid = '0;
-    scan_valid[scan_slice] = scan_request_q;
+    for (int slice = 0; slice < NS; slice++) begin
+      scan_valid[slice] = scan_request_q && (scan_slice == SLICE_IW'(slice));
+    end
   end
 
   // ===========================================================================
   // Flow-end records
   // ===========================================================================
 
-  logic [      NS-1:0] end_grant;
-  logic                end_grant_valid;
-  logic [SLICE_IW-1:0] end_grant_index;
-  logic                end_slot_ready;
+  // The records are padded to the index width, so every index is in range
+  flow_end_record_t [(1 << SLICE_IW)-1:0] end_slot;
+  logic             [             NS-1:0] end_grant;
+  logic                                   end_grant_valid;
+  logic             [       SLICE_IW-1:0] end_grant_index;
+  logic                                   end_slot_ready;
+
+  assign end_slot = $bits(end_slot)'(end_record);
 
   jm_rr_arb #(
       .N(NS)
@@ -364,7 +364,7 @@ module jm_flowctx
       .rst_n    (rst_n),
       .in_valid (end_grant_valid),
       .in_ready (end_slot_ready),
-      .in_data  (end_record[end_grant_index]),
+      .in_data  (end_slot[end_grant_index]),
       .out_valid(flow_end_valid),
       .out_ready(flow_end_ready),
       .out_data (flow_end)

@@ -45,11 +45,10 @@ module jm_flowctx_data
     output logic             write_push,
     output record_write_t    write_entry,
 
-    // Pass and visit ends, line aging
+    // Pass ends and line aging
     output logic                 pass_done,
     output logic                 pass_final,
     output logic                 pass_resolved,
-    output logic                 scan_done,
     output logic                 age_request,
     output logic [SLOT_BITS-1:0] age_slot,
 
@@ -196,7 +195,6 @@ module jm_flowctx_data
   assign pass_done     = f_valid_q && (f_q.kind == OP_PASS);
   assign pass_final    = f_q.pass_final;
   assign pass_resolved = f_q.pass_resolved;
-  assign scan_done     = f_valid_q && f_q.scan_finished;
   assign age_request   = f_valid_q && f_q.age_check && f_age_over;
   assign age_slot      = f_q.slot;
 

@@ -67,6 +67,8 @@ module jm_flowctx_decide
     output logic lookup_commit,
     output logic lookup_fail,
     output logic release_seen,
+    output logic scan_taken,
+    output logic scan_retry,
     output logic flush_report,
     output logic flush_line_done,
 
@@ -100,9 +102,18 @@ module jm_flowctx_decide
     logic [1:0]                       fill_expired;
   } compare_t;
 
+  // Scanner visit with its fill out on a bucket of the set
+  typedef struct packed {
+    logic     active;
+    logic     closing;
+    bucket_t  bucket;
+    fill_id_t fill;
+  } visit_t;
+
   typedef struct packed {
     set_index_t       set;
     set_state_t       state;
+    visit_t           visit;
     logic [LINES-1:0] alloc;
     flow_key_t        key;
   } set_write_t;
@@ -206,11 +217,13 @@ module jm_flowctx_decide
     end
   end
 
-  // Set state RAM, read in stage B and written in stage C
+  // Set state RAMs, read in stage B and written in stage C
   set_state_t state_rdata;
   logic       state_write;
   set_index_t state_waddr;
   set_state_t state_wdata;
+  visit_t     visit_rdata;
+  visit_t     visit_wdata;
 
   jm_ram_1r1w #(
       .DEPTH(SETS),
@@ -225,21 +238,38 @@ module jm_flowctx_decide
       .rdata(state_rdata)
   );
 
+  jm_ram_1r1w #(
+      .DEPTH(SETS),
+      .WIDTH($bits(visit_t))
+  ) u_visit (
+      .clk  (clk),
+      .we   (state_write),
+      .waddr(state_waddr),
+      .wdata(visit_wdata),
+      .re   (b_valid_q),
+      .raddr(b_q.set),
+      .rdata(visit_rdata)
+  );
+
   // ===========================================================================
   // Stage C: forwarding
   // ===========================================================================
 
   set_state_t             cur;
   set_state_t             nxt;
+  visit_t                 cur_visit;
+  visit_t                 nxt_visit;
   logic       [LINES-1:0] tag_hit;
   logic       [LINES-1:0] line_hit;
   flow_key_t  [LINES-1:0] line_key;
 
   // State from the write one cycle back, tags from up to two
   always_comb begin
-    cur = state_rdata;
+    cur       = state_rdata;
+    cur_visit = visit_rdata;
     if (w1_valid_q && (w1_q.set == c_q.op.set)) begin
-      cur = w1_q.state;
+      cur       = w1_q.state;
+      cur_visit = w1_q.visit;
     end
     for (int way = 0; way < LINES; way++) begin
       tag_hit[way]  = c_q.tag_equal[way];
@@ -259,10 +289,6 @@ module jm_flowctx_decide
   // Stage C: candidates
   // ===========================================================================
 
-  logic                     scan_active_q;
-  logic                     scan_closing_q;
-  bucket_t                  scan_bucket_q;
-  fill_id_t                 scan_fill_q;
   way_index_t               victim_start_q;
   logic       [  LINES-1:0] line_fill_busy;
   logic       [  LINES-1:0] bucket_pending;
@@ -271,6 +297,7 @@ module jm_flowctx_decide
   logic       [LINE_BITS:0] clean_pick;
   logic       [LINE_BITS:0] dirty_pick;
   logic       [LINE_BITS:0] share_pick;
+  logic       [  LINES-1:0] pass_mask;
   way_index_t               pass_line;
   logic                     pass_found;
   logic                     pass_more;
@@ -290,8 +317,8 @@ module jm_flowctx_decide
       .op_bucket     (c_q.op.bucket),
       .op_fill       (c_q.op.fill),
       .victim_start  (victim_start_q),
-      .scan_active   (scan_active_q),
-      .scan_bucket   (scan_bucket_q),
+      .scan_active   (cur_visit.active),
+      .scan_bucket   (cur_visit.bucket),
       .head_record   (head_record),
       .fill_equal    (c_q.fill_equal),
       .fill_expired  (c_q.fill_expired),
@@ -301,6 +328,7 @@ module jm_flowctx_decide
       .clean_pick    (clean_pick),
       .dirty_pick    (dirty_pick),
       .share_pick    (share_pick),
+      .pass_mask     (pass_mask),
       .pass_line     (pass_line),
       .pass_found    (pass_found),
       .pass_more     (pass_more),
@@ -320,6 +348,7 @@ module jm_flowctx_decide
   logic       shared;
   logic       scan_way;
   logic       scan_blocks;
+  way_index_t join_rank;
   way_index_t holder;
   logic       holder_ages;
   logic       age_busy;
@@ -342,9 +371,17 @@ module jm_flowctx_decide
       victim_dirty = dirty_pick[LINE_BITS];
     end
     shared      = share_pick[LINE_BITS]
-                || (scan_active_q && !scan_closing_q && (scan_bucket_q == c_q.op.bucket));
-    scan_blocks = scan_active_q && scan_closing_q && (scan_bucket_q == c_q.op.bucket);
-    shared_fill = share_pick[LINE_BITS] ? cur[share_pick[LINE_BITS-1:0]].fill : scan_fill_q;
+                || (cur_visit.active && !cur_visit.closing && (cur_visit.bucket == c_q.op.bucket));
+    scan_blocks = cur_visit.active && cur_visit.closing && (cur_visit.bucket == c_q.op.bucket);
+    shared_fill = share_pick[LINE_BITS] ? cur[share_pick[LINE_BITS-1:0]].fill : cur_visit.fill;
+  end
+
+  // A new pending line ranks behind every pending line of its bucket
+  always_comb begin
+    join_rank = '0;
+    for (int way = 0; way < LINES; way++) begin
+      join_rank = join_rank + way_index_t'(bucket_pending[way]);
+    end
   end
 
   // Line aging. A way pass of a visit sends an unreferenced line that holds
@@ -354,7 +391,8 @@ module jm_flowctx_decide
   assign holder = way_holder[scan_way];
   assign holder_ages = way_held[scan_way] && (cur[holder].refs == '0) && !cur[holder].fresh
                      && (bucket_pending == '0);
-  assign age_busy = (scan_active_q && !scan_closing_q && (scan_bucket_q == cur[op_line].bucket));
+  assign age_busy = cur_visit.active && !cur_visit.closing
+                  && (cur_visit.bucket == cur[op_line].bucket);
   always_comb begin
     age_still = cur[op_line].valid && cur[op_line].aged && !cur[op_line].transient
               && !cur[op_line].fresh && (cur[op_line].refs == '0) && !age_busy;
@@ -369,12 +407,10 @@ module jm_flowctx_decide
   // Stage C: decision
   // ===========================================================================
 
-  logic scan_begin;
-  logic scan_close;
-  logic scan_end;
 
   always_comb begin
     nxt                = cur;
+    nxt_visit          = cur_visit;
     c_wdata            = '0;
     c_alloc            = '0;
     out_push           = 1'b0;
@@ -389,9 +425,8 @@ module jm_flowctx_decide
     release_seen       = 1'b0;
     flush_report       = 1'b0;
     flush_line_done    = 1'b0;
-    scan_begin         = 1'b0;
-    scan_close         = 1'b0;
-    scan_end           = 1'b0;
+    scan_taken         = 1'b0;
+    scan_retry         = 1'b0;
     stat_hit           = 1'b0;
     stat_miss          = 1'b0;
     stat_insert_fail   = 1'b0;
@@ -429,6 +464,7 @@ module jm_flowctx_decide
             nxt[victim].refs    = REF_W'(1);
             nxt[victim].bucket  = c_q.op.bucket;
             nxt[victim].fill    = shared ? shared_fill : fill_alloc_id;
+            nxt[victim].rank    = join_rank;
             c_alloc[victim]     = 1'b1;
             fill_alloc          = !shared;
             if (victim_dirty) begin
@@ -481,6 +517,11 @@ module jm_flowctx_decide
             c_late.pass_final = !pass_more && !c_q.op.scan_fill;
             c_late.slot = {c_q.op.set, pass_line};
             nxt[pass_line].pending = 1'b0;
+            for (int way = 0; way < LINES; way++) begin
+              if (pass_mask[way] && (way_index_t'(way) != pass_line) && (cur[way].rank != '0)) begin
+                nxt[way].rank = cur[way].rank - 1'b1;
+              end
+            end
             out_push = 1'b1;
             out_item.is_event = 1'b1;
             out_item.line_event.line = global_line(c_q.op.set, pass_line);
@@ -519,7 +560,9 @@ module jm_flowctx_decide
             end
           end else begin
             c_late.pass_final = (c_q.op.phase == PHASE_WAY1) || !c_q.op.scan_fill;
-            scan_close        = c_q.op.scan_fill;
+            if (c_q.op.scan_fill) begin
+              nxt_visit.closing = 1'b1;
+            end
             if ((c_q.op.phase != PHASE_LINES) && !head_error && !way_held[scan_way]
                 && head_record[scan_way].valid && c_q.fill_expired[scan_way]) begin
               write_alloc         = 1'b1;
@@ -539,8 +582,7 @@ module jm_flowctx_decide
             end
           end
           if (c_late.pass_final && c_q.op.scan_fill) begin
-            scan_end = 1'b1;
-            c_late.scan_finished = 1'b1;
+            nxt_visit = '0;
           end
         end
 
@@ -561,14 +603,18 @@ module jm_flowctx_decide
           end
         end
 
-        // Scanner visit: read the bucket unless a fill holds it
+        // Scanner visit: read the bucket, or try again while a fill holds it
         OP_SCAN: begin
-          if (shared) begin
-            c_late.scan_finished = 1'b1;
+          if (share_pick[LINE_BITS] || cur_visit.active) begin
+            scan_retry = 1'b1;
           end else begin
-            fill_alloc      = 1'b1;
-            fill_alloc_scan = 1'b1;
-            scan_begin      = 1'b1;
+            fill_alloc        = 1'b1;
+            fill_alloc_scan   = 1'b1;
+            scan_taken        = 1'b1;
+            nxt_visit.active  = 1'b1;
+            nxt_visit.closing = 1'b0;
+            nxt_visit.bucket  = c_q.op.bucket;
+            nxt_visit.fill    = fill_alloc_id;
           end
         end
 
@@ -608,10 +654,12 @@ module jm_flowctx_decide
       state_write = 1'b1;
       state_waddr = init_set;
       state_wdata = '0;
+      visit_wdata = '0;
     end else begin
       state_write = c_valid_q;
       state_waddr = c_q.op.set;
       state_wdata = nxt;
+      visit_wdata = nxt_visit;
     end
   end
 
@@ -619,22 +667,10 @@ module jm_flowctx_decide
     if (!rst_n) begin
       w1_valid_q     <= 1'b0;
       w2_valid_q     <= 1'b0;
-      scan_active_q  <= 1'b0;
-      scan_closing_q <= 1'b0;
       victim_start_q <= '0;
     end else begin
       w1_valid_q <= c_valid_q;
       w2_valid_q <= w1_valid_q;
-      if (scan_begin) begin
-        scan_active_q <= 1'b1;
-      end else if (scan_end) begin
-        scan_active_q <= 1'b0;
-      end
-      if (scan_end) begin
-        scan_closing_q <= 1'b0;
-      end else if (scan_close) begin
-        scan_closing_q <= 1'b1;
-      end
       if (stat_miss) begin
         victim_start_q <= victim_start_q + 1'b1;
       end
@@ -644,15 +680,12 @@ module jm_flowctx_decide
   always_ff @(posedge clk) begin
     w1_q.set   <= c_q.op.set;
     w1_q.state <= nxt;
+    w1_q.visit <= nxt_visit;
     w1_q.alloc <= c_alloc;
     w1_q.key   <= c_q.op.lookup.key;
     w2_q.set   <= w1_q.set;
     w2_q.alloc <= w1_q.alloc;
     w2_q.key   <= w1_q.key;
-    if (scan_begin) begin
-      scan_bucket_q <= c_q.op.bucket;
-      scan_fill_q   <= fill_alloc_id;
-    end
   end
 
   // ===========================================================================

@@ -86,6 +86,8 @@ module jm_flowctx_issue
     input logic lookup_commit,
     input logic lookup_fail,
     input logic release_seen,
+    input logic scan_taken,
+    input logic scan_retry,
     input logic flush_report,
     input logic flush_line_done,
 
@@ -288,6 +290,44 @@ module jm_flowctx_issue
   end
 
   // ===========================================================================
+  // Scanner visit
+  // ===========================================================================
+
+  // A visit is held here until its fill is allocated. One that finds a fill
+  // of its bucket outstanding, or another visit on its set, is issued again,
+  // so that a busy bucket is revisited and never skipped.
+  logic    visit_valid_q;
+  logic    visit_issued_q;
+  bucket_t visit_bucket_q;
+  logic    visit_issue;
+
+  assign scan_ready = scan_valid && !visit_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_valid_q  <= 1'b0;
+      visit_issued_q <= 1'b0;
+    end else begin
+      if (scan_ready) begin
+        visit_valid_q <= 1'b1;
+      end else if (scan_taken) begin
+        visit_valid_q <= 1'b0;
+      end
+      if (visit_issue) begin
+        visit_issued_q <= 1'b1;
+      end else if (scan_taken || scan_retry) begin
+        visit_issued_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_ready) begin
+      visit_bucket_q <= scan_bucket & bucket_mask;
+    end
+  end
+
+  // ===========================================================================
   // Flush walk
   // ===========================================================================
 
@@ -430,7 +470,7 @@ module jm_flowctx_issue
   assign want_read = context_req_valid && end_room;
   assign want_lookup = (lookup_count_q != lookup_issued_q) && !wait_release_q && !flushing
                      && out_room && fill_room && write_room;
-  assign want_scan = scan_valid && !flushing && fill_room && write_room;
+  assign want_scan = visit_valid_q && !visit_issued_q && !flushing && fill_room && write_room;
   assign want_flush = (flush_state_q == FLUSH_SWEEP) && write_room;
 
   always_comb begin
@@ -458,7 +498,7 @@ module jm_flowctx_issue
   assign context_write_ready = a_valid && (a_kind == OP_WRITE);
   assign context_req_ready   = a_valid && (a_kind == OP_READ);
   assign lookup_issue        = a_valid && (a_kind == OP_LOOKUP);
-  assign scan_ready          = a_valid && (a_kind == OP_SCAN);
+  assign visit_issue         = a_valid && (a_kind == OP_SCAN);
   assign flush_issue         = a_valid && (a_kind == OP_FLUSH);
 
   always_comb begin
@@ -492,8 +532,8 @@ module jm_flowctx_issue
         a_op.line = age_slot_q[LINE_BITS-1:0];
       end
       OP_SCAN: begin
-        a_op.bucket = scan_bucket & bucket_mask;
-        a_op.set    = bucket_set(scan_bucket);
+        a_op.bucket = visit_bucket_q;
+        a_op.set    = bucket_set(visit_bucket_q);
       end
       default: begin
         a_op.set  = flush_slot_q[LINE_BITS+:SET_BITS];
@@ -510,6 +550,11 @@ module jm_flowctx_issue
   one_age_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) age_request |-> !age_valid_q)
   else $error("%m: second line aging request while one waits");
+
+  visit_outcome_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (scan_taken || scan_retry) |-> visit_valid_q && visit_issued_q && !visit_issue)
+  else $error("%m: scanner visit outcome without a visit in the pipeline");
 
   lookup_buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -81,6 +81,7 @@ module jm_flowctx_mem
   // ===========================================================================
 
   localparam int unsigned SLICE_IW = (NS > 1) ? $clog2(NS) : 1;
+  localparam int unsigned SLICE_SLOTS = 1 << SLICE_IW;
   localparam int unsigned GATHER_BEAT_W = $clog2(FILL_BEATS);
   localparam logic [2:0] SIZE_64_BYTES = 3'd6;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -95,6 +96,21 @@ module jm_flowctx_mem
       return '0;
     end
   endfunction
+
+  // ===========================================================================
+  // Slice ports padded to the index width
+  // ===========================================================================
+
+  // Entries past the last slice read as zero, so every index is in range
+  logic          [SLICE_SLOTS-1:0][FID_W-1:0] read_id_slot;
+  bucket_t       [SLICE_SLOTS-1:0]            read_bucket_slot;
+  logic          [SLICE_SLOTS-1:0]            fill_ready_slot;
+  record_write_t [SLICE_SLOTS-1:0]            write_slot;
+
+  assign read_id_slot     = $bits(read_id_slot)'(read_id);
+  assign read_bucket_slot = $bits(read_bucket_slot)'(read_bucket);
+  assign fill_ready_slot  = $bits(fill_ready_slot)'(fill_ready);
+  assign write_slot       = $bits(write_slot)'(write);
 
   // ===========================================================================
   // Read requests
@@ -123,7 +139,7 @@ module jm_flowctx_mem
   // Read IDs: {slice, fill entry}
   always_comb begin
     read_tag            = '0;
-    read_tag[FID_W-1:0] = read_id[read_grant_index];
+    read_tag[FID_W-1:0] = read_id_slot[read_grant_index];
     if (NS > 1) begin
       read_tag[FID_W+:SLICE_IW] = read_grant_index;
     end
@@ -144,7 +160,7 @@ module jm_flowctx_mem
     if (ar_load && read_grant_valid) begin
       m_mem_arid <= read_tag;
       m_mem_araddr <= cfg.table_base
-                      + AXI_ADDR_W'({read_bucket[read_grant_index], {BUCKET_BYTES_LOG2{1'b0}}});
+                      + AXI_ADDR_W'({read_bucket_slot[read_grant_index], {BUCKET_BYTES_LOG2{1'b0}}});
     end
   end
 
@@ -169,7 +185,7 @@ module jm_flowctx_mem
   logic                                     beat_taken;
 
   assign gather_slice = id_slice(gather_id_q, FID_W);
-  assign gather_taken = gather_full_q && fill_ready[gather_slice];
+  assign gather_taken = gather_full_q && fill_ready_slot[gather_slice];
   assign m_mem_rready = !gather_full_q || gather_taken;
   assign beat_taken   = m_mem_rvalid && m_mem_rready;
 
@@ -282,7 +298,7 @@ module jm_flowctx_mem
 
   always_comb begin
     write_tag            = '0;
-    write_tag[WID_W-1:0] = WID_W'(write[write_grant_index].id);
+    write_tag[WID_W-1:0] = WID_W'(write_slot[write_grant_index].id);
     if (NS > 1) begin
       write_tag[WID_W+:SLICE_IW] = write_grant_index;
     end
@@ -338,9 +354,9 @@ module jm_flowctx_mem
         job_record_q <= '0;
       end else begin
         m_mem_awid   <= write_tag;
-        m_mem_awaddr <= write[write_grant_index].addr;
+        m_mem_awaddr <= write_slot[write_grant_index].addr;
         m_mem_awlen  <= 8'(RECORD_BEATS - 1);
-        job_record_q <= write[write_grant_index].record;
+        job_record_q <= write_slot[write_grant_index].record;
       end
     end
   end

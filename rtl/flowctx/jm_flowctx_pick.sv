@@ -34,6 +34,7 @@ module jm_flowctx_pick
     output logic [LINE_BITS:0] share_pick,
 
     // Pass candidates
+    output logic [    LINES-1:0]                pass_mask,
     output logic [LINE_BITS-1:0]                pass_line,
     output logic                                pass_found,
     output logic                                pass_more,
@@ -107,7 +108,7 @@ module jm_flowctx_pick
   // Pass candidates
   // ===========================================================================
 
-  logic [  LINES-1:0] pass_mask;
+  logic [  LINES-1:0] pass_first;
   logic [LINE_BITS:0] pass_pick;
   logic [        1:0] way_claimed;
 
@@ -115,8 +116,9 @@ module jm_flowctx_pick
     for (int way = 0; way < LINES; way++) begin
       pass_mask[way] = cur[way].pending && (cur[way].fill == op_fill)
                      && (cur[way].bucket == op_bucket);
+      pass_first[way] = pass_mask[way] && (cur[way].rank == '0);
     end
-    pass_pick  = first_from(pass_mask, '0);
+    pass_pick  = first_from((pass_first != '0) ? pass_first : pass_mask, '0);
     pass_found = pass_pick[LINE_BITS];
     pass_line  = pass_pick[LINE_BITS-1:0];
     pass_more  = |(pass_mask & ~(LINES'(1) << pass_line));

@@ -71,7 +71,6 @@ module jm_flowctx_slice
     input  logic    scan_valid,
     output logic    scan_ready,
     input  bucket_t scan_bucket,
-    output logic    scan_done,
     input  logic    flush_start,
     output logic    flush_idle,
 
@@ -106,7 +105,8 @@ module jm_flowctx_slice
   typedef logic [FID_W-1:0] fill_id_t;
   typedef logic [WID_W-1:0] write_id_t;
 
-  // The aged bit marks a line sent to a last-seen check by a scanner pass
+  // The aged bit marks a line sent to a last-seen check by a scanner pass.
+  // The rank of a pending line counts the older pending lines of its bucket.
   typedef struct packed {
     logic             valid;
     logic             pending;
@@ -118,6 +118,7 @@ module jm_flowctx_slice
     bucket_t          bucket;
     logic             way;
     fill_id_t         fill;
+    way_index_t       rank;
   } line_state_t;
 
   typedef struct packed {
@@ -153,7 +154,6 @@ module jm_flowctx_slice
     logic [AXI_ADDR_W-1:0] write_addr;
     logic                  pass_final;
     logic                  pass_resolved;
-    logic                  scan_finished;
     logic                  age_check;
   } late_t;
 
@@ -341,6 +341,8 @@ module jm_flowctx_slice
   logic                       lookup_commit;
   logic                       lookup_fail;
   logic                       release_seen;
+  logic                       scan_taken;
+  logic                       scan_retry;
   logic                       flush_report;
   logic                       flush_line_done;
   logic                       pass_done;
@@ -401,6 +403,8 @@ module jm_flowctx_slice
       .lookup_commit      (lookup_commit),
       .lookup_fail        (lookup_fail),
       .release_seen       (release_seen),
+      .scan_taken         (scan_taken),
+      .scan_retry         (scan_retry),
       .flush_report       (flush_report),
       .flush_line_done    (flush_line_done),
       .pass_done          (pass_done),
@@ -461,6 +465,8 @@ module jm_flowctx_slice
       .lookup_commit     (lookup_commit),
       .lookup_fail       (lookup_fail),
       .release_seen      (release_seen),
+      .scan_taken        (scan_taken),
+      .scan_retry        (scan_retry),
       .flush_report      (flush_report),
       .flush_line_done   (flush_line_done),
       .c_late            (c_late),
@@ -505,7 +511,6 @@ module jm_flowctx_slice
       .pass_done         (pass_done),
       .pass_final        (pass_final),
       .pass_resolved     (pass_resolved),
-      .scan_done         (scan_done),
       .age_request       (age_request),
       .age_slot          (age_slot),
       .stat_flow_end     (stat_flow_end),

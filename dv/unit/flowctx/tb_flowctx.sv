@@ -57,7 +57,7 @@ module tb_flowctx;
   // Flows: hot flows share few sets, cold flows come back after their timeout
   localparam int unsigned FLOWS = 40;
   localparam int unsigned COLD_FLOWS = 8;
-  localparam int unsigned DIRECTED_FLOWS = 24;
+  localparam int unsigned DIRECTED_FLOWS = 40;
   // The line-rate load at full size runs over many more flows, because the
   // packets of one flow run one at a time
 `ifdef TB_FULL
@@ -310,6 +310,8 @@ module tb_flowctx;
   int unsigned                  max_latency = 60;
   int unsigned                  write_latency_min = 0;
   logic                         hold_reads = 1'b0;
+  logic                         hold_one_armed = 1'b0;
+  logic        [          63:0] hold_one_address;
   logic                         fail_read_armed = 1'b0;
   logic        [          63:0] fail_read_address;
   int unsigned                  reads_failed = 0;
@@ -414,9 +416,9 @@ module tb_flowctx;
       if (!burst_active) begin
         pick = reads_waiting.size();
         for (int index = 0; index < reads_waiting.size(); index++) begin
-          if (reads_waiting[index].due <= cycle && (pick == reads_waiting.size() || $urandom_range(
-                  1
-              ) == 1)) begin
+          if (reads_waiting[index].due <= cycle
+              && !(hold_one_armed && reads_waiting[index].address == hold_one_address)
+              && (pick == reads_waiting.size() || $urandom_range(1) == 1)) begin
             pick = index;
           end
         end
@@ -686,6 +688,7 @@ module tb_flowctx;
     int unsigned     in_flight;
     longint unsigned last_serial;
     logic            seq_seen;
+    flow_index_t     flow_index;
   } flow_t;
 
   flow_t flows[ALL_FLOWS];
@@ -926,6 +929,7 @@ module tb_flowctx;
     if (work.flow.transient) begin
       transients++;
     end
+    flows[flow].flow_index = work.flow.flow_index;
     if (work.flow.flow_index[FLOW_INDEX_W-1:1]
         != (flows[flow].hash[TABLE_LOG2-2:0] & ((1 << (TABLE_LOG2 - 1)) - 1))) begin
       fail("flow index is not in the flow's bucket");
@@ -1232,6 +1236,14 @@ module tb_flowctx;
     repeat (count) @(posedge clk);
   endtask
 
+  // Block time moves by the given amount in one cycle
+  task automatic jump_time(int unsigned amount);
+    @(negedge clk);
+    time_step = amount;
+    @(negedge clk);
+    time_step = TIME_STEP;
+  endtask
+
   task automatic wait_idle();
     while (free_ids.size() != NP * IDS) begin
       @(posedge clk);
@@ -1302,9 +1314,14 @@ module tb_flowctx;
   // Hits of every directed case; a case with no hit fails the test
   int unsigned case_hits[string];
 `ifdef TB_FULL
-  string required_cases[] = '{"T1", "T2", "T6 retire", "T6 fill", "T10", "line aging", "line rate"};
+  string required_cases[] = '{
+      "T1", "T2", "T6 retire", "T6 fill", "T10", "line aging", "insert order", "scanner jump",
+      "line rate"
+  };
 `else
-  string required_cases[] = '{"T1", "T2", "T6 retire", "T6 fill", "T10", "line aging"};
+  string required_cases[] = '{
+      "T1", "T2", "T6 retire", "T6 fill", "T10", "line aging", "insert order", "scanner jump"
+  };
 `endif
 
   function automatic void hit(string name);
@@ -1601,6 +1618,96 @@ module tb_flowctx;
     end
   endtask
 
+  // Two new flows of one empty bucket share a fill and take its ways in
+  // arrival order, whichever lines the victim rotation gave them. A miss in
+  // another set moves the rotation on by one between rounds.
+  task automatic case_insert_order(int unsigned first_number);
+    int          older;
+    int          younger;
+    int          filler;
+    int unsigned bucket;
+    for (int round = 0; round < 4; round++) begin
+      bucket  = bucket_in(230 + round, 1, 0);
+      older   = directed_flow(first_number + 3 * round, bucket);
+      younger = directed_flow(first_number + 3 * round + 1, bucket);
+      filler  = directed_flow(first_number + 3 * round + 2, bucket_in(240 + round, 0, 0));
+      new_packet(filler);
+      wait_idle();
+      hold_one_address = bucket_address(bucket);
+      hold_one_armed   = 1'b1;
+      new_packet(older);
+      wait_cycles(4);
+      new_packet(younger);
+      wait_cycles(60);
+      hold_one_armed = 1'b0;
+      wait_idle();
+      if (flows[older].flow_index != flow_index_t'({bucket, 1'b0})
+          || flows[younger].flow_index != flow_index_t'({bucket, 1'b1})) begin
+        fail($sformatf("insert order: round %0d, older flow in way %0d, younger in way %0d", round,
+                       flows[older].flow_index[0], flows[younger].flow_index[0]));
+      end else begin
+        hit("insert order");
+      end
+    end
+  endtask
+
+  // A jump of block time expires a record in memory and a cached line at
+  // once. A new flow's fill of the record's bucket is held while the scanner
+  // passes it, so that visit must wait for the fill and come back. The
+  // scanner stops before it needs the slice of the held visit again.
+  task automatic case_scanner_jump(int unsigned first_number);
+    int          stored;
+    int          cached;
+    int          newcomer;
+    int unsigned start;
+    int unsigned stored_bucket;
+    int unsigned cached_bucket;
+    int unsigned waited;
+    start         = int'(u_flowctx.scan_next_q);
+    cached_bucket = (start + 5) % BUCKETS;
+    stored_bucket = (start + 8) % BUCKETS;
+    stored        = directed_flow(first_number, stored_bucket);
+    cached        = directed_flow(first_number + 1, cached_bucket);
+    newcomer      = directed_flow(first_number + 2, stored_bucket);
+    preload(stored, 0, block_time, 32'd50);
+    preload(cached, 1, block_time, 32'd60);
+    new_packet(cached);
+    wait_idle();
+    jump_time(3 * TIMEOUT);
+    hold_one_address = bucket_address(stored_bucket);
+    hold_one_armed   = 1'b1;
+    new_packet(newcomer);
+    wait_cycles(20);
+    cfg.scan_interval = 32'd1;
+    waited            = 0;
+    while (((int'(u_flowctx.scan_next_q) - start + BUCKETS) % BUCKETS) < 10 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    cfg.scan_interval = '0;
+    wait_cycles(100);
+    if (scanner_ends[stored] != 0) begin
+      fail("scanner jump: the record was ended while its bucket had a fill out");
+    end
+    hold_one_armed = 1'b0;
+    wait_idle();
+    waited = 0;
+    while ((scanner_ends[stored] == 0 || scanner_ends[cached] == 0) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(200);
+    if (scanner_ends[stored] != 1 || flow_in_memory(stored)) begin
+      fail("scanner jump: the record of the busy bucket was not ended and deleted");
+    end else if (scanner_ends[cached] != 1 || flow_in_memory(cached)) begin
+      fail("scanner jump: the cached line was not ended and deleted");
+    end else if (flows[newcomer].flow_index != flow_index_t'({stored_bucket, 1'b1})) begin
+      fail("scanner jump: the new flow did not take the empty way");
+    end else begin
+      hit("scanner jump");
+    end
+  endtask
+
   // R3 and T4: the next packet of a flow at every cycle offset around the
   // retirement of the one before. The offset is taken at the slice ports,
   // from the context write of the first to the lookup of the second.
@@ -1769,6 +1876,8 @@ module tb_flowctx;
     case_set_full(1'b1, 10, 1);
     case_offsets();
     case_scanner();
+    case_insert_order(24);
+    case_scanner_jump(36);
     $display("directed cases: %0d hand-offs", handoffs);
 
     // random_traffic: many flows on few sets, read and write errors
