@@ -473,10 +473,24 @@ model checks.
   can be out at once. A visit that meets a fill of its bucket, or another
   visit on its set, is issued again later, which is the guard of the visit
   rule of model 1. It is never dropped.
+- A context read at hand-off is not a set-update operation, and model 2
+  holds no context reads, so the model is unchanged. The read uses a read
+  port of the data RAM of its own, which stage D of the set pipeline takes
+  first, and it waits while a retirement or fill write to its line is
+  presented or in the pipeline. Bucket, way, transient and new-context
+  flags are kept in the data word, so the read needs no set state. A
+  context that has expired at hand-off gets its flow-end record from one
+  set-update operation, which reads the key and the expired context before
+  the packet can retire, because retirements wait while such an operation
+  is queued.
 
-Directed cases T1, T2, T4, T6 and T10, the R3 offsets, scanner ageing of a
-cached line, the insertion order of two new flows of one bucket, and a
-scanner visit that meets a fill of its bucket after a jump of block time run
-in the unit test of ``jm_flowctx``. Cases T3, T5, T7, T8 and
-T9 are covered only by its random traffic, and T8 ordering is checked by the
-test's bus monitor rather than by a directed case.
+Every case of section 9 runs as a directed case in the unit test of
+``jm_flowctx``, besides its random traffic. So do the R3 offsets, scanner
+ageing of a cached line, the insertion order of two new flows of one bucket,
+and a scanner visit that meets a fill of its bucket after a jump of block
+time. For T3 and T5 the test sweeps the lead of the other operation and
+measures the offset at the slice ports, and it fails unless every offset
+from -4 to 4 cycles was reached. T3 ends with a cache flush, which completes
+only if no line was left pending or referenced, and a comparison of memory
+with the test's model. T9 places the flow just ahead of the scanner for its
+run with the scanner at an interval of one cycle.

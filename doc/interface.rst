@@ -2464,3 +2464,16 @@ with the terms below.
 
 With *B* = 0 a program can loop for ever and no bound holds. At the proof size
 the same formula applies with the figures of that configuration.
+
+12.6 Flow packet rate of a cache slice
+--------------------------------------
+
+A slice starts one set-update operation per cycle. A packet with a flow
+context takes two of them, its lookup and its retirement. Its context read at
+hand-off uses a read port of the data RAM of its own. A slice therefore
+carries at most 0.5 flow packets per cycle, and the four slices of the full
+configuration at most 2 lookups per cycle, against the 1.24 lookups per cycle
+of 64-byte frames at line rate. The target is at least 0.45 flow packets per
+cycle per slice when every lookup hits. ``make test`` (unit/flowctx) measures
+0.500 flow packets per cycle in each slice of its configuration, under a load
+in which every line holds a flow that always has packets waiting.

@@ -16,13 +16,10 @@ module jm_flowctx_data
     input logic clk,
     input logic rst_n,
 
-    input logic         [      TIMEOUT_W-1:0] default_timeout,
-    input class_start_t [CFG.num_classes-1:0] class_start,
-
     // From stage C
     input logic       c_valid,
     input late_t      c_late,
-    input line_data_t c_wdata,
+    input slot_data_t c_wdata,
 
     // Returned bucket, for records of ways ended by a fill
     input flow_record_t [1:0] head_record,
@@ -35,9 +32,13 @@ module jm_flowctx_data
     output logic     f_valid,
     output op_kind_e f_kind,
 
-    // Context responses
-    output logic          context_resp_valid,
-    output context_resp_t context_resp,
+    // Data RAM read port of the context reads
+    output logic                       context_read_free,
+    input  logic                       context_read_valid,
+    input  logic       [SLOT_BITS-1:0] context_read_slot,
+    output slot_data_t                 context_read_data,
+    output logic                       d_write,
+    output logic       [SLOT_BITS-1:0] d_slot,
 
     // Flow-end records and writes
     output logic             end_push,
@@ -53,8 +54,7 @@ module jm_flowctx_data
     output logic [SLOT_BITS-1:0] age_slot,
 
     // Statistics
-    output logic stat_flow_end,
-    output logic stat_expired
+    output logic stat_flow_end
 );
 
   // ===========================================================================
@@ -62,7 +62,7 @@ module jm_flowctx_data
   // ===========================================================================
 
   late_t      d_q;
-  line_data_t d_wdata_q;
+  slot_data_t d_wdata_q;
   late_t      e_q;
   // Stage F keeps the fields of earlier stages it does not read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -71,7 +71,7 @@ module jm_flowctx_data
   logic       d_valid_q;
   logic       e_valid_q;
   logic       f_valid_q;
-  line_data_t data_rdata;
+  slot_data_t data_rdata;
   line_data_t f_data_q;
   time_t      f_age_q;
 
@@ -92,8 +92,8 @@ module jm_flowctx_data
     d_wdata_q <= c_wdata;
     e_q       <= d_q;
     f_q       <= e_q;
-    f_data_q  <= data_rdata;
-    f_age_q   <= e_q.arrival - data_rdata.last_seen;
+    f_data_q  <= data_rdata.data;
+    f_age_q   <= e_q.arrival - data_rdata.data.last_seen;
   end
 
   assign d_valid = d_valid_q;
@@ -107,45 +107,37 @@ module jm_flowctx_data
   // Context data RAM
   // ===========================================================================
 
-  jm_ram_sp #(
+  // Stage D reads first, and context reads take the read port when it is free
+  logic d_read;
+
+  assign d_read            = d_valid_q && d_q.data_read;
+  assign d_write           = d_valid_q && d_q.data_write;
+  assign d_slot            = d_q.slot;
+  assign context_read_free = !d_read;
+  assign context_read_data = data_rdata;
+
+  jm_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(LINE_DATA_W)
+      .WIDTH($bits(slot_data_t))
   ) u_data (
       .clk  (clk),
-      .req  (d_valid_q && (d_q.data_read || d_q.data_write)),
-      .we   (d_q.data_write),
-      .addr (d_q.slot),
+      .we   (d_write),
+      .waddr(d_q.slot),
       .wdata(d_wdata_q),
+      .re   (d_read || context_read_valid),
+      .raddr(d_read ? d_q.slot : context_read_slot),
       .rdata(data_rdata)
   );
 
   // ===========================================================================
-  // Stage F: responses
+  // Stage F: line age
   // ===========================================================================
 
   logic         f_age_over;
-  logic         f_expired;
-  logic         f_new_flow;
-  flow_ctx_t    new_ctx;
   flow_record_t f_record;
   line_data_t   f_fill_data;
 
   assign f_age_over = f_age_q > {{(TIME_W - TIMEOUT_W) {1'b0}}, f_data_q.ctx.timeout};
-  assign f_expired  = !f_q.fresh && f_age_over;
-  assign f_new_flow = f_q.fresh || f_expired;
-
-  always_comb begin
-    new_ctx         = '0;
-    new_ctx.state   = class_start[f_q.class_index].new_flow.state;
-    new_ctx.channel = class_start[f_q.class_index].new_flow.channel;
-    new_ctx.timeout = default_timeout;
-  end
-
-  assign context_resp_valid = f_valid_q && (f_q.kind == OP_READ);
-  assign context_resp.ctx = f_new_flow ? new_ctx : f_data_q.ctx;
-  assign context_resp.flow_index = {f_q.bucket, f_q.way};
-  assign context_resp.new_flow = f_new_flow;
-  assign context_resp.transient = f_q.transient;
 
   // ===========================================================================
   // Stage F: flow-end records
@@ -159,10 +151,7 @@ module jm_flowctx_data
   always_comb begin
     end_push   = 1'b0;
     end_record = '0;
-    if (f_valid_q && (f_q.kind == OP_READ) && f_expired) begin
-      end_push   = 1'b1;
-      end_record = make_flow_end(f_q.key, f_q.bucket, f_q.way, f_data_q, FLOW_END_HANDOFF);
-    end else if (f_valid_q && (f_q.end_source == END_FROM_LINE)) begin
+    if (f_valid_q && (f_q.end_source == END_FROM_LINE)) begin
       end_push   = 1'b1;
       end_record = make_flow_end(f_q.key, f_q.bucket, f_q.way, f_data_q, f_q.end_reason);
     end else if (f_valid_q && (f_q.end_source == END_FROM_FILL)) begin
@@ -205,10 +194,8 @@ module jm_flowctx_data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_flow_end <= 1'b0;
-      stat_expired  <= 1'b0;
     end else begin
       stat_flow_end <= end_push;
-      stat_expired  <= context_resp_valid && f_expired;
     end
   end
 
@@ -217,6 +204,10 @@ module jm_flowctx_data
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  ram_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid_q |-> !(d_q.data_read && d_q.data_write))
+  else $error("%m: stage D reads and writes the data RAM at once");
+
   // A line context read for aging always has a last-seen time
   age_check_not_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) f_valid_q && f_q.age_check |-> !f_q.fresh)

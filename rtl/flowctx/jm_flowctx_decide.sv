@@ -1,5 +1,5 @@
 // =============================================================================
-// jm_flowctx_decide.sv : key compares and set update of one slice
+// jm_flowctx_decide.sv : set update decisions of one slice
 // =============================================================================
 
 module jm_flowctx_decide
@@ -12,6 +12,7 @@ module jm_flowctx_decide
     parameter  type         late_t       = logic,
     parameter  type         out_item_t   = logic,
     parameter  type         line_state_t = logic,
+    parameter  type         visit_t      = logic,
     localparam int unsigned FILLS        = CFG.fill_entries / CFG.num_slices,
     localparam int unsigned FID_W        = (FILLS > 1) ? $clog2(FILLS) : 1,
     localparam int unsigned WRITES       = CFG.writeback_entries,
@@ -43,12 +44,14 @@ module jm_flowctx_decide
     input flow_record_t [      1:0] head_record,
 
     // Ops in stages B and C
-    output logic                    b_valid,
-    output op_kind_e                b_kind,
-    output logic     [SET_BITS-1:0] b_set,
-    output logic                    c_valid,
-    output op_kind_e                c_kind,
-    output logic     [SET_BITS-1:0] c_set,
+    output logic                     b_valid,
+    output op_kind_e                 b_kind,
+    output logic     [ SET_BITS-1:0] b_set,
+    output logic     [LINE_BITS-1:0] b_line,
+    output logic                     c_valid,
+    output op_kind_e                 c_kind,
+    output logic     [ SET_BITS-1:0] c_set,
+    output logic     [LINE_BITS-1:0] c_line,
 
     // Fill entries and write tracker
     output logic                fill_alloc,
@@ -74,7 +77,7 @@ module jm_flowctx_decide
 
     // Toward the data stages
     output late_t      c_late,
-    output line_data_t c_wdata,
+    output slot_data_t c_wdata,
 
     // Statistics
     output logic stat_hit,
@@ -92,38 +95,6 @@ module jm_flowctx_decide
   typedef logic [FID_W-1:0] fill_id_t;
   typedef line_state_t [LINES-1:0] set_state_t;
 
-  typedef struct packed {
-    op_t                              op;
-    logic [LINES-1:0][FLOW_KEY_W-1:0] tags;
-    logic [LINES-1:0]                 tag_equal;
-    logic [LINES-1:0][1:0]            fill_equal;
-    logic                             equal_newer;
-    logic                             equal_older;
-    logic [1:0]                       fill_expired;
-  } compare_t;
-
-  // Scanner visit with its fill out on a bucket of the set
-  typedef struct packed {
-    logic     active;
-    logic     closing;
-    bucket_t  bucket;
-    fill_id_t fill;
-  } visit_t;
-
-  typedef struct packed {
-    set_index_t       set;
-    set_state_t       state;
-    visit_t           visit;
-    logic [LINES-1:0] alloc;
-    flow_key_t        key;
-  } set_write_t;
-
-  typedef struct packed {
-    set_index_t       set;
-    logic [LINES-1:0] alloc;
-    flow_key_t        key;
-  } tag_write_t;
-
   /* verilator lint_off UNUSEDSIGNAL */  // takes whole fields, uses this slice's bits
   function automatic line_t global_line(set_index_t set, way_index_t way);
     line_t line;
@@ -136,154 +107,57 @@ module jm_flowctx_decide
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
-  // Stage registers
+  // Stages A to C: tag and set state RAMs
   // ===========================================================================
 
-  op_t      b_q;
-  compare_t c_q;
-  compare_t b_next;
-  logic     b_valid_q;
-  logic     c_valid_q;
+  op_t                         c_op;
+  logic                        c_valid_q;
+  set_state_t                  cur;
+  set_state_t                  nxt;
+  visit_t                      cur_visit;
+  visit_t                      nxt_visit;
+  logic       [LINES-1:0]      line_hit;
+  flow_key_t  [LINES-1:0]      line_key;
+  logic       [LINES-1:0][1:0] fill_equal;
+  logic       [      1:0]      fill_expired;
+  logic       [LINES-1:0]      c_alloc;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      c_valid_q <= 1'b0;
-    end else begin
-      b_valid_q <= a_valid && !(lookup_fail && (a_op.kind == OP_LOOKUP));
-      c_valid_q <= b_valid_q && !(lookup_fail && (b_q.kind == OP_LOOKUP));
-    end
-  end
+  jm_flowctx_sets #(
+      .CFG         (CFG),
+      .op_t        (op_t),
+      .line_state_t(line_state_t),
+      .visit_t     (visit_t)
+  ) u_sets (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reference_time(reference_time),
+      .init_busy     (init_busy),
+      .init_set      (init_set),
+      .a_valid       (a_valid),
+      .a_op          (a_op),
+      .lookup_fail   (lookup_fail),
+      .head_record   (head_record),
+      .b_valid       (b_valid),
+      .b_kind        (b_kind),
+      .b_set         (b_set),
+      .b_line        (b_line),
+      .c_valid       (c_valid_q),
+      .c_op          (c_op),
+      .cur           (cur),
+      .cur_visit     (cur_visit),
+      .line_hit      (line_hit),
+      .line_key      (line_key),
+      .fill_equal    (fill_equal),
+      .fill_expired  (fill_expired),
+      .nxt           (nxt),
+      .nxt_visit     (nxt_visit),
+      .tag_write     (c_alloc)
+  );
 
-  always_ff @(posedge clk) begin
-    b_q <= a_op;
-    c_q <= b_next;
-  end
-
-  assign b_valid = b_valid_q;
-  assign b_kind  = b_q.kind;
-  assign b_set   = b_q.set;
   assign c_valid = c_valid_q;
-  assign c_kind  = c_q.op.kind;
-  assign c_set   = c_q.op.set;
-
-  // ===========================================================================
-  // Tag RAMs, one per line of a set, read in stage A
-  // ===========================================================================
-
-  logic [LINES-1:0][FLOW_KEY_W-1:0] tag_rdata;
-  logic [LINES-1:0]                 c_alloc;
-
-  for (genvar way = 0; way < LINES; way++) begin : g_tag
-    jm_ram_1r1w #(
-        .DEPTH(SETS),
-        .WIDTH(FLOW_KEY_W)
-    ) u_tag (
-        .clk  (clk),
-        .we   (c_alloc[way]),
-        .waddr(c_q.op.set),
-        .wdata(c_q.op.lookup.key),
-        .re   (a_valid),
-        .raddr(a_op.set),
-        .rdata(tag_rdata[way])
-    );
-  end
-
-  // ===========================================================================
-  // Stage B: key compares
-  // ===========================================================================
-
-  set_write_t w1_q;
-  tag_write_t w2_q;
-  logic       w1_valid_q;
-  logic       w2_valid_q;
-  flow_key_t  compare_key;
-
-  assign compare_key = (b_q.kind == OP_LOOKUP) ? b_q.lookup.key : head_record[0].key;
-
-  always_comb begin
-    b_next.op   = b_q;
-    b_next.tags = tag_rdata;
-    for (int way = 0; way < LINES; way++) begin
-      b_next.tag_equal[way]     = (tag_rdata[way] == compare_key);
-      b_next.fill_equal[way][0] = (tag_rdata[way] == head_record[0].key);
-      b_next.fill_equal[way][1] = (tag_rdata[way] == head_record[1].key);
-    end
-    b_next.equal_newer = (b_q.lookup.key == c_q.op.lookup.key);
-    b_next.equal_older = (b_q.lookup.key == w1_q.key);
-    for (int way = 0; way < 2; way++) begin
-      b_next.fill_expired[way] =
-          has_expired(reference_time, head_record[way].last_seen, head_record[way].ctx.timeout);
-    end
-  end
-
-  // Set state RAMs, read in stage B and written in stage C
-  set_state_t state_rdata;
-  logic       state_write;
-  set_index_t state_waddr;
-  set_state_t state_wdata;
-  visit_t     visit_rdata;
-  visit_t     visit_wdata;
-
-  jm_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH($bits(set_state_t))
-  ) u_state (
-      .clk  (clk),
-      .we   (state_write),
-      .waddr(state_waddr),
-      .wdata(state_wdata),
-      .re   (b_valid_q),
-      .raddr(b_q.set),
-      .rdata(state_rdata)
-  );
-
-  jm_ram_1r1w #(
-      .DEPTH(SETS),
-      .WIDTH($bits(visit_t))
-  ) u_visit (
-      .clk  (clk),
-      .we   (state_write),
-      .waddr(state_waddr),
-      .wdata(visit_wdata),
-      .re   (b_valid_q),
-      .raddr(b_q.set),
-      .rdata(visit_rdata)
-  );
-
-  // ===========================================================================
-  // Stage C: forwarding
-  // ===========================================================================
-
-  set_state_t             cur;
-  set_state_t             nxt;
-  visit_t                 cur_visit;
-  visit_t                 nxt_visit;
-  logic       [LINES-1:0] tag_hit;
-  logic       [LINES-1:0] line_hit;
-  flow_key_t  [LINES-1:0] line_key;
-
-  // State from the write one cycle back, tags from up to two
-  always_comb begin
-    cur       = state_rdata;
-    cur_visit = visit_rdata;
-    if (w1_valid_q && (w1_q.set == c_q.op.set)) begin
-      cur       = w1_q.state;
-      cur_visit = w1_q.visit;
-    end
-    for (int way = 0; way < LINES; way++) begin
-      tag_hit[way]  = c_q.tag_equal[way];
-      line_key[way] = c_q.tags[way];
-      if (w1_valid_q && (w1_q.set == c_q.op.set) && w1_q.alloc[way]) begin
-        tag_hit[way]  = c_q.equal_newer;
-        line_key[way] = w1_q.key;
-      end else if (w2_valid_q && (w2_q.set == c_q.op.set) && w2_q.alloc[way]) begin
-        tag_hit[way]  = c_q.equal_older;
-        line_key[way] = w2_q.key;
-      end
-      line_hit[way] = tag_hit[way] && (cur[way].valid || cur[way].pending);
-    end
-  end
+  assign c_kind  = c_op.kind;
+  assign c_set   = c_op.set;
+  assign c_line  = c_op.line;
 
   // ===========================================================================
   // Stage C: candidates
@@ -312,16 +186,20 @@ module jm_flowctx_decide
       .set_state_t(set_state_t),
       .fill_id_t  (fill_id_t)
   ) u_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check_lookup  (c_valid_q && (c_op.kind == OP_LOOKUP)),
+      .check_pass    (c_valid_q && (c_op.kind == OP_PASS)),
       .cur           (cur),
       .line_hit      (line_hit),
-      .op_bucket     (c_q.op.bucket),
-      .op_fill       (c_q.op.fill),
+      .op_bucket     (c_op.bucket),
+      .op_fill       (c_op.fill),
       .victim_start  (victim_start_q),
       .scan_active   (cur_visit.active),
       .scan_bucket   (cur_visit.bucket),
       .head_record   (head_record),
-      .fill_equal    (c_q.fill_equal),
-      .fill_expired  (c_q.fill_expired),
+      .fill_equal    (fill_equal),
+      .fill_expired  (fill_expired),
       .line_fill_busy(line_fill_busy),
       .hit_pick      (hit_pick),
       .free_pick     (free_pick),
@@ -354,7 +232,7 @@ module jm_flowctx_decide
   logic       age_busy;
   logic       age_still;
 
-  assign op_line = c_q.op.line;
+  assign op_line = c_op.line;
 
   // Once a scanner visit has resolved its pending lines it deletes expired
   // ways, so a miss on that bucket no longer shares it and is replayed until
@@ -371,8 +249,8 @@ module jm_flowctx_decide
       victim_dirty = dirty_pick[LINE_BITS];
     end
     shared      = share_pick[LINE_BITS]
-                || (cur_visit.active && !cur_visit.closing && (cur_visit.bucket == c_q.op.bucket));
-    scan_blocks = cur_visit.active && cur_visit.closing && (cur_visit.bucket == c_q.op.bucket);
+                || (cur_visit.active && !cur_visit.closing && (cur_visit.bucket == c_op.bucket));
+    scan_blocks = cur_visit.active && cur_visit.closing && (cur_visit.bucket == c_op.bucket);
     shared_fill = share_pick[LINE_BITS] ? cur[share_pick[LINE_BITS-1:0]].fill : cur_visit.fill;
   end
 
@@ -387,7 +265,7 @@ module jm_flowctx_decide
   // Line aging. A way pass of a visit sends an unreferenced line that holds
   // the way to a last-seen check in stage F. The age op that follows re-tests
   // the line here, and the aged bit shows that no packet took it meanwhile.
-  assign scan_way = (c_q.op.phase == PHASE_WAY1);
+  assign scan_way = (c_op.phase == PHASE_WAY1);
   assign holder = way_holder[scan_way];
   assign holder_ages = way_held[scan_way] && (cur[holder].refs == '0) && !cur[holder].fresh
                      && (bucket_pending == '0);
@@ -416,10 +294,10 @@ module jm_flowctx_decide
     out_push           = 1'b0;
     out_item           = '0;
     fill_alloc         = 1'b0;
-    fill_alloc_bucket  = c_q.op.bucket;
+    fill_alloc_bucket  = c_op.bucket;
     fill_alloc_scan    = 1'b0;
     write_alloc        = 1'b0;
-    write_alloc_bucket = c_q.op.bucket;
+    write_alloc_bucket = c_op.bucket;
     lookup_commit      = 1'b0;
     lookup_fail        = 1'b0;
     release_seen       = 1'b0;
@@ -433,28 +311,26 @@ module jm_flowctx_decide
     stat_fill_error    = 1'b0;
 
     c_late             = '0;
-    c_late.kind        = c_q.op.kind;
-    c_late.slot        = {c_q.op.set, op_line};
+    c_late.kind        = c_op.kind;
+    c_late.slot        = {c_op.set, op_line};
     c_late.key         = line_key[op_line];
     c_late.bucket      = cur[op_line].bucket;
     c_late.way         = cur[op_line].way;
     c_late.fresh       = cur[op_line].fresh;
     c_late.transient   = cur[op_line].transient;
-    c_late.arrival     = c_q.op.read.arrival_time;
-    c_late.class_index = c_q.op.read.class_index;
     c_late.write_id    = write_alloc_id;
 
     if (c_valid_q) begin
-      case (c_q.op.kind)
+      case (c_op.kind)
 
         // Lookup: hit, or a victim made pending with a new or shared fill
         OP_LOOKUP: begin
-          out_item.result.packet = c_q.op.lookup.packet;
+          out_item.result.packet = c_op.lookup.packet;
           if (hit_pick[LINE_BITS]) begin
             nxt[hit_pick[LINE_BITS-1:0]].refs = cur[hit_pick[LINE_BITS-1:0]].refs + 1'b1;
             nxt[hit_pick[LINE_BITS-1:0]].aged = 1'b0;
             out_push = 1'b1;
-            out_item.result.line = global_line(c_q.op.set, hit_pick[LINE_BITS-1:0]);
+            out_item.result.line = global_line(c_op.set, hit_pick[LINE_BITS-1:0]);
             out_item.result.line_valid = cur[hit_pick[LINE_BITS-1:0]].valid;
             lookup_commit = 1'b1;
             stat_hit = 1'b1;
@@ -462,7 +338,7 @@ module jm_flowctx_decide
             nxt[victim]         = '0;
             nxt[victim].pending = 1'b1;
             nxt[victim].refs    = REF_W'(1);
-            nxt[victim].bucket  = c_q.op.bucket;
+            nxt[victim].bucket  = c_op.bucket;
             nxt[victim].fill    = shared ? shared_fill : fill_alloc_id;
             nxt[victim].rank    = join_rank;
             c_alloc[victim]     = 1'b1;
@@ -471,13 +347,13 @@ module jm_flowctx_decide
               write_alloc = 1'b1;
               write_alloc_bucket = cur[victim].bucket;
               c_late.data_read = 1'b1;
-              c_late.slot = {c_q.op.set, victim};
+              c_late.slot = {c_op.set, victim};
               c_late.key = line_key[victim];
               c_late.write_source = WRITE_LINE;
               c_late.write_addr = record_address(table_base, cur[victim].bucket, cur[victim].way);
             end
             out_push = 1'b1;
-            out_item.result.line = global_line(c_q.op.set, victim);
+            out_item.result.line = global_line(c_op.set, victim);
             out_item.result.line_valid = 1'b0;
             lookup_commit = 1'b1;
             stat_miss = 1'b1;
@@ -486,20 +362,25 @@ module jm_flowctx_decide
           end
         end
 
-        // Context read at hand-off
-        OP_READ: begin
-          c_late.data_read = 1'b1;
+        // Flow-end record of a context that expired at hand-off
+        OP_END: begin
+          c_late.data_read  = 1'b1;
+          c_late.end_source = END_FROM_LINE;
+          c_late.end_reason = FLOW_END_HANDOFF;
         end
 
         // Context write at retirement
         OP_WRITE: begin
           release_seen = 1'b1;
           nxt[op_line].refs = cur[op_line].refs - 1'b1;
-          if (!c_q.op.write.release_only) begin
+          if (!c_op.write.release_only) begin
             nxt[op_line].fresh = 1'b0;
             nxt[op_line].dirty = !cur[op_line].transient;
             c_late.data_write = 1'b1;
-            c_wdata = '{last_seen: c_q.op.write.last_seen, ctx: c_q.op.write.ctx};
+            c_wdata.transient = cur[op_line].transient;
+            c_wdata.bucket = cur[op_line].bucket;
+            c_wdata.way = cur[op_line].way;
+            c_wdata.data = '{last_seen: c_op.write.last_seen, ctx: c_op.write.ctx};
           end
           if (cur[op_line].transient && (cur[op_line].refs == REF_W'(1))) begin
             nxt[op_line].valid     = 1'b0;
@@ -514,8 +395,8 @@ module jm_flowctx_decide
           release_seen = 1'b1;
           c_late.pass_resolved = pass_found;
           if (pass_found) begin
-            c_late.pass_final = !pass_more && !c_q.op.scan_fill;
-            c_late.slot = {c_q.op.set, pass_line};
+            c_late.pass_final = !pass_more && !c_op.scan_fill;
+            c_late.slot = {c_op.set, pass_line};
             nxt[pass_line].pending = 1'b0;
             for (int way = 0; way < LINES; way++) begin
               if (pass_mask[way] && (way_index_t'(way) != pass_line) && (cur[way].rank != '0)) begin
@@ -524,7 +405,7 @@ module jm_flowctx_decide
             end
             out_push = 1'b1;
             out_item.is_event = 1'b1;
-            out_item.line_event.line = global_line(c_q.op.set, pass_line);
+            out_item.line_event.line = global_line(c_op.set, pass_line);
             if (head_error) begin
               nxt[pass_line].valid = 1'b0;
               out_item.line_event.kind = LINE_FILL_ERROR;
@@ -534,8 +415,7 @@ module jm_flowctx_decide
               nxt[pass_line].valid = 1'b1;
               if (way_match[0] || way_match[1]) begin
                 nxt[pass_line].way = !way_match[0];
-                c_late.data_write = 1'b1;
-                c_wdata = '{
+                c_wdata.data = '{
                     last_seen: head_record[!way_match[0]].last_seen,
                     ctx: head_record[!way_match[0]].ctx
                 };
@@ -549,7 +429,7 @@ module jm_flowctx_decide
                   c_late.end_source  = END_FROM_FILL;
                   c_late.end_reason  = FLOW_END_RECLAIM;
                   c_late.end_way     = !way_reclaim[0];
-                  c_late.bucket      = c_q.op.bucket;
+                  c_late.bucket      = c_op.bucket;
                 end
               end else begin
                 nxt[pass_line].fresh     = 1'b1;
@@ -557,31 +437,36 @@ module jm_flowctx_decide
                 nxt[pass_line].way       = 1'b0;
                 stat_insert_fail         = 1'b1;
               end
+              c_late.data_write = 1'b1;
+              c_wdata.fresh     = nxt[pass_line].fresh;
+              c_wdata.transient = nxt[pass_line].transient;
+              c_wdata.bucket    = c_op.bucket;
+              c_wdata.way       = nxt[pass_line].way;
             end
           end else begin
-            c_late.pass_final = (c_q.op.phase == PHASE_WAY1) || !c_q.op.scan_fill;
-            if (c_q.op.scan_fill) begin
+            c_late.pass_final = (c_op.phase == PHASE_WAY1) || !c_op.scan_fill;
+            if (c_op.scan_fill) begin
               nxt_visit.closing = 1'b1;
             end
-            if ((c_q.op.phase != PHASE_LINES) && !head_error && !way_held[scan_way]
-                && head_record[scan_way].valid && c_q.fill_expired[scan_way]) begin
+            if ((c_op.phase != PHASE_LINES) && !head_error && !way_held[scan_way]
+                && head_record[scan_way].valid && fill_expired[scan_way]) begin
               write_alloc         = 1'b1;
               c_late.write_source = WRITE_ZERO;
-              c_late.write_addr   = record_address(table_base, c_q.op.bucket, scan_way);
+              c_late.write_addr   = record_address(table_base, c_op.bucket, scan_way);
               c_late.end_source   = END_FROM_FILL;
               c_late.end_reason   = FLOW_END_SCANNER;
               c_late.end_way      = scan_way;
-              c_late.bucket       = c_q.op.bucket;
-            end else if ((c_q.op.phase != PHASE_LINES) && !head_error && holder_ages) begin
+              c_late.bucket       = c_op.bucket;
+            end else if ((c_op.phase != PHASE_LINES) && !head_error && holder_ages) begin
               nxt[holder].aged = 1'b1;
               c_late.age_check = 1'b1;
               c_late.data_read = 1'b1;
               c_late.fresh     = cur[holder].fresh;
-              c_late.slot      = {c_q.op.set, holder};
+              c_late.slot      = {c_op.set, holder};
               c_late.arrival   = reference_time;
             end
           end
-          if (c_late.pass_final && c_q.op.scan_fill) begin
+          if (c_late.pass_final && c_op.scan_fill) begin
             nxt_visit = '0;
           end
         end
@@ -613,7 +498,7 @@ module jm_flowctx_decide
             scan_taken        = 1'b1;
             nxt_visit.active  = 1'b1;
             nxt_visit.closing = 1'b0;
-            nxt_visit.bucket  = c_q.op.bucket;
+            nxt_visit.bucket  = c_op.bucket;
             nxt_visit.fill    = fill_alloc_id;
           end
         end
@@ -646,46 +531,15 @@ module jm_flowctx_decide
   end
 
   // ===========================================================================
-  // Set writes and the forwarding registers
+  // Victim rotation
   // ===========================================================================
-
-  always_comb begin
-    if (init_busy) begin
-      state_write = 1'b1;
-      state_waddr = init_set;
-      state_wdata = '0;
-      visit_wdata = '0;
-    end else begin
-      state_write = c_valid_q;
-      state_waddr = c_q.op.set;
-      state_wdata = nxt;
-      visit_wdata = nxt_visit;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w1_valid_q     <= 1'b0;
-      w2_valid_q     <= 1'b0;
       victim_start_q <= '0;
-    end else begin
-      w1_valid_q <= c_valid_q;
-      w2_valid_q <= w1_valid_q;
-      if (stat_miss) begin
-        victim_start_q <= victim_start_q + 1'b1;
-      end
+    end else if (stat_miss) begin
+      victim_start_q <= victim_start_q + 1'b1;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    w1_q.set   <= c_q.op.set;
-    w1_q.state <= nxt;
-    w1_q.visit <= nxt_visit;
-    w1_q.alloc <= c_alloc;
-    w1_q.key   <= c_q.op.lookup.key;
-    w2_q.set   <= w1_q.set;
-    w2_q.alloc <= w1_q.alloc;
-    w2_q.key   <= w1_q.key;
   end
 
   // ===========================================================================
@@ -714,44 +568,74 @@ module jm_flowctx_decide
 
   refs_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c_valid_q && (c_q.op.kind == OP_WRITE) |-> (cur[op_line].refs != '0))
+                   c_valid_q && (c_op.kind == OP_WRITE) |-> (cur[op_line].refs != '0))
   else $error("%m: retirement on line %0d with no reference", op_line);
 
   refs_not_wrapped :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c_valid_q && (c_q.op.kind == OP_LOOKUP) && hit_pick[LINE_BITS]
+                   c_valid_q && (c_op.kind == OP_LOOKUP) && hit_pick[LINE_BITS]
                    |-> (cur[hit_pick[LINE_BITS-1:0]].refs != '1))
   else $error("%m: reference count overflow");
 
   victim_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c_valid_q && (c_q.op.kind == OP_LOOKUP) && !hit_pick[LINE_BITS] && victim_found
+                   c_valid_q && (c_op.kind == OP_LOOKUP) && !hit_pick[LINE_BITS] && victim_found
                    |-> (cur[victim].refs == '0) && !cur[victim].pending
                        && (!cur[victim].valid || !line_fill_busy[victim]))
   else $error("%m: victim line %0d is referenced or its bucket has a fill", victim);
 
-  one_line_per_flow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   c_valid_q && (c_q.op.kind == OP_LOOKUP) |-> $onehot0(
-      line_hit
-  ))
-  else $error("%m: flow held by two lines of set %0d", c_q.op.set);
-
   read_valid_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c_valid_q && (c_q.op.kind == OP_READ)
+                   c_valid_q && (c_op.kind == OP_END)
                    |-> cur[op_line].valid && !cur[op_line].pending && (cur[op_line].refs != '0))
   else $error("%m: context read of line %0d without a context", op_line);
 
   write_valid_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c_valid_q && (c_q.op.kind == OP_WRITE) && !c_q.op.write.release_only
+                   c_valid_q && (c_op.kind == OP_WRITE) && !c_op.write.release_only
                    |-> cur[op_line].valid && !cur[op_line].pending)
   else $error("%m: context write to line %0d without a context", op_line);
 
+  // Insertion order: pending lines of a fill hold the ranks 0 to n-1 once
+  // each, and the line of rank 0 resolves first
+  logic [LINES-1:0] rank_clash;
+
+  always_comb begin
+    rank_clash = '0;
+    for (int way = 0; way < LINES; way++) begin
+      for (int other = 0; other < LINES; other++) begin
+        if ((way != other) && cur[way].pending && cur[other].pending
+            && (cur[way].bucket == cur[other].bucket) && (cur[way].rank == cur[other].rank)) begin
+          rank_clash[way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  pending_ranks_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid_q |-> (rank_clash == '0))
+  else $error("%m: two pending lines of one bucket hold the same rank");
+
+  insert_in_arrival_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_q && (c_op.kind == OP_PASS) && pass_found |-> (cur[pass_line].rank == '0))
+  else $error("%m: pending line %0d resolved ahead of an older one", pass_line);
+
+  visit_of_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_q && (c_op.kind == OP_PASS) && c_op.scan_fill
+                   |-> cur_visit.active && (cur_visit.fill == c_op.fill)
+                       && (cur_visit.bucket == c_op.bucket))
+  else $error("%m: scanner fill resolved without its visit");
+
+  visit_keeps_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_q && (c_op.kind == OP_SCAN) && scan_taken |-> (bucket_pending == '0))
+  else $error("%m: scanner visit issued while a fill of its bucket is out");
+
   pass_has_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   c_valid_q && (c_q.op.kind == OP_PASS) |-> head_valid && (head_id == c_q.op.fill))
+                   c_valid_q && (c_op.kind == OP_PASS) |-> head_valid && (head_id == c_op.fill))
   else $error("%m: pass without its returned bucket");
 
 `endif

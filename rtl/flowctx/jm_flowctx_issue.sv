@@ -40,13 +40,13 @@ module jm_flowctx_issue
     output time_t       reference_time,
     output logic        lookup_stall,
 
-    // Context reads and writes
-    input  logic           context_req_valid,
-    output logic           context_req_ready,
-    input  context_req_t   context_req,
-    input  logic           context_write_valid,
-    output logic           context_write_ready,
-    input  context_write_t context_write,
+    // Context writes, and slots of contexts that expired at hand-off
+    input  logic                                    context_write_valid,
+    output logic                                    context_write_ready,
+    input  context_write_t                          context_write,
+    input  logic                                    end_valid,
+    output logic                                    end_ready,
+    input  logic           [SET_BITS+LINE_BITS-1:0] end_slot,
 
     // Returned bucket at the head of its queue
     input logic                head_valid,
@@ -412,7 +412,7 @@ module jm_flowctx_issue
   endfunction
 
   function automatic logic takes_end(op_kind_e kind);
-    return (kind == OP_READ) || (kind == OP_PASS) || (kind == OP_AGE);
+    return (kind == OP_END) || (kind == OP_PASS) || (kind == OP_AGE);
   endfunction
 
   logic [2:0] early_out;
@@ -448,7 +448,7 @@ module jm_flowctx_issue
   logic       want_pass;
   logic       want_age;
   logic       want_write;
-  logic       want_read;
+  logic       want_end;
   logic       want_lookup;
   logic       want_scan;
   logic       want_flush;
@@ -463,11 +463,13 @@ module jm_flowctx_issue
   // stage B. Stage A does not look at the replay itself, which would put the
   // whole decide stage in front of the issue choice and the tag RAM address.
   // A way pass waits until the age op of the pass before it has issued.
+  // Retirements wait behind a flow-end op, which must read the expired
+  // context before the retirement of its packet overwrites it.
   assign want_pass   = head_valid && !pass_busy_q && !age_valid_q && pass_clear && out_room
                      && end_room && write_room;
   assign want_age = age_valid_q && end_room && write_room;
-  assign want_write = context_write_valid;
-  assign want_read = context_req_valid && end_room;
+  assign want_write = context_write_valid && !end_valid;
+  assign want_end = end_valid && end_room;
   assign want_lookup = (lookup_count_q != lookup_issued_q) && !wait_release_q && !flushing
                      && out_room && fill_room && write_room;
   assign want_scan = visit_valid_q && !visit_issued_q && !flushing && fill_room && write_room;
@@ -478,10 +480,10 @@ module jm_flowctx_issue
     a_kind  = OP_LOOKUP;
     if (want_pass) begin
       a_kind = OP_PASS;
+    end else if (want_end) begin
+      a_kind = OP_END;
     end else if (want_write) begin
       a_kind = OP_WRITE;
-    end else if (want_read) begin
-      a_kind = OP_READ;
     end else if (want_age) begin
       a_kind = OP_AGE;
     end else if (want_lookup) begin
@@ -496,7 +498,7 @@ module jm_flowctx_issue
   end
 
   assign context_write_ready = a_valid && (a_kind == OP_WRITE);
-  assign context_req_ready   = a_valid && (a_kind == OP_READ);
+  assign end_ready           = a_valid && (a_kind == OP_END);
   assign lookup_issue        = a_valid && (a_kind == OP_LOOKUP);
   assign visit_issue         = a_valid && (a_kind == OP_SCAN);
   assign flush_issue         = a_valid && (a_kind == OP_FLUSH);
@@ -506,7 +508,6 @@ module jm_flowctx_issue
     a_op.kind      = a_kind;
     a_op.lookup    = lookup_next;
     a_op.write     = context_write;
-    a_op.read      = context_req;
     a_op.fill      = head_id;
     a_op.scan_fill = head_scan;
     a_op.phase     = pass_phase_q;
@@ -519,9 +520,9 @@ module jm_flowctx_issue
         a_op.set  = line_set(context_write.line);
         a_op.line = line_way(context_write.line);
       end
-      OP_READ: begin
-        a_op.set  = line_set(context_req.line);
-        a_op.line = line_way(context_req.line);
+      OP_END: begin
+        a_op.set  = end_slot[LINE_BITS+:SET_BITS];
+        a_op.line = end_slot[LINE_BITS-1:0];
       end
       OP_PASS: begin
         a_op.bucket = head_bucket;

@@ -11,6 +11,12 @@ module jm_flowctx_pick
     parameter  type         fill_id_t   = logic,
     localparam int unsigned LINE_BITS   = $clog2(LINES)
 ) (
+    // Assertions only, on the cycles with a lookup or a pass in stage C
+    input logic clk,
+    input logic rst_n,
+    input logic check_lookup,
+    input logic check_pass,
+
     // Forwarded set and the op deciding on it
     input set_state_t                 cur,
     input logic       [    LINES-1:0] line_hit,
@@ -108,6 +114,8 @@ module jm_flowctx_pick
   // Pass candidates
   // ===========================================================================
 
+  // Pending lines resolve in arrival order, the line of rank 0 first
+
   logic [  LINES-1:0] pass_first;
   logic [LINE_BITS:0] pass_pick;
   logic [        1:0] way_claimed;
@@ -143,5 +151,30 @@ module jm_flowctx_pick
                           && fill_expired[record] && !way_claimed[record];
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  hit_pick_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_lookup && hit_pick[LINE_BITS] |-> line_hit[hit_pick[LINE_BITS-1:0]])
+  else $error("%m: hit pick outside the hit lines");
+
+  victim_picks_in_masks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_lookup |-> (!free_pick[LINE_BITS] || free_mask[free_pick[LINE_BITS-1:0]])
+                   && (!clean_pick[LINE_BITS] || clean_mask[clean_pick[LINE_BITS-1:0]])
+                   && (!dirty_pick[LINE_BITS] || dirty_mask[dirty_pick[LINE_BITS-1:0]])
+                   && (!share_pick[LINE_BITS] || share_mask[share_pick[LINE_BITS-1:0]]))
+  else $error("%m: victim or share pick outside its candidates");
+
+  pass_pick_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   check_pass |-> (pass_found == (pass_mask != '0))
+                             && (!pass_found || pass_mask[pass_line]))
+  else $error("%m: pass pick outside the pending lines of the fill");
+`endif
 
 endmodule

@@ -13,8 +13,6 @@ package jm_flowctx_pkg;
   localparam int unsigned BUCKET_W = FLOW_INDEX_W - 1;
   localparam int unsigned BUCKET_BYTES_LOG2 = 8;
   localparam int unsigned RECORD_BYTES_LOG2 = 7;
-  localparam int unsigned CTX_W = $bits(flow_ctx_t);
-  localparam int unsigned LINE_DATA_W = TIME_W + CTX_W;
   localparam int unsigned BUCKET_DATA_W = 2 * RECORD_W;
   localparam int unsigned FILL_BEATS = BUCKET_DATA_W / AXI_DATA_W;
   localparam int unsigned RECORD_BEATS = RECORD_W / AXI_DATA_W;
@@ -27,13 +25,22 @@ package jm_flowctx_pkg;
     flow_ctx_t ctx;
   } line_data_t;
 
+  // Data RAM word: a context read at hand-off needs nothing else
+  typedef struct packed {
+    logic       fresh;
+    logic       transient;
+    bucket_t    bucket;
+    logic       way;
+    line_data_t data;
+  } slot_data_t;
+
   // ===========================================================================
   // Set-update pipeline
   // ===========================================================================
 
   typedef enum logic [2:0] {
     OP_LOOKUP = 3'd0,
-    OP_READ   = 3'd1,
+    OP_END    = 3'd1,
     OP_WRITE  = 3'd2,
     OP_PASS   = 3'd3,
     OP_SCAN   = 3'd4,

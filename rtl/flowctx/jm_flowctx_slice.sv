@@ -121,6 +121,14 @@ module jm_flowctx_slice
     way_index_t       rank;
   } line_state_t;
 
+  // Scanner visit with its fill out on a bucket of the set
+  typedef struct packed {
+    logic     active;
+    logic     closing;
+    bucket_t  bucket;
+    fill_id_t fill;
+  } visit_t;
+
   typedef struct packed {
     op_kind_e       kind;
     set_index_t     set;
@@ -131,7 +139,6 @@ module jm_flowctx_slice
     pass_phase_e    phase;
     lookup_req_t    lookup;
     context_write_t write;
-    context_req_t   read;
   } op_t;
 
   typedef struct packed {
@@ -145,7 +152,6 @@ module jm_flowctx_slice
     logic                  fresh;
     logic                  transient;
     time_t                 arrival;
-    logic [3:0]            class_index;
     end_source_e           end_source;
     flow_end_reason_e      end_reason;
     logic                  end_way;
@@ -329,9 +335,11 @@ module jm_flowctx_slice
   logic                       b_valid;
   op_kind_e                   b_kind;
   set_index_t                 b_set;
+  way_index_t                 b_line;
   logic                       c_valid;
   op_kind_e                   c_kind;
   set_index_t                 c_set;
+  way_index_t                 c_line;
   logic                       d_valid;
   op_kind_e                   d_kind;
   logic                       e_valid;
@@ -350,6 +358,9 @@ module jm_flowctx_slice
   logic                       pass_resolved;
   logic                       age_request;
   logic       [SLOT_BITS-1:0] age_slot;
+  logic                       expired_valid;
+  logic                       expired_ready;
+  logic       [SLOT_BITS-1:0] expired_slot;
 
   jm_flowctx_issue #(
       .CFG (CFG),
@@ -368,12 +379,12 @@ module jm_flowctx_slice
       .block_time         (block_time),
       .reference_time     (reference_time),
       .lookup_stall       (lookup_stall),
-      .context_req_valid  (context_req_valid),
-      .context_req_ready  (context_req_ready),
-      .context_req        (context_req),
       .context_write_valid(context_write_valid),
       .context_write_ready(context_write_ready),
       .context_write      (context_write),
+      .end_valid          (expired_valid),
+      .end_ready          (expired_ready),
+      .end_slot           (expired_slot),
       .head_valid         (head_valid),
       .head_id            (fill_id_t'(head.id)),
       .head_scan          (head_scan),
@@ -421,7 +432,7 @@ module jm_flowctx_slice
   // ===========================================================================
 
   late_t      c_late;
-  line_data_t c_wdata;
+  slot_data_t c_wdata;
   logic       stat_hit;
   logic       stat_miss;
   logic       stat_insert_fail;
@@ -433,7 +444,8 @@ module jm_flowctx_slice
       .op_t        (op_t),
       .late_t      (late_t),
       .out_item_t  (out_item_t),
-      .line_state_t(line_state_t)
+      .line_state_t(line_state_t),
+      .visit_t     (visit_t)
   ) u_decide (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -450,9 +462,11 @@ module jm_flowctx_slice
       .b_valid           (b_valid),
       .b_kind            (b_kind),
       .b_set             (b_set),
+      .b_line            (b_line),
       .c_valid           (c_valid),
       .c_kind            (c_kind),
       .c_set             (c_set),
+      .c_line            (c_line),
       .fill_alloc        (fill_alloc),
       .fill_alloc_bucket (fill_alloc_bucket),
       .fill_alloc_scan   (fill_alloc_scan),
@@ -481,8 +495,14 @@ module jm_flowctx_slice
   // Stages D to F: context data, responses and records
   // ===========================================================================
 
-  logic stat_flow_end;
-  logic stat_expired;
+  logic                       stat_flow_end;
+  logic                       stat_expired;
+  logic                       context_read_free;
+  logic                       context_read_valid;
+  logic       [SLOT_BITS-1:0] context_read_slot;
+  slot_data_t                 context_read_data;
+  logic                       d_write;
+  logic       [SLOT_BITS-1:0] d_slot;
 
   jm_flowctx_data #(
       .CFG   (CFG),
@@ -490,8 +510,6 @@ module jm_flowctx_slice
   ) u_data (
       .clk               (clk),
       .rst_n             (rst_n),
-      .default_timeout   (cfg.default_timeout),
-      .class_start       (class_start),
       .c_valid           (c_valid),
       .c_late            (c_late),
       .c_wdata           (c_wdata),
@@ -502,8 +520,12 @@ module jm_flowctx_slice
       .e_kind            (e_kind),
       .f_valid           (f_valid),
       .f_kind            (f_kind),
-      .context_resp_valid(context_resp_valid),
-      .context_resp      (context_resp),
+      .context_read_free (context_read_free),
+      .context_read_valid(context_read_valid),
+      .context_read_slot (context_read_slot),
+      .context_read_data (context_read_data),
+      .d_write           (d_write),
+      .d_slot            (d_slot),
       .end_push          (end_push),
       .end_record        (end_record),
       .write_push        (write_push),
@@ -513,7 +535,50 @@ module jm_flowctx_slice
       .pass_resolved     (pass_resolved),
       .age_request       (age_request),
       .age_slot          (age_slot),
-      .stat_flow_end     (stat_flow_end),
+      .stat_flow_end     (stat_flow_end)
+  );
+
+  // ===========================================================================
+  // Context reads at hand-off, on their own port of the data RAM
+  // ===========================================================================
+
+  localparam int unsigned WRITE_PORTS = 4;
+
+  logic [WRITE_PORTS-1:0]                write_pending;
+  logic [WRITE_PORTS-1:0][SLOT_BITS-1:0] write_slot;
+
+  // Retirements presented, in stages B and C, and every data write of stage D
+  assign write_pending[0] = context_write_valid;
+  assign write_slot[0] = {context_write.line[WAY_W+:SET_BITS], context_write.line[LINE_BITS-1:0]};
+  assign write_pending[1] = b_valid && (b_kind == OP_WRITE);
+  assign write_slot[1] = {b_set, b_line};
+  assign write_pending[2] = c_valid && (c_kind == OP_WRITE);
+  assign write_slot[2] = {c_set, c_line};
+  assign write_pending[3] = d_write;
+  assign write_slot[3] = d_slot;
+
+  jm_flowctx_context #(
+      .CFG        (CFG),
+      .WRITE_PORTS(WRITE_PORTS)
+  ) u_context (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .default_timeout   (cfg.default_timeout),
+      .class_start       (class_start),
+      .context_req_valid (context_req_valid),
+      .context_req_ready (context_req_ready),
+      .context_req       (context_req),
+      .context_resp_valid(context_resp_valid),
+      .context_resp      (context_resp),
+      .write_pending     (write_pending),
+      .write_slot        (write_slot),
+      .read_free         (context_read_free),
+      .read_valid        (context_read_valid),
+      .read_slot         (context_read_slot),
+      .read_data         (context_read_data),
+      .end_valid         (expired_valid),
+      .end_ready         (expired_ready),
+      .end_slot          (expired_slot),
       .stat_expired      (stat_expired)
   );
 

@@ -57,7 +57,7 @@ module tb_flowctx;
   // Flows: hot flows share few sets, cold flows come back after their timeout
   localparam int unsigned FLOWS = 40;
   localparam int unsigned COLD_FLOWS = 8;
-  localparam int unsigned DIRECTED_FLOWS = 40;
+  localparam int unsigned DIRECTED_FLOWS = 440 + NS * CFG.sets_per_slice * CFG.lines_per_set;
   // The line-rate load at full size runs over many more flows, because the
   // packets of one flow run one at a time
 `ifdef TB_FULL
@@ -293,6 +293,8 @@ module tb_flowctx;
   function automatic void fail(string reason);
     if (errors == 0) begin
       $display("FAIL: %s (cycle %0d)", reason, cycle);
+    end else if (errors < 20) begin
+      $display("also: %s (cycle %0d)", reason, cycle);
     end
     errors++;
   endfunction
@@ -312,6 +314,9 @@ module tb_flowctx;
   logic                         hold_reads = 1'b0;
   logic                         hold_one_armed = 1'b0;
   logic        [          63:0] hold_one_address;
+  int                           probe_read_id = -1;
+  logic                         steady_reads = 1'b0;
+  logic        [          63:0] probe_address;
   logic                         fail_read_armed = 1'b0;
   logic        [          63:0] fail_read_address;
   int unsigned                  reads_failed = 0;
@@ -392,12 +397,15 @@ module tb_flowctx;
           end
         end
         ids_reading.push_back(arid);
+        if (probe_read_id < 0 && araddr == probe_address) begin
+          probe_read_id = int'(arid);
+        end
         request.id      = arid;
         request.address = araddr;
         request.due     = cycle + 1 + $urandom_range(max_latency);
         reads_waiting.push_back(request);
       end
-      arready <= ($urandom_range(99) < 80);
+      arready <= steady_reads || ($urandom_range(99) < 80);
 
       // Read data, one whole burst at a time
       if (rvalid && rready) begin
@@ -418,11 +426,15 @@ module tb_flowctx;
         for (int index = 0; index < reads_waiting.size(); index++) begin
           if (reads_waiting[index].due <= cycle
               && !(hold_one_armed && reads_waiting[index].address == hold_one_address)
-              && (pick == reads_waiting.size() || $urandom_range(1) == 1)) begin
+              && (pick == reads_waiting.size() || $urandom_range(
+                  1
+              ) == 1)) begin
             pick = index;
           end
         end
-        if (pick < reads_waiting.size() && !hold_reads && $urandom_range(3) != 0) begin
+        if (pick < reads_waiting.size() && !hold_reads && (steady_reads || $urandom_range(
+                3
+            ) != 0)) begin
           burst = reads_waiting[pick];
           reads_waiting.delete(pick);
           burst_active = 1'b1;
@@ -1003,6 +1015,7 @@ module tb_flowctx;
 
   int unsigned fill_error_verdicts = 0;
   int unsigned scanner_ends[ALL_FLOWS];
+  int unsigned flow_ends[ALL_FLOWS];
   int unsigned flow_end_records[3] = '{0, 0, 0};
 
   always @(posedge clk or negedge rst_n) begin
@@ -1068,6 +1081,7 @@ module tb_flowctx;
           if (flow_end.reason == FLOW_END_SCANNER) begin
             scanner_ends[flow]++;
           end
+          flow_ends[flow]++;
           flows[flow].ended_valid = 1'b0;
         end
       end
@@ -1106,15 +1120,21 @@ module tb_flowctx;
   // Slice operation counts and cycle logs
   // ===========================================================================
 
-  int unsigned     slice_lookups    [NS];
-  int unsigned     slice_reads      [NS];
-  int unsigned     slice_writes     [NS];
+  int unsigned     slice_lookups      [NS];
+  int unsigned     slice_reads        [NS];
+  int unsigned     slice_writes       [NS];
   int              logged_flow = -1;
-  longint unsigned logged_lookups   [ $];
-  longint unsigned logged_writes    [ $];
+  int              probe_flow = -1;
+  logic            probe_armed = 1'b0;
+  longint          probe_lookup = -1;
+  longint          probe_fill = -1;
+  longint          probe_write = -1;
+  longint          probe_scan = -1;
+  longint unsigned logged_lookups     [ $];
+  longint unsigned logged_writes      [ $];
 
   // Deepest queue in front of each slice during the line-rate window
-  int unsigned     queue_peak       [NS];
+  int unsigned     queue_peak         [NS];
   int unsigned     ids_low;
 
   always @(posedge clk) begin
@@ -1150,7 +1170,26 @@ module tb_flowctx;
     if (logged_flow >= 0 && packets[id_slot(packet.id)].flow == logged_flow) begin
       logged_lookups.push_back(cycle);
     end
+    if (probe_flow >= 0 && packets[id_slot(packet.id)].flow == probe_flow && slice == 0) begin
+      probe_lookup = longint'(cycle);
+    end
   endfunction
+
+  // Slice 0 events that the meeting cases measure against a lookup
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (probe_fill < 0 && u_flowctx.fill_valid[0] && u_flowctx.fill_ready[0]
+          && probe_read_id >= 0 && int'(u_flowctx.fill.id) == probe_read_id) begin
+        probe_fill = longint'(cycle);
+      end
+      if (probe_write < 0 && probe_armed && context_write_valid[0] && context_write_ready[0]) begin
+        probe_write = longint'(cycle);
+      end
+      if (probe_scan < 0 && probe_armed && u_flowctx.scan_valid[0] && u_flowctx.scan_ready[0]) begin
+        probe_scan = longint'(cycle);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1315,12 +1354,44 @@ module tb_flowctx;
   int unsigned case_hits[string];
 `ifdef TB_FULL
   string required_cases[] = '{
-      "T1", "T2", "T6 retire", "T6 fill", "T10", "line aging", "insert order", "scanner jump",
+      "T1",
+      "T2",
+      "T6 retire",
+      "T6 fill",
+      "T7",
+      "T8",
+      "T9 resident kept",
+      "T9 resident ended",
+      "T9 flushed kept",
+      "T9 flushed ended",
+      "T9 scanner kept",
+      "T9 scanner ended",
+      "T10",
+      "line aging",
+      "insert order",
+      "scanner jump",
+      "slice rate",
       "line rate"
   };
 `else
   string required_cases[] = '{
-      "T1", "T2", "T6 retire", "T6 fill", "T10", "line aging", "insert order", "scanner jump"
+      "T1",
+      "T2",
+      "T6 retire",
+      "T6 fill",
+      "T7",
+      "T8",
+      "T9 resident kept",
+      "T9 resident ended",
+      "T9 flushed kept",
+      "T9 flushed ended",
+      "T9 scanner kept",
+      "T9 scanner ended",
+      "T10",
+      "line aging",
+      "insert order",
+      "scanner jump",
+      "slice rate"
   };
 `endif
 
@@ -1534,8 +1605,17 @@ module tb_flowctx;
       hold_reads = 1'b0;
     end
     wait_for_handoffs(handoffs_before + 5, 3000, name);
+
+    // A full set holds the fifth lookup through the 300 cycles waited above.
+    // Waiting for fills, the lookup is held for a fill entry instead.
     if (stat_stalls == stalls_before) begin
       fail($sformatf("%s: no lookup stall was counted", name));
+    end else if (!by_fill && (stat_stalls - stalls_before < 280)) begin
+      fail($sformatf(
+           "%s: %0d stall cycles counted while a lookup was held for 300",
+           name,
+           stat_stalls - stalls_before
+           ));
     end else if (handoffs == handoffs_before + 5) begin
       hit(name);
     end
@@ -1643,8 +1723,12 @@ module tb_flowctx;
       wait_idle();
       if (flows[older].flow_index != flow_index_t'({bucket, 1'b0})
           || flows[younger].flow_index != flow_index_t'({bucket, 1'b1})) begin
-        fail($sformatf("insert order: round %0d, older flow in way %0d, younger in way %0d", round,
-                       flows[older].flow_index[0], flows[younger].flow_index[0]));
+        fail($sformatf(
+             "insert order: round %0d, older flow in way %0d, younger in way %0d",
+             round,
+             flows[older].flow_index[0],
+             flows[younger].flow_index[0]
+             ));
       end else begin
         hit("insert order");
       end
@@ -1708,6 +1792,305 @@ module tb_flowctx;
     end
   endtask
 
+  // ===========================================================================
+  // Meeting cases on set 0 of slice 0
+  // ===========================================================================
+
+  // Each round sends the packet of a new flow X to set 0 of slice 0 and meets
+  // its lookup with one other event on that set, led or lagged by a number
+  // of cycles. The offset is measured at the slice ports, from the lookup of
+  // X to the event, and the rounds sweep it past -4 to 4. Reads are answered
+  // without random delays, so that each lead gives its own offset.
+  typedef enum int {
+    MEET_FILL,
+    MEET_FILL_ERROR,
+    MEET_RETIRE,
+    MEET_SCAN,
+    MEET_SAME_BUCKET
+  } meet_e;
+
+  localparam int MEET_REACH = 4;
+  localparam int MEET_LEAD = 10;
+
+  string meet_names[5] = '{"T3 fill", "T3 fill error", "T3 retirement", "T3 scanner", "T5"};
+  int unsigned meet_number = 0;
+
+  // Waits until the scanner is parked before a bucket of set 0 of slice 0
+  task automatic park_scanner();
+    int unsigned waited;
+    waited = 0;
+    cfg.scan_interval = 32'd1;
+    while (((u_flowctx.scan_next_q % 4) != 3) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    cfg.scan_interval = '0;
+    while (u_flowctx.scan_request_q) begin
+      @(posedge clk);
+    end
+    wait_cycles(40);
+  endtask
+
+  task automatic meet_round(meet_e kind, int lead);
+    int          probe;
+    int          other;
+    int unsigned bucket;
+    int unsigned other_bucket;
+    longint      other_cycle;
+    longint      offset;
+    int unsigned handoffs_before;
+    bucket       = bucket_in(1000 + 2 * meet_number, 0, 0);
+    other_bucket = (kind == MEET_SAME_BUCKET) ? bucket : bucket_in(1001 + 2 * meet_number, 0, 0);
+    probe        = directed_flow(64 + 2 * meet_number, bucket);
+    other        = directed_flow(65 + 2 * meet_number, other_bucket);
+    meet_number++;
+    max_latency  = 0;
+    steady_reads = 1'b1;
+    if (kind == MEET_SCAN) begin
+      park_scanner();
+    end
+
+    // The other event is made ready
+    if (kind == MEET_RETIRE) begin
+      hold_min        = 1_000_000;
+      hold_max        = 1_000_000;
+      handoffs_before = handoffs;
+      new_packet(other);
+      wait_for_handoffs(handoffs_before + 1, 2000, "T3");
+    end else if (kind != MEET_SCAN) begin
+      probe_address    = bucket_address(other_bucket);
+      probe_read_id    = -1;
+      hold_one_address = bucket_address(other_bucket);
+      hold_one_armed   = 1'b1;
+      if (kind == MEET_FILL_ERROR) begin
+        fail_read_address = bucket_address(other_bucket);
+        fail_read_armed   = 1'b1;
+      end
+      new_packet(other);
+    end
+    wait_cycles(40);
+
+    // X and the event, in either order
+    probe_flow   = probe;
+    probe_lookup = -1;
+    probe_fill   = -1;
+    probe_write  = -1;
+    probe_scan   = -1;
+    probe_armed  = 1'b1;
+    if (lead < 0) begin
+      new_packet(probe);
+      wait_cycles(-lead);
+    end
+    case (kind)
+      MEET_RETIRE: force_retire_flow = other;
+      MEET_SCAN:   cfg.scan_interval = 32'd1;
+      default:     hold_one_armed = 1'b0;
+    endcase
+    if (lead >= 0) begin
+      wait_cycles(lead);
+      new_packet(probe);
+    end
+    for (int waited = 0; waited < 400; waited++) begin
+      if (kind == MEET_SCAN && probe_scan >= 0) begin
+        cfg.scan_interval = '0;
+      end
+      if (kind == MEET_RETIRE && probe_write >= 0) begin
+        force_retire_flow = -2;
+      end
+      @(posedge clk);
+    end
+    cfg.scan_interval = '0;
+    force_retire_flow = -2;
+    force_retire_all  = 1'b1;
+    wait_idle();
+    force_retire_all = 1'b0;
+    hold_min         = 1;
+    hold_max         = 40;
+    max_latency      = 60;
+    steady_reads     = 1'b0;
+    probe_flow       = -1;
+    probe_armed      = 1'b0;
+    probe_read_id    = -1;
+
+    case (kind)
+      MEET_RETIRE: other_cycle = probe_write;
+      MEET_SCAN:   other_cycle = probe_scan;
+      default:     other_cycle = probe_fill;
+    endcase
+    if (probe_lookup < 0 || other_cycle < 0) begin
+      fail($sformatf("%s: lookup or event not seen (lead %0d)", meet_names[kind], lead));
+    end else begin
+      offset = other_cycle - probe_lookup;
+      if (offset >= -MEET_REACH && offset <= MEET_REACH) begin
+        hit($sformatf("%s offset %0d", meet_names[kind], offset));
+      end
+    end
+  endtask
+
+  // T3 and T5: every meeting at every lead, then a flush, which completes
+  // only if no line was left pending or referenced, and a check of memory
+  task automatic case_meetings();
+    for (int kind = MEET_FILL; kind <= MEET_SAME_BUCKET; kind++) begin
+      for (int lead = -MEET_LEAD; lead <= MEET_LEAD; lead++) begin
+        meet_round(meet_e'(kind), lead);
+      end
+    end
+    @(posedge clk);
+    cache_flush <= 1'b1;
+    @(posedge clk);
+    cache_flush <= 1'b0;
+    for (int waited = 0; waited < 20000 && !flush_done; waited++) begin
+      @(posedge clk);
+    end
+    if (!flush_done) begin
+      fail("T3: the flush after the meetings did not complete");
+    end
+    wait_cycles(10);
+    check_memory();
+  endtask
+
+  // T7: a full set, two packets of a new flow back to back, and a line
+  // released by a retirement at leads around their lookups
+  task automatic case_replay_order(int unsigned first_number);
+    int          held            [4];
+    int          newcomer;
+    int unsigned handoffs_before;
+    int unsigned number;
+    number = first_number;
+    for (int lead = 0; lead < 10; lead++) begin
+      for (int index = 0; index < 4; index++) begin
+        held[index] = directed_flow(number, bucket_in(1300 + number, 0, 1));
+        number++;
+      end
+      newcomer = directed_flow(number, bucket_in(1300 + number, 0, 1));
+      number++;
+      hold_min        = 1_000_000;
+      hold_max        = 1_000_000;
+      handoffs_before = handoffs;
+      foreach (held[index]) begin
+        new_packet(held[index]);
+      end
+      wait_for_handoffs(handoffs_before + 4, 2000, "T7");
+      new_packet(newcomer);
+      new_packet(newcomer);
+      wait_cycles(lead);
+      force_retire_flow = held[lead%4];
+      while (retirements == 0 || force_retire_flow != -2) begin
+        if (flows[held[lead%4]].in_flight == 0) begin
+          force_retire_flow = -2;
+        end
+        @(posedge clk);
+      end
+      hold_min = 1;
+      hold_max = 1;
+      wait_for_handoffs(handoffs_before + 6, 3000, "T7");
+      force_retire_all = 1'b1;
+      wait_idle();
+      force_retire_all = 1'b0;
+      if (flows[newcomer].in_flight == 0 && handoffs == handoffs_before + 6) begin
+        hit("T7");
+      end
+    end
+    hold_min = 1;
+    hold_max = 40;
+  endtask
+
+  // T8: flow F's dirty line is written back as a victim and F misses before
+  // the write response, which the memory holds back
+  task automatic case_writeback_then_fill(int unsigned first_number);
+    int          flow;
+    int          others        [4];
+    int unsigned behind_before;
+    reg_t        f0_before;
+    flow = directed_flow(first_number, bucket_in(1400, 1, 0));
+    for (int index = 0; index < 4; index++) begin
+      others[index] = directed_flow(first_number + 1 + index, bucket_in(1401 + index, 1, 0));
+    end
+    hold_min = 1;
+    hold_max = 1;
+    new_packet(flow);
+    wait_idle();
+    f0_before         = flows[flow].f0;
+    behind_before     = write_then_fill;
+    write_latency_min = 300;
+    foreach (others[index]) begin
+      new_packet(others[index]);
+    end
+    wait_cycles(60);
+    new_packet(flow);
+    wait_idle();
+    write_latency_min = 0;
+    hold_max          = 40;
+    if (flows[flow].f0 != f0_before + 1) begin
+      fail("T8: the packet did not continue the context written back");
+    end else if (write_then_fill == behind_before) begin
+      fail("T8: the miss did not wait behind the write-back of its bucket");
+    end else begin
+      hit("T8");
+    end
+  endtask
+
+  // T9: a packet gap of exactly the timeout keeps the flow and one more
+  // step ends it, with the line resident, after a flush, and with the
+  // scanner at its fastest rate on the flow's bucket
+  task automatic t9_round(int flow, logic flushed, logic scanning, logic over, string name);
+    int unsigned ends_before;
+    int unsigned new_before;
+    int unsigned continued_before;
+    time_t       due;
+    new_packet(flow);
+    wait_idle();
+    if (flushed) begin
+      @(posedge clk);
+      cache_flush <= 1'b1;
+      @(posedge clk);
+      cache_flush <= 1'b0;
+      while (!flush_done) begin
+        @(posedge clk);
+      end
+    end
+    ends_before      = flow_ends[flow];
+    new_before       = new_flows;
+    continued_before = continued;
+    due              = flows[flow].last_seen + 64'(TIMEOUT) + (over ? 64'(TIME_STEP) : 64'd0);
+    if (scanning) begin
+      cfg.scan_interval = 32'd1;
+    end
+    while (block_time < due) begin
+      @(posedge clk);
+    end
+    if (block_time != due) begin
+      fail($sformatf("%s: block time passed the due arrival", name));
+    end
+    new_packet(flow);
+    wait_idle();
+    cfg.scan_interval = '0;
+    wait_cycles(100);
+    if (over && (new_flows != new_before + 1 || flow_ends[flow] != ends_before + 1)) begin
+      fail($sformatf("%s: the gap past the timeout did not end the flow once", name));
+    end else if (!over && (continued != continued_before + 1 || flow_ends[flow] != ends_before)) begin
+      fail($sformatf("%s: the gap of the timeout did not keep the flow", name));
+    end else begin
+      hit(name);
+    end
+  endtask
+
+  string t9_variants[3] = '{"resident", "flushed", "scanner"};
+  string t9_outcomes[2] = '{"kept", "ended"};
+
+  task automatic case_timeout_gap(int unsigned first_number);
+    int          flow;
+    int unsigned start;
+    for (int variant = 0; variant < 3; variant++) begin
+      start = int'(u_flowctx.scan_next_q);
+      flow  = directed_flow(first_number + variant, (start + 40 + 4 * variant) % BUCKETS);
+      for (int over = 0; over < 2; over++) begin
+        t9_round(flow, variant == 1, variant == 2, over == 1, $sformatf(
+                 "T9 %s %s", t9_variants[variant], t9_outcomes[over]));
+      end
+    end
+  endtask
+
   // R3 and T4: the next packet of a flow at every cycle offset around the
   // retirement of the one before. The offset is taken at the slice ports,
   // from the context write of the first to the lookup of the second.
@@ -1758,6 +2141,78 @@ module tb_flowctx;
     logged_flow = -1;
     hold_min    = 1;
     hold_max    = 40;
+  endtask
+
+  // Flow packet rate of a slice: every line of every set holds a flow of the
+  // load, so every lookup hits, and each flow always has packets waiting
+  localparam int unsigned SLICE_RATE_WARM = 500;
+  localparam int unsigned SLICE_RATE_CYCLES = 4000;
+  localparam real SLICE_RATE_TARGET = 0.45;
+  localparam int unsigned SLICE_RATE_FLOWS = NS * CFG.sets_per_slice * CFG.lines_per_set;
+  localparam int unsigned SLICE_RATE_QUEUED = 3;
+
+  int   rate_flows       [$];
+  logic rate_load = 1'b0;
+  real  slice_rate_low;
+
+  always @(posedge clk) begin
+    if (rst_n && rate_load) begin
+      foreach (rate_flows[index]) begin
+        if (flows[rate_flows[index]].in_flight < SLICE_RATE_QUEUED) begin
+          new_packet(rate_flows[index]);
+        end
+      end
+    end
+  end
+
+  task automatic case_slice_rate(int unsigned first_number);
+    int unsigned misses_before;
+    int unsigned number;
+    real         rate;
+    number = first_number;
+    for (int slice = 0; slice < NS; slice++) begin
+      for (int set = 0; set < CFG.sets_per_slice; set++) begin
+        for (int line = 0; line < CFG.lines_per_set; line++) begin
+          rate_flows.push_back(directed_flow(number, bucket_in(250 + line, set, slice)));
+          number++;
+        end
+      end
+    end
+    foreach (rate_flows[index]) begin
+      new_packet(rate_flows[index]);
+    end
+    wait_idle();
+    hold_min  = 1;
+    hold_max  = 1;
+    rate_load = 1'b1;
+    wait_cycles(SLICE_RATE_WARM);
+    misses_before = stat_misses;
+    for (int slice = 0; slice < NS; slice++) begin
+      slice_lookups[slice] = 0;
+    end
+    wait_cycles(SLICE_RATE_CYCLES);
+    rate_load = 1'b0;
+    slice_rate_low = 1.0;
+    for (int slice = 0; slice < NS; slice++) begin
+      rate = real'(slice_lookups[slice]) / SLICE_RATE_CYCLES;
+      $display("slice rate: slice %0d, %0.3f flow packets per cycle", slice, rate);
+      if (rate < slice_rate_low) begin
+        slice_rate_low = rate;
+      end
+    end
+    wait_idle();
+    hold_max = 40;
+    if (stat_misses != misses_before) begin
+      fail($sformatf("slice rate: %0d misses in a load of hits", stat_misses - misses_before));
+    end else if (slice_rate_low < SLICE_RATE_TARGET) begin
+      fail($sformatf(
+           "slice rate: %0.3f flow packets per cycle per slice, below %0.2f",
+           slice_rate_low,
+           SLICE_RATE_TARGET
+           ));
+    end else begin
+      hit("slice rate");
+    end
   endtask
 
   // Line-rate load at 1.24 lookups per cycle over all slices
@@ -1878,6 +2333,11 @@ module tb_flowctx;
     case_scanner();
     case_insert_order(24);
     case_scanner_jump(36);
+    case_replay_order(360);
+    case_writeback_then_fill(410);
+    case_timeout_gap(420);
+    case_meetings();
+    case_slice_rate(440);
     $display("directed cases: %0d hand-offs", handoffs);
 
     // random_traffic: many flows on few sets, read and write errors
@@ -1960,6 +2420,13 @@ module tb_flowctx;
     for (int offset = -OFFSET_REACH; offset <= OFFSET_REACH; offset++) begin
       if (hits_of($sformatf("R3 offset %0d", offset)) == 0) begin
         fail($sformatf("R3 offset %0d not reached", offset));
+      end
+    end
+    foreach (meet_names[kind]) begin
+      for (int offset = -MEET_REACH; offset <= MEET_REACH; offset++) begin
+        if (hits_of($sformatf("%s offset %0d", meet_names[kind], offset)) == 0) begin
+          fail($sformatf("%s offset %0d not reached", meet_names[kind], offset));
+        end
       end
     end
     foreach (required_cases[index]) begin
