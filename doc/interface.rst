@@ -1145,6 +1145,11 @@ clear. Reasons STACK and FILL always give drop with ``explicit_verdict``
 clear. A kept packet is captured with
 ``captured_length`` = min(snap length, ``length``).
 
+The thread holds its verdict and its retirement until every packet buffer
+read made for its windows has returned, so no read reaches a packet after
+its cells are released. Prefetches not yet issued when the packet ends are
+cancelled.
+
 6.9 Context write-back
 ----------------------
 

@@ -131,6 +131,9 @@ module jm_engine
   // ===========================================================================
 
   logic    [ T-1:0]       window_valid;
+  logic    [ T-1:0]       window_quiet;
+  logic                   finish_valid;
+  logic    [ T-1:0]       finish_select;
   logic    [ T-1:0][63:0] window_data;
   logic                   seek_valid;
   logic    [TW-1:0]       seek_thread;
@@ -154,8 +157,11 @@ module jm_engine
       .seek_select     (seek_select),
       .seek_offset     (seek_offset),
       .seek_length     (seek_length),
+      .finish_valid    (finish_valid),
+      .finish_select   (finish_select),
       .window_valid    (window_valid),
       .window_data     (window_data),
+      .window_quiet    (window_quiet),
       .read_valid      (read_valid),
       .read_ready      (read_ready),
       .read_req        (read_req),
@@ -205,12 +211,15 @@ module jm_engine
       .result_hit        (result_hit),
       .result_action     (result_action),
       .window_valid      (window_valid),
+      .window_quiet      (window_quiet),
       .window_data       (window_data),
       .seek_valid        (seek_valid),
       .seek_thread       (seek_thread),
       .seek_select       (seek_select),
       .seek_offset       (seek_offset),
       .seek_length       (seek_length),
+      .finish_valid      (finish_valid),
+      .finish_select     (finish_select),
       .ready             (ready),
       .busy              (busy),
       .key_state         (key_state),

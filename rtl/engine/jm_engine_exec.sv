@@ -41,11 +41,14 @@ module jm_engine_exec
     // Window
     input  logic    [ T-1:0]       window_valid,
     input  logic    [ T-1:0][63:0] window_data,
+    input  logic    [ T-1:0]       window_quiet,
     output logic                   seek_valid,
     output logic    [TW-1:0]       seek_thread,
     output logic    [ T-1:0]       seek_select,
     output offset_t                seek_offset,
     output len_t                   seek_length,
+    output logic                   finish_valid,
+    output logic    [ T-1:0]       finish_select,
 
     // Thread status and key fields
     output logic       [T-1:0] ready,
@@ -74,6 +77,7 @@ module jm_engine_exec
 
   localparam int unsigned REGS = NUM_FLOW_REGS + NUM_THREAD_REGS + NUM_PACKET_GLOBALS;
   localparam int unsigned RW = $clog2(REGS);
+  localparam int unsigned SHARED_IW = $clog2(NUM_SHARED_GLOBALS);
   localparam logic [OPERAND_W-1:0] REG_LIMIT = OPERAND_W'(REGS);
   localparam logic [OPERAND_W-1:0] SHARED_LIMIT = OPERAND_W'(NUM_FLOW_REGS + NUM_THREAD_REGS
                                                              + NUM_GLOBALS);
@@ -143,6 +147,16 @@ module jm_engine_exec
     return (address < REG_LIMIT) ? RW'(address) : '0;
   endfunction
 
+  // The shared globals are padded to a power of two, so every value of the
+  // index selects an entry.
+  function automatic reg_t shared_value(input logic [SHARED_IW-1:0] index,
+                                        input reg_t [NUM_SHARED_GLOBALS-1:0] globals);
+    reg_t [(1<<SHARED_IW)-1:0] padded;
+    padded = '0;
+    padded[NUM_SHARED_GLOBALS-1:0] = globals;
+    return padded[index];
+  endfunction
+
   function automatic reg_t source_value(
       input logic [OPERAND_W-1:0] address, input reg_t register_value,
       // Operands read some packet fields only
@@ -155,7 +169,7 @@ module jm_engine_exec
       return register_value;
     end
     if (address < SHARED_LIMIT) begin
-      return globals[address-REG_LIMIT];
+      return shared_value(SHARED_IW'(address - REG_LIMIT), globals);
     end
     unique case (address)
       SRC_IMMEDIATE:   return REG_W'($signed(immediate));
@@ -517,6 +531,8 @@ module jm_engine_exec
   assign seek_select           = a_select_q;
   assign seek_offset           = a_offset_q;
   assign seek_length           = a_length_q;
+  assign finish_valid          = write_back && a_end_q;
+  assign finish_select         = a_select_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -668,7 +684,8 @@ module jm_engine_exec
       key_state[thread] = key_q[thread];
       event_pending[thread] = event_q[thread];
       event_capture[thread] = capture_q[thread];
-      done[thread] = done_q[thread] && !event_q[thread];
+      // Reads still out for the packet must return before it is released
+      done[thread] = done_q[thread] && !event_q[thread] && window_quiet[thread];
       outcome[thread] = outcome_q[thread];
       stack_state[thread] = stack_q[thread];
     end

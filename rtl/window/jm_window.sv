@@ -28,9 +28,14 @@ module jm_window
     input offset_t          seek_offset,
     input len_t             seek_length,
 
+    // Packet end at write-back
+    input logic         finish_valid,
+    input logic [T-1:0] finish_select,
+
     // Windows toward the key
     output logic [T-1:0]       window_valid,
     output logic [T-1:0][63:0] window_data,
+    output logic [T-1:0]       window_quiet,
 
     // Packet buffer reads
     output logic               read_valid,
@@ -325,23 +330,27 @@ module jm_window
   // Read requests
   // ===========================================================================
 
-  logic [        2*T-1:0] slot_request;
+  logic  [        2*T-1:0] slot_request;
   // The index selects, the one-hot grants are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [        2*T-1:0] slot_grant;
-  logic                   slot_grant_valid;
-  logic [$clog2(2*T)-1:0] slot_grant_index;
-  logic [          T-1:0] load_request;
-  logic [          T-1:0] load_grant;
+  logic  [        2*T-1:0] slot_grant;
+  logic                    slot_grant_valid;
+  logic  [$clog2(2*T)-1:0] slot_grant_index;
+  logic  [          T-1:0] load_request;
+  logic  [          T-1:0] load_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   load_grant_valid;
-  logic [         TW-1:0] load_grant_index;
-  logic                   tag_ready;
-  logic                   read_fire;
-  logic                   issue_slot;
-  logic [         TW-1:0] issue_thread;
-  logic                   issue_parity;
-  tag_t                   issue_tag;
+  logic                    load_grant_valid;
+  logic  [         TW-1:0] load_grant_index;
+  logic                    tag_ready;
+  logic                    read_fire;
+  logic                    issue;
+  logic                    issue_slot;
+  logic  [         TW-1:0] issue_thread;
+  logic                    issue_parity;
+  tag_t                    issue_tag;
+  logic                    pending_valid_q;
+  read_t                   pending_req_q;
+  tag_t                    pending_tag_q;
 
   always_comb begin
     for (int unsigned thread = 0; thread < T; thread++) begin
@@ -357,7 +366,7 @@ module jm_window
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (slot_request),
-      .advance    (read_fire && issue_slot),
+      .advance    (issue && issue_slot),
       .grant      (slot_grant),
       .grant_valid(slot_grant_valid),
       .grant_index(slot_grant_index)
@@ -369,7 +378,7 @@ module jm_window
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (load_request),
-      .advance    (read_fire && !issue_slot),
+      .advance    (issue && !issue_slot),
       .grant      (load_grant),
       .grant_valid(load_grant_valid),
       .grant_index(load_grant_index)
@@ -386,11 +395,34 @@ module jm_window
                                   : BEAT_IDX_W'(load_beat_q[issue_thread]);
   end
 
-  assign read_valid          = (slot_grant_valid || load_grant_valid) && tag_ready;
-  assign read_fire           = read_valid && read_ready;
-  assign read_req.id         = id_q[issue_thread];
-  assign read_req.first_cell = first_cell_q[issue_thread];
-  assign read_req.beat       = issue_tag.beat;
+  // Request register
+  // The arbiters' choice moves with every seek and start, so it is captured
+  // here and held until the packet buffer takes it. A read counts as issued
+  // from the capture on.
+  assign issue = (slot_grant_valid || load_grant_valid) && (!pending_valid_q || read_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q <= 1'b0;
+    end else if (!pending_valid_q || read_fire) begin
+      pending_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      pending_tag_q            <= issue_tag;
+      pending_req_q.id         <= id_q[issue_thread];
+      pending_req_q.first_cell <= first_cell_q[issue_thread];
+      pending_req_q.beat       <= issue_tag.beat;
+    end
+  end
+
+  // The tag FIFO only fills on a taken read, so its ready cannot fall while
+  // a read waits.
+  assign read_valid = pending_valid_q && tag_ready;
+  assign read_fire  = read_valid && read_ready;
+  assign read_req   = pending_req_q;
 
   // Tags of reads in flight, data returns in request order
   logic                             tag_valid;
@@ -404,7 +436,7 @@ module jm_window
       .rst_n    (rst_n),
       .in_valid (read_fire),
       .in_ready (tag_ready),
-      .in_data  (issue_tag),
+      .in_data  (pending_tag_q),
       .out_valid(tag_valid),
       .out_ready(read_data_valid),
       .out_data (fifo_tag),
@@ -434,11 +466,13 @@ module jm_window
         logic       here_seek;
         logic       here_issue;
         logic       here_response;
+        logic       here_finish;
         logic [1:0] next_wait;
         here_start    = start_valid && (start_thread == TW'(thread));
         here_seek     = seek_valid && seek_select[thread];
-        here_issue    = read_fire && (issue_thread == TW'(thread));
+        here_issue    = issue && (issue_thread == TW'(thread));
         here_response = response_valid_q && (response_tag_q.thread == TW'(thread));
+        here_finish   = finish_valid && finish_select[thread];
 
         // Slot requests and reads in flight
         for (int unsigned parity = 0; parity < 2; parity++) begin
@@ -458,7 +492,7 @@ module jm_window
           returned = here_response && !response_in_cell && (response_tag_q.beat[0] == parity[0]);
           if (set_request) begin
             request_q[thread][parity] <= 1'b1;
-          end else if (issued) begin
+          end else if (issued || here_finish) begin
             request_q[thread][parity] <= 1'b0;
           end
           inflight_q[thread][parity] <= inflight_q[thread][parity]
@@ -514,7 +548,7 @@ module jm_window
             end
           end
         end
-        if (read_fire && !issue_slot && (issue_thread == TW'(thread))) begin
+        if (issue && !issue_slot && (issue_thread == TW'(thread))) begin
           load_beat_q[thread] <= load_beat_q[thread] + 1'b1;
         end
         for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
@@ -539,6 +573,8 @@ module jm_window
                              && (wait_q[thread] == '0)
                              && !(fill_valid_q && (fill_thread_q == TW'(thread)));
       window_data[thread] = data_q[thread];
+      window_quiet[thread] = (request_q[thread] == '0) && (inflight_q[thread][0] == '0)
+                             && (inflight_q[thread][1] == '0);
     end
   end
 
@@ -557,8 +593,15 @@ module jm_window
 
   request_inside_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid |-> (BEAT_COUNT_W'(read_req.beat) < beat_count_q[issue_thread]))
-  else $error("%m: read of beat %0d at or past the packet end", read_req.beat);
+      issue |-> (BEAT_COUNT_W'(issue_tag.beat) < beat_count_q[issue_thread]))
+  else $error("%m: read of beat %0d at or past the packet end", issue_tag.beat);
+
+  request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && !read_ready |=> read_valid && $stable(
+      read_req
+  ))
+  else $error("%m: read request changed or withdrawn before it was taken");
 
   no_seek_while_loading :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -569,6 +612,10 @@ module jm_window
   assert property (@(posedge clk) disable iff (!rst_n)
       seek_valid |-> (seek_select == (T'(1) << seek_thread)))
   else $error("%m: seek select disagrees with thread %0d", seek_thread);
+
+  start_on_quiet_thread :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> window_quiet[start_thread])
+  else $error("%m: start on thread %0d with reads of its last packet out", start_thread);
 
   no_seek_during_start :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -790,6 +790,8 @@ module tb_engine;
   int unsigned event_percent = 100;
   int unsigned hold_percent = 0;
   int unsigned hold_left = 0;
+  int unsigned read_stall_percent = 0;
+  int unsigned read_stall_left = 0;
   int          last_issue_id       [T];
   int          pending_ids         [$];
   int          start_queue         [$];
@@ -867,7 +869,12 @@ module tb_engine;
     retire_ready  <= (below(100) < ready_percent);
     verdict_ready <= (below(100) < ready_percent);
     event_ready   <= (below(100) < event_percent);
-    read_ready    <= (below(100) < ready_percent);
+    read_ready    <= (read_stall_left == 0) && (below(100) < ready_percent);
+    if (read_stall_left != 0) begin
+      read_stall_left <= read_stall_left - 1;
+    end else if (below(1000) < read_stall_percent) begin
+      read_stall_left <= 1 + below(16);
+    end
     if (hold_left != 0) begin
       hold_left <= hold_left - 1;
     end else if (below(1000) < hold_percent) begin
@@ -885,6 +892,25 @@ module tb_engine;
   } buffer_response_t;
 
   buffer_response_t buffer_queue       [$];
+
+  // A read request once offered is held, unchanged, until it is taken
+  logic             read_waiting = 1'b0;
+  buf_read_t        read_waiting_req;
+  int unsigned      read_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && read_waiting && !read_valid) begin
+      $fatal(1, "FAIL: read request of packet %0d beat %0d withdrawn before it was taken",
+             read_waiting_req.id, read_waiting_req.beat);
+    end
+    if (rst_n && read_waiting && (read_req != read_waiting_req)) begin
+      $fatal(1, "FAIL: read request changed from packet %0d beat %0d before it was taken",
+             read_waiting_req.id, read_waiting_req.beat);
+    end
+    read_waiting     <= rst_n && read_valid && !read_ready;
+    read_waiting_req <= read_req;
+    if (rst_n && read_valid && !read_ready) read_waits++;
+  end
 
   // Extra latency of the beats of one parity past the first cell. Responses
   // stay in order, so a late beat also holds back those behind it.
@@ -1718,6 +1744,7 @@ module tb_engine;
       ready_percent     = 70;
       event_percent     = 40;
       hold_percent      = 30;
+      read_stall_percent = 40;
       for (int n = 0; n < random_packets; n++) begin
         int flow;
         flow = (below(3) == 0) ? -1 : int'(below(FLOWS));
@@ -1736,6 +1763,7 @@ module tb_engine;
     ready_percent     = 100;
     event_percent     = 100;
     hold_percent      = 0;
+    read_stall_percent = 0;
     mode_gaps         = 0;
     for (int n = 0; n < 3 * T; n++) begin
       send(make_packet(CLASS_WALK, 100 + below(3000), -1, below(4)));
@@ -1746,6 +1774,7 @@ module tb_engine;
     $display("Phase 6 at cycle %0d", cycle);
     clear_program();
     program_far();
+    read_stall_percent = 60;
     for (int n = 0; n < 2 * T; n++) begin
       send(make_packet(CLASS_FAR, 9200 + below(401), -1, below(4)));
     end
@@ -1795,6 +1824,7 @@ module tb_engine;
     if (same_cycle_merges == 0) missing = {missing, " same_cycle_merge"};
     if (loop_far_count == 0) missing = {missing, " far_seek"};
     if (loop_cell_count == 0) missing = {missing, " in_cell_loop"};
+    if (read_waits == 0) missing = {missing, " read_backpressure"};
     if (stats_finished != packets_done) begin
       $fatal(1, "FAIL: %0d finished pulses for %0d packets", stats_finished, packets_done);
     end
