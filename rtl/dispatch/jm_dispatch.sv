@@ -69,7 +69,7 @@ module jm_dispatch
   localparam int unsigned NE = CFG.num_engines;
   localparam int unsigned SOURCES = NS + NP;
   localparam int unsigned SLICE_IW = (NS > 1) ? $clog2(NS) : 1;
-  localparam int unsigned SOURCE_IW = $clog2(SOURCES);
+  localparam int unsigned RANK_W = $clog2(((SOURCES > NE) ? SOURCES : NE) + 1);
   localparam int unsigned ENGINE_IW = (NE > 1) ? $clog2(NE) : 1;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the line's slice bits only
@@ -94,13 +94,20 @@ module jm_dispatch
   logic    [NS-1:0][       NE-1:0] retire_request;
   logic    [NS-1:0][       NE-1:0] retire_grant;
   logic    [NS-1:0]                retire_grant_valid;
+  // The one-hot grants select, the indexes are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic    [NS-1:0][ENGINE_IW-1:0] retire_grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     retire_request = '0;
     for (int engine = 0; engine < NE; engine++) begin
-      if (retire_valid[engine] && retire[engine].has_flow) begin
-        retire_request[slice_of(retire[engine].line)][engine] = 1'b1;
+      for (int slice = 0; slice < NS; slice++) begin
+        if (retire_valid[engine] && retire[engine].has_flow && (slice_of(
+                retire[engine].line
+            ) == SLICE_IW'(slice))) begin
+          retire_request[slice][engine] = 1'b1;
+        end
       end
     end
   end
@@ -119,7 +126,15 @@ module jm_dispatch
     );
 
     assign slice_retire_valid[slice] = retire_grant_valid[slice];
-    assign slice_retire[slice]       = retire[retire_grant_index[slice]];
+
+    always_comb begin
+      slice_retire[slice] = '0;
+      for (int engine = 0; engine < NE; engine++) begin
+        if (retire_grant[slice][engine]) begin
+          slice_retire[slice] |= retire[engine];
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -181,18 +196,26 @@ module jm_dispatch
   // Hand-off
   // ===========================================================================
 
-  // Each engine has an output register. Every cycle the registers that are
-  // empty or being taken load from distinct sources (slice staging queues,
-  // then bypass ports), scanning from a start that rotates each cycle.
-  logic     [  SOURCES-1:0]                source_valid;
-  handoff_t [  SOURCES-1:0]                source;
-  logic     [  SOURCES-1:0]                source_taken;
-  logic     [       NE-1:0]                slot_valid_q;
-  handoff_t [       NE-1:0]                slot_q;
-  logic     [       NE-1:0]                slot_load;
-  logic     [       NE-1:0][SOURCE_IW-1:0] slot_source;
-  logic     [SOURCE_IW-1:0]                start_q;
-  logic     [SOURCE_IW-1:0]                candidate;
+  // Sources are the slices' staging queues, then the bypass ports. Each cycle
+  // the k-th open source in a rotating order is matched to the k-th open
+  // engine, and the match is registered. The packet moves in the next cycle,
+  // straight from the source into the engine's register slice, so every
+  // ready toward a source comes from a register. A source or an engine that
+  // is moving a packet sits out one match, because its next state is not
+  // known until then.
+  logic     [SOURCES-1:0]              source_valid;
+  handoff_t [SOURCES-1:0]              source;
+  logic     [SOURCES-1:0]              source_open;
+  logic     [SOURCES-1:0]              source_taken;
+  logic     [     NE-1:0]              engine_ready;
+  logic     [     NE-1:0]              engine_open;
+  logic     [     NE-1:0]              engine_load;
+  handoff_t [     NE-1:0]              engine_packet;
+  logic     [     NE-1:0][SOURCES-1:0] match;
+  logic     [     NE-1:0][SOURCES-1:0] match_q;
+  logic     [SOURCES-1:0]              first_q;
+  logic     [SOURCES-1:0]              first_next;
+  logic     [SOURCES-1:0][SOURCES-1:0] ahead_q;
 
   always_comb begin
     for (int slice = 0; slice < NS; slice++) begin
@@ -207,62 +230,138 @@ module jm_dispatch
     end
   end
 
-  always_comb begin
-    source_taken = '0;
-    slot_load    = '0;
-    slot_source  = '0;
-    candidate    = '0;
-    for (int engine = 0; engine < NE; engine++) begin
-      if (!slot_valid_q[engine] || handoff_ready[engine]) begin
-        for (int step = SOURCES - 1; step >= 0; step--) begin
-          candidate = SOURCE_IW'((32'(start_q) + step) % SOURCES);
-          if (source_valid[candidate] && !source_taken[candidate]) begin
-            slot_load[engine]   = 1'b1;
-            slot_source[engine] = candidate;
+  // Scan order
+  // ahead[s][t] is set when source t comes before source s in the scan that
+  // starts at the one-hot source first. The masks of the next cycle are
+  // registered, so the match sees only a register here.
+  function automatic logic [SOURCES-1:0][SOURCES-1:0] ahead_of(input logic [SOURCES-1:0] first);
+    logic        [SOURCES-1:0][SOURCES-1:0] ahead;
+    int unsigned                            place_s;
+    int unsigned                            place_t;
+    ahead = '0;
+    for (int unsigned start = 0; start < SOURCES; start++) begin
+      for (int unsigned s = 0; s < SOURCES; s++) begin
+        for (int unsigned t = 0; t < SOURCES; t++) begin
+          place_s = (s >= start) ? s - start : s + SOURCES - start;
+          place_t = (t >= start) ? t - start : t + SOURCES - start;
+          if (first[start] && (place_t < place_s)) begin
+            ahead[s][t] = 1'b1;
           end
         end
-        if (slot_load[engine]) begin
-          source_taken[slot_source[engine]] = 1'b1;
+      end
+    end
+    return ahead;
+  endfunction
+
+  assign first_next = {first_q[SOURCES-2:0], first_q[SOURCES-1]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= SOURCES'(1);
+      ahead_q <= ahead_of(SOURCES'(1));
+    end else begin
+      first_q <= first_next;
+      ahead_q <= ahead_of(first_next);
+    end
+  end
+
+  // Match by rank
+  always_comb begin
+    for (int source_index = 0; source_index < SOURCES; source_index++) begin
+      source_taken[source_index] = 1'b0;
+      for (int engine = 0; engine < NE; engine++) begin
+        source_taken[source_index] |= match_q[engine][source_index];
+      end
+    end
+    for (int engine = 0; engine < NE; engine++) begin
+      engine_load[engine] = (match_q[engine] != '0);
+    end
+  end
+
+  always_comb begin
+    source_open = '0;
+    engine_open = '0;
+    for (int source_index = 0; source_index < SOURCES; source_index++) begin
+      if (source_valid[source_index] && !source_taken[source_index]) begin
+        source_open[source_index] = 1'b1;
+      end
+    end
+    for (int engine = 0; engine < NE; engine++) begin
+      if (engine_ready[engine] && !engine_load[engine]) begin
+        engine_open[engine] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [RANK_W-1:0] source_rank;
+    logic [RANK_W-1:0] engine_rank;
+    match = '0;
+    for (int engine = 0; engine < NE; engine++) begin
+      engine_rank = '0;
+      for (int lower = 0; lower < engine; lower++) begin
+        engine_rank += RANK_W'(engine_open[lower]);
+      end
+      for (int source_index = 0; source_index < SOURCES; source_index++) begin
+        source_rank = '0;
+        for (int other = 0; other < SOURCES; other++) begin
+          source_rank += RANK_W'(source_open[other] && ahead_q[source_index][other]);
         end
+        match[engine][source_index] = engine_open[engine] && source_open[source_index]
+                                      && (source_rank == engine_rank);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_valid_q <= '0;
-      start_q      <= '0;
+      match_q <= '0;
     end else begin
-      for (int engine = 0; engine < NE; engine++) begin
-        if (!slot_valid_q[engine] || handoff_ready[engine]) begin
-          slot_valid_q[engine] <= slot_load[engine];
+      match_q <= match;
+    end
+  end
+
+  // Packet move
+  always_comb begin
+    for (int engine = 0; engine < NE; engine++) begin
+      engine_packet[engine] = '0;
+      for (int source_index = 0; source_index < SOURCES; source_index++) begin
+        if (match_q[engine][source_index]) begin
+          engine_packet[engine] |= source[source_index];
         end
       end
-      start_q <= (32'(start_q) == SOURCES - 1) ? '0 : start_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int engine = 0; engine < NE; engine++) begin
-      if (slot_load[engine]) begin
-        slot_q[engine] <= source[slot_source[engine]];
-      end
-    end
+  for (genvar engine = 0; engine < NE; engine++) begin : g_engine
+    jm_reg_slice #(
+        .T(handoff_t)
+    ) u_slot (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (engine_load[engine]),
+        .in_ready (engine_ready[engine]),
+        .in_data  (engine_packet[engine]),
+        .out_valid(handoff_valid[engine]),
+        .out_ready(handoff_ready[engine]),
+        .out_data (handoff[engine])
+    );
   end
 
-  assign handoff_valid = slot_valid_q;
-  assign handoff       = slot_q;
-  assign stage_ready   = source_taken[NS-1:0];
-  assign bypass_ready  = source_taken[SOURCES-1:NS];
+  assign stage_ready  = source_taken[NS-1:0];
+  assign bypass_ready = source_taken[SOURCES-1:NS];
 
   // ===========================================================================
   // Error verdicts and statistics
   // ===========================================================================
 
-  logic [      NS-1:0] error_grant;
-  logic                error_grant_valid;
-  logic [SLICE_IW-1:0] error_grant_index;
-  logic                error_slot_ready;
+  logic         [      NS-1:0] error_grant;
+  logic                        error_grant_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [SLICE_IW-1:0] error_grant_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        error_slot_ready;
+  verdict_msg_t                error_entry;
 
   jm_rr_arb #(
       .N(NS)
@@ -278,6 +377,15 @@ module jm_dispatch
 
   assign slice_error_ready = error_slot_ready ? error_grant : '0;
 
+  always_comb begin
+    error_entry = '0;
+    for (int slice = 0; slice < NS; slice++) begin
+      if (error_grant[slice]) begin
+        error_entry |= slice_error[slice];
+      end
+    end
+  end
+
   jm_reg_slice #(
       .T(verdict_msg_t)
   ) u_error_slot (
@@ -285,7 +393,7 @@ module jm_dispatch
       .rst_n    (rst_n),
       .in_valid (error_grant_valid),
       .in_ready (error_slot_ready),
-      .in_data  (slice_error[error_grant_index]),
+      .in_data  (error_entry),
       .out_valid(error_valid),
       .out_ready(error_ready),
       .out_data (error)
@@ -349,13 +457,57 @@ module jm_dispatch
   end
   /* verilator lint_on BLKSEQ */
 
-  one_source_per_slot :
+  for (genvar engine = 0; engine < NE; engine++) begin : g_match_checks
+    one_source_per_engine :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match_q[engine]))
+    else $error("%m: engine %0d matched to two sources", engine);
+
+    engine_room :
+    assert property (@(posedge clk) disable iff (!rst_n) engine_load[engine] |-> engine_ready[engine])
+    else $error("%m: packet moved into full engine slot %0d", engine);
+  end
+
+  one_engine_per_source :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      source_taken
+      match_q
   ) == $countones(
-      slot_load
+      source_taken
   ))
-  else $error("%m: a source was given to two engines");
+  else $error("%m: a source was matched to two engines");
+
+  for (genvar source_index = 0; source_index < SOURCES; source_index++) begin : g_source_checks
+    matched_source_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        source_taken[source_index] |-> source_valid[source_index])
+    else $error("%m: source %0d withdrew a packet before it was moved", source_index);
+  end
+
+  // Every open engine gets a packet while open sources remain
+  match_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      match
+  ) == (($countones(
+      source_open
+  ) < $countones(
+      engine_open
+  )) ? $countones(
+      source_open
+  ) : $countones(
+      engine_open
+  )))
+  else
+    $error(
+        "%m: %0d matches for %0d open sources and %0d open engines",
+        $countones(
+            match
+        ),
+        $countones(
+            source_open
+        ),
+        $countones(
+            engine_open
+        )
+    );
 `endif
 
 endmodule
