@@ -1,2 +1,4 @@
+rtl/dispatch/jm_dispatch_drain.sv
+rtl/dispatch/jm_dispatch_stage.sv
 rtl/dispatch/jm_dispatch_slice.sv
 rtl/dispatch/jm_dispatch.sv

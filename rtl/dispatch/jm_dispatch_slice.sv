@@ -59,8 +59,6 @@ module jm_dispatch_slice
   localparam int unsigned LOCAL_BITS = $clog2(CFG.ids_per_port);
   localparam int unsigned IDS = CFG.num_ports * CFG.ids_per_port;
   localparam int unsigned INDEX_BITS = PORT_BITS + LOCAL_BITS;
-  localparam int unsigned STAGE_DEPTH = 8;
-  localparam int unsigned STAGE_LEVEL_W = $clog2(STAGE_DEPTH + 1);
   localparam int unsigned WRITE_DEPTH = 4;
   localparam int unsigned WRITE_LEVEL_W = $clog2(WRITE_DEPTH + 1);
   localparam int unsigned DRAIN_DEPTH = 4;
@@ -112,11 +110,6 @@ module jm_dispatch_slice
     index_t tail;
     line_t  line;
   } list_t;
-
-  typedef struct packed {
-    pkt_t  packet;
-    line_t line;
-  } request_t;
 
   // ===========================================================================
   // Helpers
@@ -510,100 +503,38 @@ module jm_dispatch_slice
   // Fill-error drain
   // ===========================================================================
 
-  // A list taken from a failed line is walked here. Each packet gets an
-  // error verdict and drops its reference with a release-only write.
-  typedef enum logic [1:0] {
-    DRAIN_IDLE    = 2'd0,
-    DRAIN_READ    = 2'd1,
-    DRAIN_CAPTURE = 2'd2,
-    DRAIN_EMIT    = 2'd3
-  } drain_state_e;
+  logic   drain_read;
+  index_t drain_current;
+  logic   drain_emit;
+  line_t  drain_line;
+  logic   release_room;
 
-  drain_state_e       drain_state_q;
-  index_t             drain_current_q;
-  index_t             drain_tail_q;
-  index_t             drain_next_q;
-  pkt_t               drain_packet_q;
-  line_t              drain_line_q;
-  logic               drain_read;
-  logic               drain_emit;
-  logic               error_push;
-  logic               error_in_ready;
-  verdict_msg_t       error_entry;
-  /* verilator lint_off UNUSEDSIGNAL */  // the ready flag is used instead
-  logic         [1:0] error_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A release-only write waits for a free cycle of the write queue and keeps
+  // the event credit clear
+  assign release_room = !p2_write_q
+                      && ((WRITE_LEVEL_W'(WRITE_DEPTH) - write_level) > WRITE_LEVEL_W'(EVENT_CREDIT));
 
-  assign drain_read = (drain_state_q == DRAIN_READ) && !(p1_valid_q && p1_pop);
-  assign drain_emit = (drain_state_q == DRAIN_EMIT) && error_in_ready && !p2_write_q
-                    && ((WRITE_LEVEL_W'(WRITE_DEPTH) - write_level) > WRITE_LEVEL_W'(EVENT_CREDIT));
-  assign drain_pop = (drain_state_q == DRAIN_IDLE) && drain_out_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_state_q <= DRAIN_IDLE;
-    end else begin
-      case (drain_state_q)
-        DRAIN_IDLE: begin
-          if (drain_out_valid) begin
-            drain_state_q <= DRAIN_READ;
-          end
-        end
-        DRAIN_READ: begin
-          if (drain_read) begin
-            drain_state_q <= DRAIN_CAPTURE;
-          end
-        end
-        DRAIN_CAPTURE: begin
-          drain_state_q <= DRAIN_EMIT;
-        end
-        default: begin
-          if (drain_emit) begin
-            drain_state_q <= (drain_current_q == drain_tail_q) ? DRAIN_IDLE : DRAIN_READ;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (drain_pop) begin
-      drain_current_q <= drain_head.head;
-      drain_tail_q    <= drain_head.tail;
-      drain_line_q    <= drain_head.line;
-    end
-    if (drain_state_q == DRAIN_CAPTURE) begin
-      drain_packet_q <= desc_rdata;
-      drain_next_q   <= link_rdata;
-    end
-    if (drain_emit) begin
-      drain_current_q <= drain_next_q;
-    end
-  end
-
-  always_comb begin
-    error_entry                          = '0;
-    error_entry.packet                   = drain_packet_q;
-    error_entry.verdict.keep             = 1'b0;
-    error_entry.verdict.explicit_verdict = 1'b0;
-    error_entry.verdict.reason           = END_FILL;
-  end
-
-  assign error_push = drain_emit;
-
-  jm_fifo #(
-      .T    (verdict_msg_t),
-      .DEPTH(2)
-  ) u_error (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (error_push),
-      .in_ready (error_in_ready),
-      .in_data  (error_entry),
-      .out_valid(error_valid),
-      .out_ready(error_ready),
-      .out_data (error),
-      .level    (error_level)
+  jm_dispatch_drain #(
+      .INDEX_BITS(INDEX_BITS)
+  ) u_drain_walk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .list_valid   (drain_out_valid),
+      .list_ready   (drain_pop),
+      .list_head    (drain_head.head),
+      .list_tail    (drain_head.tail),
+      .list_line    (drain_head.line),
+      .link_busy    (p1_valid_q && p1_pop),
+      .read         (drain_read),
+      .read_index   (drain_current),
+      .desc_rdata   (desc_rdata),
+      .link_rdata   (link_rdata),
+      .release_room (release_room),
+      .release_valid(drain_emit),
+      .release_line (drain_line),
+      .error_valid  (error_valid),
+      .error_ready  (error_ready),
+      .error        (error)
   );
 
   // Context writes: retirements, then release-only writes of the drain
@@ -612,7 +543,7 @@ module jm_dispatch_slice
     write_push_entry = p2_write_entry_q;
     if (!p2_write_q) begin
       write_push_entry              = '0;
-      write_push_entry.line         = drain_line_q;
+      write_push_entry.line         = drain_line;
       write_push_entry.release_only = 1'b1;
     end
   end
@@ -621,97 +552,27 @@ module jm_dispatch_slice
   // Context read and hand-off staging
   // ===========================================================================
 
-  logic                         hold_valid_q;
-  logic                         hold_fresh_q;
-  line_t                        hold_line_q;
-  pkt_t                         hold_packet_q;
-  pkt_t                         hold_packet;
-  logic                         hold_free;
-  logic                         request_taken;
-  logic                         flight_out_valid;
-  request_t                     flight_head;
-  logic     [STAGE_LEVEL_W-1:0] flight_level;
-  logic                         flight_in_ready;
-  logic     [STAGE_LEVEL_W-1:0] stage_level;
-  logic                         stage_in_ready;
-  logic                         credit;
-  request_t                     flight_entry;
+  assign desc_read  = drain_read || ready_pop;
+  assign desc_raddr = drain_read ? drain_current : ready_head.index;
+  assign link_read  = (p1_valid_q && p1_pop) || drain_read;
+  assign link_raddr = (p1_valid_q && p1_pop) ? st.head : drain_current;
 
-  assign flight_entry  = '{packet: hold_packet, line: hold_line_q};
-
-  assign hold_packet   = hold_fresh_q ? desc_rdata : hold_packet_q;
-  assign credit        = (flight_level + stage_level) < STAGE_LEVEL_W'(STAGE_DEPTH);
-  assign request_taken = context_req_valid && context_req_ready;
-  assign hold_free     = !hold_valid_q || request_taken;
-  assign ready_pop     = ready_out_valid && hold_free && !drain_read;
-
-  assign desc_read     = drain_read || ready_pop;
-  assign desc_raddr    = drain_read ? drain_current_q : ready_head.index;
-  assign link_read     = (p1_valid_q && p1_pop) || drain_read;
-  assign link_raddr    = (p1_valid_q && p1_pop) ? st.head : drain_current_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-      hold_fresh_q <= 1'b0;
-    end else begin
-      if (hold_free) begin
-        hold_valid_q <= ready_pop;
-      end
-      hold_fresh_q <= ready_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ready_pop) begin
-      hold_line_q <= ready_head.line;
-    end
-    hold_packet_q <= hold_packet;
-  end
-
-  assign context_req_valid        = hold_valid_q && credit;
-  assign context_req.line         = hold_line_q;
-  assign context_req.arrival_time = hold_packet.arrival_time;
-  assign context_req.class_index  = hold_packet.parse.flow_class[9:6];
-
-  jm_fifo #(
-      .T    (request_t),
-      .DEPTH(STAGE_DEPTH)
-  ) u_flight (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (request_taken),
-      .in_ready (flight_in_ready),
-      .in_data  (flight_entry),
-      .out_valid(flight_out_valid),
-      .out_ready(context_resp_valid),
-      .out_data (flight_head),
-      .level    (flight_level)
-  );
-
-  handoff_t stage_entry;
-
-  always_comb begin
-    stage_entry          = '0;
-    stage_entry.packet   = flight_head.packet;
-    stage_entry.has_flow = 1'b1;
-    stage_entry.line     = flight_head.line;
-    stage_entry.flow     = context_resp;
-  end
-
-  jm_fifo #(
-      .T    (handoff_t),
-      .DEPTH(STAGE_DEPTH)
-  ) u_stage (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (context_resp_valid),
-      .in_ready (stage_in_ready),
-      .in_data  (stage_entry),
-      .out_valid(ready_valid),
-      .out_ready(ready_ready),
-      .out_data (ready_packet),
-      .level    (stage_level)
+  jm_dispatch_stage u_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pick_valid        (ready_out_valid),
+      .pick_ready        (ready_pop),
+      .pick_line         (ready_head.line),
+      .desc_busy         (drain_read),
+      .desc_rdata        (desc_rdata),
+      .context_req_valid (context_req_valid),
+      .context_req_ready (context_req_ready),
+      .context_req       (context_req),
+      .context_resp_valid(context_resp_valid),
+      .context_resp      (context_resp),
+      .out_valid         (ready_valid),
+      .out_ready         (ready_ready),
+      .out_packet        (ready_packet)
   );
 
   // ===========================================================================
@@ -739,17 +600,8 @@ module jm_dispatch_slice
   no_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (!ready_push || ready_in_ready) && (!write_push || write_in_ready)
-                   && (!drain_push || drain_in_ready) && (!error_push || error_in_ready))
+                   && (!drain_push || drain_in_ready))
   else $error("%m: queue overflow");
-
-  response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   context_resp_valid |-> flight_out_valid && stage_in_ready)
-  else $error("%m: context response without a request");
-
-  flight_room :
-  assert property (@(posedge clk) disable iff (!rst_n) request_taken |-> flight_in_ready)
-  else $error("%m: request in flight queue overflow");
 
   // Only lines of this slice arrive here
   line_of_slice :
