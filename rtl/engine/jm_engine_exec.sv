@@ -81,8 +81,6 @@ module jm_engine_exec
   localparam logic [OPERAND_W-1:0] REG_LIMIT = OPERAND_W'(REGS);
   localparam logic [OPERAND_W-1:0] SHARED_LIMIT = OPERAND_W'(NUM_FLOW_REGS + NUM_THREAD_REGS
                                                              + NUM_GLOBALS);
-  localparam int unsigned MIN_SNAP = 64;
-  localparam int unsigned MAX_TIMEOUT_SHIFT = 16;
   localparam logic [STACK_COUNT_W-1:0] FULL_STACK = STACK_COUNT_W'(STACK_DEPTH);
   localparam event_t START_EVENT = EVENT_W'(1);
 
@@ -282,164 +280,37 @@ module jm_engine_exec
       .flag_overflow(alu_overflow)
   );
 
-  // Destination
-  logic dest_writable;
+  // Offset, key, stack and packet end
+  logic                         dest_writable;
+  offset_t                      next_offset;
+  len_t                         next_snap;
+  logic         [TIMEOUT_W-1:0] next_timeout;
+  key_state_t                   next_key;
+  stack_state_t                 next_stack;
+  logic                         stack_error;
+  logic                         end_packet;
+  end_reason_e                  end_reason;
 
-  always_comb begin
-    logic [OPERAND_W-1:0] dest;
-    dest = o_action_q.dest;
-    if (dest < OPERAND_W'(NUM_FLOW_REGS)) begin
-      dest_writable = o_info.has_flow;
-    end else begin
-      dest_writable = (dest < REG_LIMIT);
-    end
-  end
-
-  // Seek
-  function automatic offset_t saturate(input logic [OFFSET_W:0] sum);
-    return sum[OFFSET_W] ? '1 : sum[OFFSET_W-1:0];
-  endfunction
-
-  offset_t next_offset;
-
-  always_comb begin
-    offset_t amount;
-    amount = o_action_q.seek_amount;
-    unique case (o_action_q.seek_op)
-      SEEK_HOLD: next_offset = o_offset;
-      SEEK_FORWARD: next_offset = saturate({1'b0, o_offset} + {1'b0, amount});
-      SEEK_ABSOLUTE: next_offset = amount;
-      SEEK_L3: next_offset = saturate((OFFSET_W + 1)'(o_info.l3_offset) + {1'b0, amount});
-      SEEK_L4: next_offset = saturate((OFFSET_W + 1)'(o_info.l4_offset) + {1'b0, amount});
-      SEEK_PAYLOAD: next_offset = saturate((OFFSET_W + 1)'(o_info.payload_offset) + {1'b0, amount});
-      SEEK_REGISTER: next_offset = saturate({1'b0, o_a_q[OFFSET_W-1:0]} + {1'b0, amount});
-      default: next_offset = OFFSET_W'(o_info.length);
-    endcase
-  end
-
-  // Snap length and timeout
-  len_t                 next_snap;
-  logic [TIMEOUT_W-1:0] next_timeout;
-
-  always_comb begin
-    logic [4:0] shift;
-    if (o_a_q >= REG_W'(o_info.length)) begin
-      next_snap = o_info.length;
-    end else if (o_a_q < REG_W'(MIN_SNAP)) begin
-      next_snap = (o_info.length < LEN_W'(MIN_SNAP)) ? o_info.length : LEN_W'(MIN_SNAP);
-    end else begin
-      next_snap = LEN_W'(o_a_q);
-    end
-    shift = (o_action_q.immediate[4:0] > 5'(MAX_TIMEOUT_SHIFT))
-            ? 5'(MAX_TIMEOUT_SHIFT) : o_action_q.immediate[4:0];
-    next_timeout = TIMEOUT_W'(o_a_q) << shift;
-  end
-
-  // Channel, state and stack
-  key_state_t   next_key;
-  stack_state_t next_stack;
-  logic         stack_error;
-
-  always_comb begin
-    frame_t                     caller;
-    frame_t                     callee;
-    logic   [  STACK_COUNT_W:0] flow_depth;
-    logic                       flow_call;
-    logic   [STACK_COUNT_W-1:0] depth;
-
-    depth = o_stack.depth;
-    caller = '{channel: o_key.channel, state: o_action_q.next_state};
-    flow_call = (o_action_q.next_channel == FLOW_CHANNEL);
-    flow_depth = (STACK_COUNT_W + 1)'(depth) + 1'b1 + (STACK_COUNT_W + 1)'(o_stack.saved_depth);
-
-    next_key = o_key;
-    next_key.state = o_action_q.next_state;
-    next_key.event_code = o_action_q.next_event;
-    next_stack = o_stack;
-    stack_error = 1'b0;
-    callee = '{channel: o_action_q.next_channel, state: '0};
-
-    unique case (o_action_q.chan_op)
-      CHAN_GOTO: next_key.channel = o_action_q.next_channel;
-
-      CHAN_CALL: begin
-        if (flow_call) begin
-          // Resume the flow's saved frame with its saved frames above it. A
-          // null context starts as the class's new-flow frame, so it takes
-          // the same path.
-          stack_error = o_stack.flow_active || (flow_depth > (STACK_COUNT_W + 1)'(STACK_DEPTH));
-          callee = o_stack.saved;
-          next_stack.depth = STACK_COUNT_W'(flow_depth);
-          next_stack.flow_active = 1'b1;
-          next_stack.flow_base = depth + 1'b1;
-          for (int unsigned slot = 0; slot < STACK_DEPTH; slot++) begin
-            if (STACK_COUNT_W'(slot) == depth) begin
-              next_stack.frames[slot] = caller;
-            end
-            for (int unsigned saved = 0; saved < SAVED_FRAMES; saved++) begin
-              if ((32'(depth) + 1 + saved == slot) && (saved < 32'(o_stack.saved_depth))) begin
-                next_stack.frames[slot] = o_stack.saved_frames[saved];
-              end
-            end
-          end
-        end else begin
-          stack_error      = (depth == FULL_STACK);
-          next_stack.depth = depth + 1'b1;
-          for (int unsigned slot = 0; slot < STACK_DEPTH; slot++) begin
-            if (STACK_COUNT_W'(slot) == depth) begin
-              next_stack.frames[slot] = caller;
-            end
-          end
-        end
-        next_key.channel = callee.channel;
-        next_key.state   = callee.state;
-      end
-
-      CHAN_RETURN: begin
-        stack_error      = (depth == '0);
-        next_stack.depth = depth - 1'b1;
-        for (int unsigned slot = 0; slot < STACK_DEPTH; slot++) begin
-          if (STACK_COUNT_W'(slot + 1) == depth) begin
-            next_key.channel = o_stack.frames[slot].channel;
-            next_key.state   = o_stack.frames[slot].state;
-          end
-        end
-        // Leaving the flow frame saves where the flow continues
-        if (o_stack.flow_active && (depth == o_stack.flow_base)) begin
-          next_stack.flow_active  = 1'b0;
-          next_stack.saved        = caller;
-          next_stack.saved_depth  = '0;
-          next_stack.saved_frames = '0;
-        end
-      end
-
-      default: ;
-    endcase
-  end
-
-  // Packet end
-  logic        end_packet;
-  end_reason_e end_reason;
-  logic        budget_reached;
-
-  assign budget_reached = (cfg.search_budget != '0)
-                          && (searches_q[o_tag_q] >= REG_W'(cfg.search_budget));
-
-  always_comb begin
-    end_packet = 1'b1;
-    if (!o_hit_q) begin
-      end_reason = END_NO_MATCH;
-    end else if (stack_error) begin
-      end_reason = END_STACK;
-    end else if (o_action_q.opcode == OP_FINISH) begin
-      end_reason = END_FINISH;
-    end else if (budget_reached) begin
-      end_reason = END_BUDGET;
-    end else begin
-      end_reason = END_FINISH;
-      end_packet = 1'b0;
-    end
-  end
+  jm_engine_control u_control (
+      .action       (o_action_q),
+      .info         (o_info),
+      .hit          (o_hit_q),
+      .operand_a    (o_a_q),
+      .key          (o_key),
+      .stack        (o_stack),
+      .offset       (o_offset),
+      .searches     (searches_q[o_tag_q]),
+      .search_budget(cfg.search_budget),
+      .dest_writable(dest_writable),
+      .next_offset  (next_offset),
+      .next_snap    (next_snap),
+      .next_timeout (next_timeout),
+      .next_key     (next_key),
+      .next_stack   (next_stack),
+      .stack_error  (stack_error),
+      .end_packet   (end_packet),
+      .end_reason   (end_reason)
+  );
 
   // ===========================================================================
   // Write-back register
