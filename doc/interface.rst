@@ -1668,6 +1668,10 @@ in the ring counter named with it.
 2. The data area or the descriptor area has no room (``ring_full``).
 3. The on-chip staging has no room (``overload``).
 
+A record that names a ring number the configuration does not have is dropped
+before these checks and counted in the block counter ``ring_unknown``. Only a
+configuration with fewer than 16 rings has such numbers.
+
 With data area size *S*, write pointer *W*, read pointer *R*, record length
 *n* and *o* = *W* mod *S*, the record needs a skip *k* = *S* - *o* when
 *o* + *n* > *S*, and *k* = 0 otherwise. The data area has room when
@@ -2459,3 +2463,67 @@ with the terms below.
 
 With *B* = 0 a program can loop for ever and no bound holds. At the proof size
 the same formula applies with the figures of that configuration.
+
+12.6 Capture throughput
+-----------------------
+
+The host write bus carries one 64-byte beat per cycle, 245.8 Gb/s at
+480 MHz. A kept 1,500-byte frame makes a 1,536-byte record of 24 beats and at
+least a quarter of a descriptor beat, so 200 Gb/s of such frames on the wire
+takes 83.1% of the beats. The capture target is 200 Gb/s of kept 1,500-byte
+frames with no record dropped, and 90% of the cycles with a W beat accepted
+when more is offered than the bus carries, both with a 1 us write response.
+
+``make test`` (``unit/capdma``) measures both in a window of 30,000 cycles
+after a warm-up of 4,000, with ``wready`` held at 1 and every response 480
+cycles after its last beat. Each cycle of the window is put down to one cause
+in the table below. A cycle without a W beat goes to the first stage, from the
+host port back, that holds nothing for the next one. The copy engine is
+counted on its own as well, because its gaps reach the bus later through the
+staging buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18
+
+   * - Cycles of the window
+     - 200 Gb/s, one ring
+     - 400 Gb/s, four rings
+   * - W beat of record data
+     - 82.2%
+     - 98.5%
+   * - W beat of descriptors
+     - 1.7%
+     - 1.5%
+   * - No W beat, staging read of a burst already issued
+     - 2.6%
+     - 0
+   * - No W beat, no write ID or address slot
+     - 1.3%
+     - 0
+   * - No W beat, copy engine waits for packet data
+     - 1.6%
+     - 0
+   * - No W beat, block still filling
+     - 10.6%
+     - 0
+   * - No W beat, staging full, copy held, between records or no record
+     - 0
+     - 0
+   * - Copy engine writes two 32-byte units
+     - 82.2%
+     - 98.8%
+   * - Copy engine held by the descriptor or release queue
+     - 0
+     - 1.2%
+   * - Copy engine waits for packet data
+     - 17.8%
+     - 0
+
+At 200 Gb/s no record is dropped and 197.4 Gb/s of frame bytes reach the host
+in the window. At 400 Gb/s the W channel is busy in every cycle and 236.0 Gb/s
+of frame bytes reach the host, while the excess is dropped as ``overload``.
+The idle cycles at 200 Gb/s are those of a bus that is not saturated. The
+unit test's packet buffer model takes a read in every cycle of these phases,
+so the capture read port of the packet buffer, which needs two banks free of
+ingress writes in one cycle, is not part of these figures.

@@ -247,6 +247,7 @@ module jm_top
   logic         [NR-1:0]     ring_irq_clear;
   ring_stats_t  [NR-1:0]     ring_stats;
   logic                      host_bus_error;
+  stat_count_t               stat_ring_unknown;
   misc_stats_t               misc_stats;
 
   logic         [NR-1:0]     ring_irq_pending;
@@ -257,7 +258,7 @@ module jm_top
           host_bus_error: stat_count_t'(host_bus_error),
           fill_error_verdict: stat_fill_error,
           no_flow: stat_no_flow,
-          ring_unknown: '0
+          ring_unknown: stat_ring_unknown
       };
 
   // ===========================================================================
@@ -647,6 +648,7 @@ module jm_top
       .m_host_bvalid  (m_host_bvalid),
       .m_host_bready  (m_host_bready),
       .stats          (ring_stats),
+      .ring_unknown   (stat_ring_unknown),
       .bus_error      (host_bus_error)
   );
 

@@ -72,6 +72,7 @@ module jm_capdma
 
     // Statistics
     output ring_stats_t [CFG.num_rings-1:0] stats,
+    output stat_count_t                     ring_unknown,
     output logic                            bus_error
 );
 
@@ -87,14 +88,13 @@ module jm_capdma
   localparam int unsigned SOURCE_W = 2;
   localparam int unsigned RECORD_DEPTH = 16;
   localparam int unsigned RECORD_LEVEL_W = $clog2(RECORD_DEPTH + 1);
-  localparam int unsigned DESC_DEPTH = 2 * CFG.max_bursts;
+  localparam int unsigned DESC_DEPTH = desc_depth(CFG.max_bursts);
   localparam int unsigned DROP_DEPTH = CFG.num_ports * CFG.ids_per_port;
   localparam int unsigned MISC_DEPTH = 2;
   localparam int unsigned CREDIT_W = $clog2(SB + 1);
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned STAGE_AW = $clog2(SB * BEATS_PER_BLOCK);
   localparam int unsigned RING_IW = (NR > 1) ? $clog2(NR) : 1;
-  localparam int unsigned NE_IW = (NE > 1) ? $clog2(NE) : 1;
   localparam int unsigned UNIT_W = UNIT_BYTES * 8;
   localparam int unsigned DESC_BYTES = 16;
   localparam int unsigned ROOM_W = OFFSET32_W + 3;
@@ -219,7 +219,6 @@ module jm_capdma
   logic             [   NE-1:0] event_lost;
   logic             [   NE-1:0] event_grant;
   logic                         event_grant_valid;
-  logic             [NE_IW-1:0] event_grant_index;
   logic                         event_take;
   logic                         flow_end_in_ready;
   logic                         flow_end_head_valid;
@@ -255,10 +254,22 @@ module jm_capdma
       .advance    (event_take),
       .grant      (event_grant),
       .grant_valid(event_grant_valid),
-      .grant_index(event_grant_index)
+      .grant_index()
   );
 
   assign event_pop = event_take ? event_grant : '0;
+
+  // The grant is one-hot, which keeps the select inside the engine count
+  event_record_t event_pick;
+
+  always_comb begin
+    event_pick = '0;
+    for (int unsigned engine = 0; engine < NE; engine++) begin
+      if (event_grant[engine]) begin
+        event_pick = event_pick | event_head[engine];
+      end
+    end
+  end
 
   jm_fifo #(
       .T    (flow_end_record_t),
@@ -438,7 +449,7 @@ module jm_capdma
         id: '0,
         first_cell: '0,
         cell_count: '0,
-        payload: {{UNIT_W{1'b0}}, event_head[event_grant_index]}
+        payload: {{UNIT_W{1'b0}}, event_pick}
     };
   end
 
@@ -509,7 +520,7 @@ module jm_capdma
           area: area_q[ring],
           desc_area: desc_area_q[ring],
           pending: pending_q[ring],
-          run: enable_q[ring] && (ring_state_q[ring] != RING_DRAIN),
+          run: enable_q[ring] && (ring_state_q[ring] == RING_RUN),
           settle: 1'b0,
           settle_skip: 1'b0,
           settle_size: '0,
@@ -808,8 +819,6 @@ module jm_capdma
   logic                 desc_retire_valid;
   ring_t                desc_retire_ring;
   logic  [   2:0]       desc_retire_count;
-  logic  [NR-1:0][31:0] data_write;
-  logic  [NR-1:0][31:0] desc_write;
 
   for (genvar index = 0; index < LANES; index++) begin : g_last_place
     assign last_place[index] = last_skip_q[index] ? last_skip_place_q[index]
@@ -885,11 +894,11 @@ module jm_capdma
 
         case (ring_state_q[index])
           RING_IDLE: begin
-            admit_pos_q[index]  <= '0;
-            pass_end_q[index]   <= area_q[index];
-            to_end_q[index]     <= area_q[index];
-            admit_desc_q[index] <= '0;
+            pass_end_q[index] <= area_q[index];
+            to_end_q[index]   <= area_q[index];
             if (enable_q[index]) begin
+              admit_pos_q[index]  <= '0;
+              admit_desc_q[index] <= '0;
               ring_state_q[index] <= RING_RUN;
             end
           end
@@ -914,15 +923,20 @@ module jm_capdma
   end
 
   // Differences to the read pointers, a cycle behind the write side. A ring
-  // still settling takes the difference of its lane result, so that no
-  // select lies ahead of a subtraction.
+  // still settling takes the difference of its lane result. Both results of
+  // a lane are subtracted and selected after, so that no select lies ahead
+  // of a subtraction.
   ring_offset_t [LANES-1:0] settle_used;
   ring_offset_t [LANES-1:0] settle_used_pass;
 
   always_comb begin
     for (int unsigned index = 0; index < LANES; index++) begin
-      settle_used[index] = last_place[index].position - last_read_q[index];
-      settle_used_pass[index] = last_place[index].pass_end - last_read_q[index];
+      settle_used[index] = last_skip_q[index]
+          ? difference(last_skip_place_q[index].position, last_read_q[index])
+          : difference(last_fit_place_q[index].position, last_read_q[index]);
+      settle_used_pass[index] = last_skip_q[index]
+          ? difference(last_skip_place_q[index].pass_end, last_read_q[index])
+          : difference(last_fit_place_q[index].pass_end, last_read_q[index]);
     end
   end
 
@@ -931,8 +945,8 @@ module jm_capdma
       ring_offset_t used;
       ring_offset_t used_pass;
       ring_offset_t desc_used;
-      used      = admit_pos_q[index] - data_read_q[index];
-      used_pass = pass_end_q[index] - data_read_q[index];
+      used      = difference(admit_pos_q[index], data_read_q[index]);
+      used_pass = difference(pass_end_q[index], data_read_q[index]);
       desc_used = admit_desc_q[index] - desc_read_q[index];
       for (int unsigned lane_index = 0; lane_index < LANES; lane_index++) begin
         if (settle_q[lane_index][index]) begin
@@ -948,8 +962,8 @@ module jm_capdma
   end
 
   for (genvar index = 0; index < NR; index++) begin : g_status
-    assign ring_status[index].data_write = data_write[index];
-    assign ring_status[index].desc_write = desc_write[index];
+    assign ring_status[index].data_write = admit_pos_q[index];
+    assign ring_status[index].desc_write = admit_desc_q[index];
     assign ring_status[index].idle       = (ring_state_q[index] == RING_IDLE);
   end
 
@@ -959,10 +973,33 @@ module jm_capdma
 
   // Lanes of one cycle, lost event records and a lost flow-end record can
   // meet on one ring, so each field carries the count of the cycle.
+  // Records for a ring past the configured count only occur below the full
+  // size, whose ring field reaches every ring.
+  stat_count_t unknown_count;
+
+  always_comb begin
+    unknown_count = '0;
+    for (int unsigned lane_index = 0; lane_index < LANES; lane_index++) begin
+      if (dec_valid_q[lane_index] && (32'(dec_record_q[lane_index].ring) >= NR)) begin
+        unknown_count = unknown_count + 1'b1;
+      end
+    end
+    for (int unsigned engine = 0; engine < NE; engine++) begin
+      if (event_lost[engine] && (32'(event_ring_q) >= NR)) begin
+        unknown_count = unknown_count + 1'b1;
+      end
+    end
+    if (flow_end_lost && (32'(flow_end_ring_q) >= NR)) begin
+      unknown_count = unknown_count + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stats <= '0;
+      stats        <= '0;
+      ring_unknown <= '0;
     end else begin
+      ring_unknown <= unknown_count;
       for (int unsigned index = 0; index < NR; index++) begin
         ring_stats_t add;
         add = '0;
@@ -1186,8 +1223,6 @@ module jm_capdma
       .desc_retire_ring  (desc_retire_ring),
       .desc_retire_count (desc_retire_count),
       .ring_bursts_busy  (ring_bursts_busy),
-      .data_write        (data_write),
-      .desc_write        (desc_write),
       .ring_irq          (ring_irq),
       .ring_irq_clear    (ring_irq_clear),
       .bus_error         (bus_error),

@@ -110,19 +110,22 @@ module jm_capdma_copy
   logic    [    2*BEAT_W-1:0] resp_data;
   logic                       resp_in_ready;
   logic    [FRAME_UNIT_W-1:0] head_pairs;
+  logic                       job_free;
+
+  // The next record is taken with the last read of the one before
+  assign read_valid = job_active_q && ((32'(reads_outstanding_q) + 32'(resp_level)) < RESP_DEPTH);
+  assign read_fire  = read_valid && read_ready;
+  assign job_free   = !job_active_q || (read_fire && (job_pair_q == job_last_pair_q));
 
   assign head_valid = record_valid[take_q];
   assign head       = record[take_q];
-  assign head_pop   = head_valid && order_in_ready && !job_active_q;
+  assign head_pop   = head_valid && order_in_ready && job_free;
   assign head_pairs = (head.frame_units + 1'b1) >> 1;
 
   always_comb begin
     record_ready         = '0;
-    record_ready[take_q] = order_in_ready && !job_active_q;
+    record_ready[take_q] = order_in_ready && job_free;
   end
-
-  assign read_valid = job_active_q && ((32'(reads_outstanding_q) + 32'(resp_level)) < RESP_DEPTH);
-  assign read_fire  = read_valid && read_ready;
   assign read_req   = '{id: job_id_q, first_cell: job_first_cell_q, pair: job_pair_q};
 
   always_ff @(posedge clk or negedge rst_n) begin

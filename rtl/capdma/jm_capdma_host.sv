@@ -40,8 +40,6 @@ module jm_capdma_host
     output ring_t                    desc_retire_ring,
     output logic      [   2:0]       desc_retire_count,
     output logic      [NR-1:0]       ring_bursts_busy,
-    output logic      [NR-1:0][31:0] data_write,
-    output logic      [NR-1:0][31:0] desc_write,
     output logic      [NR-1:0]       ring_irq,
     input  logic      [NR-1:0]       ring_irq_clear,
     output logic                     bus_error,
@@ -72,9 +70,12 @@ module jm_capdma_host
   localparam int unsigned MB = CFG.max_bursts;
   localparam int unsigned SLOT_W = (MB > 1) ? $clog2(MB) : 1;
   localparam int unsigned SLOT_COUNT_W = $clog2(MB + 1);
-  localparam int unsigned DESC_DEPTH = 2 * CFG.max_bursts;
+  localparam int unsigned DESC_DEPTH = desc_depth(CFG.max_bursts);
   localparam int unsigned BURST_DEPTH = 4;
   localparam int unsigned WOUT_DEPTH = 4;
+  localparam int unsigned WJOB_DEPTH = 4;
+  localparam int unsigned DATA_AHEAD = 2;
+  localparam int unsigned DATA_AHEAD_W = $clog2(DATA_AHEAD + 1);
   localparam int unsigned WOUT_LEVEL_W = $clog2(WOUT_DEPTH + 1);
   localparam int unsigned DESC_BYTES = 16;
   localparam int unsigned BEAT_BYTES_HOST = AXI_DATA_W / 8;
@@ -360,10 +361,16 @@ module jm_capdma_host
   assign last_beat = 6'((burst_head.end_unit - 1'b1) >> 1);
   assign burst_area_mask = (AXI_ADDR_W'(1) << burst_cfg.data_size_log2) - 1'b1;
 
-  // Descriptor beats go first, they hold back the host's view of the ring
+  // Descriptor beats go first, they hold back the host's view of the ring.
+  // Data bursts are issued at most two ahead of the W channel, so that a
+  // descriptor released by a response waits for two bursts at most.
+  logic [DATA_AHEAD_W-1:0] data_jobs_q;
+  logic                    data_room;
+
+  assign data_room = 32'(data_jobs_q) < DATA_AHEAD;
   assign issue_desc = desc_aw_valid;
-  assign aw_in_valid = (desc_aw_valid || burst_head_valid) && (32'(slots_used_q) < MB)
-      && wjob_in_ready;
+  assign aw_in_valid = (desc_aw_valid || (burst_head_valid && data_room))
+      && (32'(slots_used_q) < MB) && wjob_in_ready;
   assign issue = aw_in_valid && aw_in_ready;
   assign desc_aw_take = issue && issue_desc;
   assign burst_head_pop = issue && !issue_desc;
@@ -449,7 +456,7 @@ module jm_capdma_host
 
   jm_fifo #(
       .T    (wjob_t),
-      .DEPTH(MB)
+      .DEPTH(WJOB_DEPTH)
   ) u_wjobs (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -489,7 +496,10 @@ module jm_capdma_host
     if (!rst_n) begin
       wbeat_started_q <= 1'b0;
       wstage_valid_q  <= 1'b0;
+      data_jobs_q     <= '0;
     end else begin
+      data_jobs_q <= data_jobs_q + DATA_AHEAD_W'(issue && !issue_desc)
+          - DATA_AHEAD_W'(wjob_pop && !wjob.is_desc);
       if (wstep) begin
         wbeat_started_q <= !wjob_pop;
       end
@@ -617,8 +627,6 @@ module jm_capdma_host
     burst_push_ring_q <= burst.ring;
   end
 
-  logic [NR-1:0][31:0] desc_done_q;
-  logic [NR-1:0][31:0] data_done_q;
   logic [NR-1:0][15:0] unreported_q;
   logic [NR-1:0][31:0] timer_q;
   logic [NR-1:0]       irq_q;
@@ -628,8 +636,6 @@ module jm_capdma_host
       busy_q       <= '0;
       durable_q    <= '0;
       desc_pos_q   <= '0;
-      desc_done_q  <= '0;
-      data_done_q  <= '0;
       unreported_q <= '0;
       timer_q      <= '0;
       irq_q        <= '0;
@@ -646,8 +652,6 @@ module jm_capdma_host
 
         if (retired_q && (32'(retired_entry_q.ring) == index)) begin
           if (retired_entry_q.is_desc) begin
-            desc_done_q[index] <= desc_done_q[index] + (32'(retired_entry_q.count) << 4);
-            data_done_q[index] <= retired_entry_q.end_offset;
             unreported = unreported + 16'(retired_entry_q.count);
           end else begin
             durable_q[index] <= retired_entry_q.end_offset;
@@ -673,8 +677,6 @@ module jm_capdma_host
         if (ring_restart[index]) begin
           durable_q[index]    <= '0;
           desc_pos_q[index]   <= '0;
-          desc_done_q[index]  <= '0;
-          data_done_q[index]  <= '0;
           unreported_q[index] <= '0;
           timer_q[index]      <= '0;
         end
@@ -685,8 +687,6 @@ module jm_capdma_host
   for (genvar index = 0; index < NR; index++) begin : g_status
     assign ring_bursts_busy[index] = (busy_q[index] != '0)
         || (burst_push_q && (32'(burst_push_ring_q) == index));
-    assign data_write[index] = data_done_q[index];
-    assign desc_write[index] = desc_done_q[index];
   end
 
   assign ring_irq = irq_q;
@@ -715,6 +715,10 @@ module jm_capdma_host
   slots_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(slots_used_q) <= MB)
   else $error("%m: more bursts than slots");
+
+  data_ahead_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(data_jobs_q) <= DATA_AHEAD)
+  else $error("%m: more data bursts ahead of the W channel than allowed");
 
   wdata_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) wstage_valid_q |-> wout_in_ready)

@@ -21,8 +21,26 @@ package jm_capdma_pkg;
   localparam int unsigned RECORD_LEN_W = 16;
   localparam int unsigned OFFSET32_W = 32;
 
+  // Descriptors per ring from admission to their write response. Enough for
+  // one ring at the full write rate with a 1 us write response.
+  function automatic int unsigned desc_depth(int unsigned max_bursts);
+    return 4 * max_bursts;
+  endfunction
+
   typedef logic [BLOCK_ID_W-1:0] block_id_t;
   typedef logic [OFFSET32_W-1:0] ring_offset_t;
+
+  // Pointer difference as two 16-bit halves, the upper one computed for both
+  // borrows, so that a 32-bit subtraction fits behind a select in one cycle
+  function automatic ring_offset_t difference(ring_offset_t a, ring_offset_t b);
+    logic [16:0] low;
+    logic [15:0] high_plain;
+    logic [15:0] high_borrow;
+    low         = {1'b0, a[15:0]} - {1'b0, b[15:0]};
+    high_plain  = a[31:16] - b[31:16];
+    high_borrow = a[31:16] - b[31:16] - 16'd1;
+    return {low[16] ? high_borrow : high_plain, low[15:0]};
+  endfunction
 
   // ===========================================================================
   // Admitted record

@@ -26,12 +26,16 @@ module tb_capdma;
   localparam longint unsigned DATA_REGION = 64'h0000_0010_0000_0000;
   localparam longint unsigned DESC_REGION = 64'h0000_0020_0000_0000;
 
-  // Throughput phase: kept 1,500-byte frames at 200 Gb/s, which with their
-  // trailers and packed descriptors need 0.87 of the host write bus
+  // Throughput phases: kept 1,500-byte frames at 200 Gb/s into one ring,
+  // which must lose none, then at 400 Gb/s into four rings, which is 1.65
+  // times what the host write bus carries with trailers and descriptors
   localparam int unsigned RATE_FRAME_BYTES = 1500;
-  localparam int unsigned RATE_RINGS = 4;
+  localparam int unsigned RATE_WIRE_BYTES = RATE_FRAME_BYTES + 20;
   localparam int unsigned RATE_WRITE_LATENCY = 480;
-  localparam int unsigned RATE_OFFERED_PERCENT = 87;
+  localparam int unsigned RATE_LOSSLESS_GBPS = 200;
+  localparam int unsigned RATE_SATURATED_GBPS = 400;
+  localparam int unsigned RATE_SATURATED_RINGS = 4;
+  localparam real CLOCK_GHZ = 0.48;
   localparam int unsigned RATE_TARGET_PERCENT = 90;
   localparam int unsigned RATE_WARMUP_CYCLES = 4000;
   localparam int unsigned RATE_MEASURE_CYCLES = 30000;
@@ -46,11 +50,7 @@ module tb_capdma;
   logic                                 rst_n = 1'b0;
 
   block_cfg_t                           cfg;
-  // The host model writes the ring registers from the start-up sequence and
-  // from its clocked process, as software would.
-  /* verilator lint_off MULTIDRIVEN */
   ring_cfg_t        [           NR-1:0] ring_cfg;
-  /* verilator lint_on MULTIDRIVEN */
   ring_status_t     [           NR-1:0] ring_status;
   logic             [           NR-1:0] ring_irq;
   logic             [           NR-1:0] ring_irq_clear;
@@ -88,9 +88,42 @@ module tb_capdma;
   logic                                 bvalid;
   logic                                 bready;
   ring_stats_t      [           NR-1:0] stats;
+  stat_count_t                          ring_unknown;
   logic                                 bus_error;
 
   always #1 clk = !clk;
+
+  // The host model writes the ring registers from the start-up sequence and
+  // from its clocked process, as software would. Each field is an array of
+  // its own, so that writes of two processes in one cycle never meet in one
+  // packed word.
+  /* verilator lint_off MULTIDRIVEN */
+  bit          host_enable     [NR];
+  logic [63:0] host_data_base  [NR];
+  logic [ 4:0] host_data_size  [NR];
+  logic [63:0] host_desc_base_r[NR];
+  logic [ 4:0] host_desc_size  [NR];
+  logic [31:0] host_data_ptr   [NR];
+  logic [31:0] host_desc_ptr   [NR];
+  logic [15:0] host_irq_count  [NR];
+  logic [31:0] host_irq_timer  [NR];
+  /* verilator lint_on MULTIDRIVEN */
+
+  always_comb begin
+    for (int ring = 0; ring < NR; ring++) begin
+      ring_cfg[ring] = '{
+          enable: host_enable[ring],
+          data_base: host_data_base[ring],
+          data_size_log2: host_data_size[ring],
+          desc_base: host_desc_base_r[ring],
+          desc_size_log2: host_desc_size[ring],
+          data_read: host_data_ptr[ring],
+          desc_read: host_desc_ptr[ring],
+          irq_count: host_irq_count[ring],
+          irq_timer: host_irq_timer[ring]
+      };
+    end
+  end
 
   jm_capdma #(
       .CFG(CFG)
@@ -136,6 +169,7 @@ module tb_capdma;
       .m_host_bvalid  (bvalid),
       .m_host_bready  (bready),
       .stats          (stats),
+      .ring_unknown   (ring_unknown),
       .bus_error      (bus_error)
   );
 
@@ -163,6 +197,9 @@ module tb_capdma;
   int unsigned     submitted           [ NR];
   int unsigned     counted             [ NR]          [4];
   int unsigned     delivered           [ NR];
+  int unsigned     unknown_sent = 0;
+  int unsigned     unknown_counted = 0;
+  longint unsigned record_end          [ NR];
   int unsigned     last_capture_serial [ NR];
   int unsigned     last_misc_serial    [ NR];
   int unsigned     irq_seen            [ NR];
@@ -174,10 +211,14 @@ module tb_capdma;
   int unsigned     reconfigs = 0;
   int unsigned     delivered_total = 0;
   bit              rate_on = 1'b0;
+  int unsigned     rate_gbps = 0;
+  int unsigned     rate_rings = 1;
   bit              rate_measure = 1'b0;
   int unsigned     rate_beats = 0;
+  int unsigned     rate_desc_beats = 0;
   int unsigned     rate_cycles = 0;
   int unsigned     rate_offered = 0;
+  int unsigned     rate_delivered = 0;
 
   // Host model state per ring
   longint unsigned host_data_read      [ NR];
@@ -347,7 +388,13 @@ module tb_capdma;
           if (serial <= last_capture_serial[ring]) fail("capture records out of order");
           last_capture_serial[ring] = serial;
         end
+        if (64'(descriptor.data_offset) < (record_end[ring] & (data_size - 1))) begin
+          record_end[ring] = (record_end[ring] | (data_size - 1)) + 1;
+        end
+        record_end[ring] = (record_end[ring] & ~(data_size - 1)) + 64'(descriptor.data_offset)
+            + 64'(descriptor.record_length);
         expected.delete(serial);
+        if (rate_measure && item.kind == KIND_CAPTURE) rate_delivered++;
         delivered[ring]++;
         delivered_total++;
       end else if (strb[16*lane+:16] != 16'h0000) begin
@@ -394,6 +441,7 @@ module tb_capdma;
         end
         if (wstrb != '0 && (open_burst.addr >= DESC_REGION))
           check_descriptors(open_burst.addr + 64 * open_burst.data.size(), wdata, wstrb);
+        if (rate_measure && (open_burst.addr >= DESC_REGION)) rate_desc_beats++;
         open_burst.data.push_back(wdata);
         open_burst.strb.push_back(wstrb);
         if (wlast != (open_burst.data.size() == open_beats)) fail("wlast misplaced");
@@ -456,6 +504,110 @@ module tb_capdma;
     if (rst_n && rate_measure) begin
       rate_cycles++;
       if (wvalid && wready) rate_beats++;
+    end
+  end
+
+  // ===========================================================================
+  // Cycle accounting of the rate window
+  // ===========================================================================
+
+  // Every cycle of the window without a W beat is put down to the first
+  // stage, from the host end back, that holds nothing for the next one. The
+  // copy engine's own cycles are counted as well, since its gaps reach the
+  // bus later through the staging buffer.
+  typedef enum int {
+    IDLE_WRITE_PIPE,
+    IDLE_NO_ID,
+    IDLE_ADDRESS,
+    IDLE_BOUNDARY,
+    IDLE_READ_DATA,
+    IDLE_STAGING_FULL,
+    IDLE_COPY_HELD,
+    IDLE_FILLING,
+    IDLE_BETWEEN_RECORDS,
+    IDLE_NO_RECORD,
+    IDLE_REASONS
+  } idle_reason_e;
+
+  typedef enum int {
+    COPY_TWO_UNITS,
+    COPY_ONE_UNIT,
+    COPY_BOUNDARY,
+    COPY_READ_DATA,
+    COPY_STAGING_FULL,
+    COPY_HELD,
+    COPY_BETWEEN_RECORDS,
+    COPY_NO_RECORD,
+    COPY_REASONS
+  } copy_reason_e;
+
+  localparam string IDLE_NAMES[IDLE_REASONS] = '{
+      "write data pipeline",
+      "no write ID",
+      "no address slot",
+      "copy at a block boundary",
+      "copy waits for packet data",
+      "staging full",
+      "copy held by descriptor or release queue",
+      "block still filling",
+      "copy between records",
+      "no admitted record"
+  };
+
+  localparam string COPY_NAMES[COPY_REASONS] = '{
+      "two units",
+      "one unit",
+      "block boundary",
+      "waits for packet data",
+      "staging full",
+      "held by descriptor or release queue",
+      "between records",
+      "no admitted record"
+  };
+
+  int unsigned idle_count[IDLE_REASONS];
+  int unsigned copy_count[COPY_REASONS];
+  int unsigned read_issued = 0;
+  int unsigned read_refused = 0;
+
+  function automatic copy_reason_e copy_reason();
+    if (dut.u_copy.order_valid) begin
+      if (dut.u_copy.close_first) return COPY_BOUNDARY;
+      if (dut.u_copy.unit_count == 0) return COPY_READ_DATA;
+      if (!dut.u_copy.can_advance) begin
+        if (dut.u_copy.need_alloc && !dut.u_copy.alloc_available) return COPY_STAGING_FULL;
+        return COPY_HELD;
+      end
+      return (dut.u_copy.unit_count == 2) ? COPY_TWO_UNITS : COPY_ONE_UNIT;
+    end
+    if ((dut.record_out_valid != '0) || dut.u_copy.job_active_q || dut.u_copy.order_queue_valid)
+      return COPY_BETWEEN_RECORDS;
+    return COPY_NO_RECORD;
+  endfunction
+
+  function automatic idle_reason_e idle_reason();
+    if (dut.u_host.wjob_valid || dut.u_host.wstage_valid_q) return IDLE_WRITE_PIPE;
+    if (dut.u_host.burst_head_valid || dut.u_host.desc_aw_valid) begin
+      if (32'(dut.u_host.slots_used_q) >= CFG.max_bursts) return IDLE_NO_ID;
+      return IDLE_ADDRESS;
+    end
+    case (copy_reason())
+      COPY_BOUNDARY: return IDLE_BOUNDARY;
+      COPY_READ_DATA: return IDLE_READ_DATA;
+      COPY_STAGING_FULL: return IDLE_STAGING_FULL;
+      COPY_HELD: return IDLE_COPY_HELD;
+      COPY_BETWEEN_RECORDS: return IDLE_BETWEEN_RECORDS;
+      COPY_NO_RECORD: return IDLE_NO_RECORD;
+      default: return IDLE_FILLING;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && rate_measure) begin
+      if (!(wvalid && wready)) idle_count[idle_reason()]++;
+      copy_count[copy_reason()]++;
+      if (read_valid && read_ready) read_issued++;
+      if (read_valid && !read_ready) read_refused++;
     end
   end
 
@@ -530,7 +682,8 @@ module tb_capdma;
   bit          capture_stalled    [CAPTURE_LANES];
   int unsigned capture_pauses = 0;
   int unsigned free_cursor = 0;
-  int unsigned rate_credit = 0;
+  real         rate_credit = 0.0;
+  int unsigned rate_lane = 0;
   int unsigned rate_ring = 0;
   int unsigned rate_id = 0;
 
@@ -595,11 +748,10 @@ module tb_capdma;
       event_valid    <= '0;
       flow_end_valid <= 1'b0;
 
-      // Rate phase: a frame whenever the offered beats (record and a quarter
-      // of a descriptor beat, in hundredths) reach the bus share
+      // Rate phase: frames at the offered wire rate, on the two lanes in turn
       if (rate_on) begin
-        rate_credit += RATE_OFFERED_PERCENT;
-        if (!capture_stalled[0] && rate_credit >= ((RATE_FRAME_BYTES + 31) / 32 + 1) * 50 + 25) begin
+        rate_credit += real'(rate_gbps) / (real'(RATE_WIRE_BYTES * 8) * CLOCK_GHZ);
+        if (!capture_stalled[rate_lane] && rate_credit >= 1.0) begin
           bit found;
           found = 1'b0;
           for (int step = 0; step < IDS && !found; step++) begin
@@ -607,9 +759,10 @@ module tb_capdma;
             if (!id_busy[rate_id]) found = 1'b1;
           end
           if (!found) fail("rate phase: no free packet ID");
-          rate_credit -= ((RATE_FRAME_BYTES + 31) / 32 + 1) * 50 + 25;
-          offer_capture(0, rate_id, RATE_FRAME_BYTES, RATE_FRAME_BYTES, rate_ring);
-          rate_ring = (rate_ring + 1) % RATE_RINGS;
+          rate_credit -= 1.0;
+          offer_capture(rate_lane, rate_id, RATE_FRAME_BYTES, RATE_FRAME_BYTES, rate_ring);
+          rate_lane = 1 - rate_lane;
+          rate_ring = (rate_ring + 1) % rate_rings;
           if (rate_measure) rate_offered++;
         end
       end
@@ -642,6 +795,10 @@ module tb_capdma;
               request.first_cell      = cell_t'(id * 3);
               request.cell_count      = CELL_IDX_W'((length + 255) / 256);
               request.ring            = ring_t'(pick_ring());
+              // Below the full size some ring numbers name no ring
+              if ((NR < MAX_RINGS) && ($urandom_range(0, 49) == 0)) begin
+                request.ring = ring_t'($urandom_range(NR, MAX_RINGS - 1));
+              end
               request.captured_length = len_t'(snap);
               request.trailer         = trailer;
               item.serial             = serial_next;
@@ -652,8 +809,12 @@ module tb_capdma;
               item.captured_length    = snap;
               item.size               = ((snap + 31) / 32) * 32 + 32;
               item.payload            = {256'd0, trailer};
-              expected[serial_next]   = item;
-              submitted[item.ring]++;
+              if (item.ring < NR) begin
+                expected[serial_next] = item;
+                submitted[item.ring]++;
+              end else begin
+                unknown_sent++;
+              end
               serial_next++;
               captures_sent++;
               capture_valid[lane] <= 1'b1;
@@ -713,6 +874,7 @@ module tb_capdma;
         if (ring_irq[ring] && !ring_irq_clear[ring]) irq_seen[ring]++;
       end
       if (!capture_ready[0]) capture_pauses++;
+      unknown_counted += ring_unknown;
     end
   end
 
@@ -750,14 +912,14 @@ module tb_capdma;
       data_base = DATA_REGION + (longint'(ring) << 24) + (64'd8 << 20);
       desc_base = DESC_REGION + (longint'(ring) << 20) + (64'd8 << 16);
     end
-    ring_cfg[ring].data_base <= data_base;
-    ring_cfg[ring].data_size_log2 <= 5'(data_log2);
-    ring_cfg[ring].desc_base <= desc_base;
-    ring_cfg[ring].desc_size_log2 <= 5'(desc_log2);
-    ring_cfg[ring].data_read <= '0;
-    ring_cfg[ring].desc_read <= '0;
-    ring_cfg[ring].irq_count <= 16'($urandom_range(0, 8));
-    ring_cfg[ring].irq_timer <= $urandom_range(0, 1) ? 32'd500 : 32'd0;
+    host_data_base[ring] <= data_base;
+    host_data_size[ring] <= 5'(data_log2);
+    host_desc_base_r[ring] <= desc_base;
+    host_desc_size[ring] <= 5'(desc_log2);
+    host_data_ptr[ring] <= '0;
+    host_desc_ptr[ring] <= '0;
+    host_irq_count[ring] <= 16'($urandom_range(0, 8));
+    host_irq_timer[ring] <= $urandom_range(0, 1) ? 32'd500 : 32'd0;
     for (longint unsigned addr = desc_base; addr < desc_base + (64'd1 << desc_log2); addr++) begin
       memory.delete(addr);
     end
@@ -767,8 +929,19 @@ module tb_capdma;
     host_data_read[ring]      = 0;
     host_desc_read[ring]      = 0;
     next_desc_pos[ring]       = 0;
+    record_end[ring]          = 0;
     consume_rate[ring]        = $urandom_range(2, 40);
     last_capture_serial[ring] = 0;
+  endtask
+
+  // A drained ring's write pointers stand after its last admitted record
+  task automatic check_write_pointers(int ring);
+    if (ring_status[ring].desc_write != 32'(next_desc_pos[ring]))
+      fail($sformatf("ring %0d: DESC_WRITE %0d after %0d descriptors", ring,
+                     ring_status[ring].desc_write, next_desc_pos[ring] / 16));
+    if (ring_status[ring].data_write != 32'(record_end[ring]))
+      fail($sformatf("ring %0d: DATA_WRITE %0d, last record ends at %0d", ring,
+                     ring_status[ring].data_write, record_end[ring]));
   endtask
 
   // Consume one descriptor of a ring when its phase shows it written
@@ -794,8 +967,8 @@ module tb_capdma;
     host_data_read[ring] = (host_data_read[ring] & ~(data_size - 1))
         + 64'(descriptor.data_offset) + 64'(descriptor.record_length);
     host_desc_read[ring] += 16;
-    ring_cfg[ring].data_read <= 32'(host_data_read[ring]);
-    ring_cfg[ring].desc_read <= 32'(host_desc_read[ring]);
+    host_data_ptr[ring] <= 32'(host_data_read[ring]);
+    host_desc_ptr[ring] <= 32'(host_desc_read[ring]);
   endtask
 
   always @(posedge clk) begin
@@ -805,11 +978,12 @@ module tb_capdma;
 
         // Disable under traffic, then reconfigure once idle
         if (traffic_on && ring_cfg[ring].enable && $urandom_range(0, 19999) == 0) begin
-          ring_cfg[ring].enable <= 1'b0;
+          host_enable[ring] <= 1'b0;
           draining[ring] = 1'b1;
         end else if (draining[ring] && !ring_cfg[ring].enable && ring_status[ring].idle) begin
+          check_write_pointers(ring);
           configure_ring(ring);
-          ring_cfg[ring].enable <= 1'b1;
+          host_enable[ring] <= 1'b1;
           draining[ring] = 1'b0;
           reconfigs++;
         end
@@ -831,42 +1005,56 @@ module tb_capdma;
   end
 
   // Throughput: large rings, prompt host, kept 1,500-byte frames at the
-  // target rate, utilization over a window after the warm-up
-  task automatic run_rate_phase();
+  // given wire rate, utilization and delivery over a window after warm-up
+  task automatic run_rate_phase(int unsigned gbps, int unsigned rings, bit lossless);
     int unsigned full_before;
     int unsigned overload_before;
-    int unsigned full_after;
-    int unsigned overload_after;
+    int unsigned drops;
+    int unsigned counted_before[NR][4];
     real         utilization;
     real         offered;
-    for (int ring = 0; ring < RATE_RINGS; ring++) begin
+    real         delivered_gbps;
+    for (int ring = 0; ring < rings; ring++) begin
       draining[ring] = 1'b0;
-      ring_cfg[ring].enable <= 1'b0;
+      host_enable[ring] <= 1'b0;
     end
     @(posedge clk);
     for (int step = 0; step < 50000; step++) begin
       bit idle;
       @(posedge clk);
       idle = 1'b1;
-      for (int ring = 0; ring < RATE_RINGS; ring++) idle &= ring_status[ring].idle;
+      for (int ring = 0; ring < rings; ring++) idle &= ring_status[ring].idle;
       if (idle) break;
     end
-    for (int ring = 0; ring < RATE_RINGS; ring++) begin
+    for (int ring = 0; ring < rings; ring++) begin
       if (!ring_status[ring].idle) fail($sformatf("rate phase: ring %0d not idle", ring));
       draining[ring] = 1'b0;
       configure_ring(ring, 1'b1);
       consume_rate[ring] = 100;
     end
     @(posedge clk);
-    for (int ring = 0; ring < RATE_RINGS; ring++) ring_cfg[ring].enable <= 1'b1;
+    for (int ring = 0; ring < rings; ring++) host_enable[ring] <= 1'b1;
     repeat (10) @(posedge clk);
 
     full_before = 0;
     overload_before = 0;
-    for (int ring = 0; ring < RATE_RINGS; ring++) begin
+    counted_before = counted;
+    for (int ring = 0; ring < rings; ring++) begin
       full_before += counted[ring][1];
       overload_before += counted[ring][2];
     end
+    rate_beats = 0;
+    rate_desc_beats = 0;
+    rate_cycles = 0;
+    rate_offered = 0;
+    rate_delivered = 0;
+    read_issued = 0;
+    read_refused = 0;
+    for (int reason = 0; reason < IDLE_REASONS; reason++) idle_count[reason] = 0;
+    for (int reason = 0; reason < COPY_REASONS; reason++) copy_count[reason] = 0;
+    rate_gbps = gbps;
+    rate_rings = rings;
+    rate_ring = 0;
     rate_on = 1'b1;
     repeat (RATE_WARMUP_CYCLES) @(posedge clk);
     rate_measure = 1'b1;
@@ -874,22 +1062,50 @@ module tb_capdma;
     rate_measure = 1'b0;
     rate_on = 1'b0;
     repeat (4 * RATE_WRITE_LATENCY) @(posedge clk);
-    full_after = 0;
-    overload_after = 0;
-    for (int ring = 0; ring < RATE_RINGS; ring++) begin
-      full_after += counted[ring][1];
-      overload_after += counted[ring][2];
+    drops = 0;
+    for (int ring = 0; ring < rings; ring++) begin
+      drops += counted[ring][1] + counted[ring][2];
     end
+    drops -= full_before + overload_before;
 
     utilization = 100.0 * real'(rate_beats) / real'(rate_cycles);
-    offered = real'(rate_offered) * real'(((RATE_FRAME_BYTES + 31) / 32 + 1) * 50 + 25)
+    offered = real'(rate_offered) * real'(RATE_WIRE_BYTES * 8) * CLOCK_GHZ / real'(rate_cycles);
+    delivered_gbps = real'(rate_delivered) * real'(RATE_FRAME_BYTES * 8) * CLOCK_GHZ
         / real'(rate_cycles);
-    $display(
-        "capdma rate: %0d frames offered in %0d cycles (%0.1f %% of the bus), %0d W beats, %0d full, %0d overload",
-        rate_offered, rate_cycles, offered, rate_beats, full_after - full_before,
-        overload_after - overload_before);
-    $display("TARGET capture_utilization %0.1f %% %s", utilization,
-             (utilization >= real'(RATE_TARGET_PERCENT)) ? "met" : "missed");
+    $display("capdma rate: %0.1f Gb/s offered into %0d rings, %0d frames in %0d cycles, %0d dropped",
+             offered, rings, rate_offered, rate_cycles, drops);
+    $display("capdma rate: %0d capture records delivered, %0.1f Gb/s of frame bytes",
+             rate_delivered, delivered_gbps);
+    $display("capdma cycles: %0d data beats, %0d descriptor beats", rate_beats - rate_desc_beats,
+             rate_desc_beats);
+    for (int ring = 0; ring < rings; ring++) begin
+      $display("capdma rate: ring %0d: %0d admitted, %0d full, %0d overload, %0d disabled", ring,
+               counted[ring][0] - counted_before[ring][0], counted[ring][1] - counted_before[ring][1],
+               counted[ring][2] - counted_before[ring][2], counted[ring][3] - counted_before[ring][3]);
+    end
+    for (int reason = 0; reason < IDLE_REASONS; reason++) begin
+      $display("capdma cycles: no W beat, %s: %0d (%0.1f %%)", IDLE_NAMES[reason],
+               idle_count[reason], 100.0 * real'(idle_count[reason]) / real'(rate_cycles));
+    end
+    for (int reason = 0; reason < COPY_REASONS; reason++) begin
+      $display("capdma copy: %s: %0d (%0.1f %%)", COPY_NAMES[reason], copy_count[reason],
+               100.0 * real'(copy_count[reason]) / real'(rate_cycles));
+    end
+    $display("capdma reads: %0d pair reads issued, %0d refused by the packet buffer", read_issued,
+             read_refused);
+    if (lossless) begin
+      if (drops != 0) fail($sformatf("rate phase at %0d Gb/s: %0d records dropped", gbps, drops));
+    end else begin
+      $display("TARGET capture_utilization %0.1f %% %s", utilization,
+               (utilization >= real'(RATE_TARGET_PERCENT)) ? "met" : "missed");
+      $display("TARGET capture_rate %0.1f Gb/s %s", delivered_gbps,
+               (delivered_gbps >= real'(RATE_LOSSLESS_GBPS)) ? "met" : "missed");
+      if (utilization < real'(RATE_TARGET_PERCENT))
+        fail($sformatf("write-data utilization %0.1f %% below %0d %%", utilization,
+                       RATE_TARGET_PERCENT));
+      if (delivered_gbps < real'(RATE_LOSSLESS_GBPS))
+        fail($sformatf("%0.1f Gb/s delivered, below %0d Gb/s", delivered_gbps, RATE_LOSSLESS_GBPS));
+    end
   endtask
 
   initial begin
@@ -907,7 +1123,7 @@ module tb_capdma;
     read_data             = '0;
     for (int ring = 0; ring < NR; ring++) begin
       configure_ring(ring);
-      ring_cfg[ring].enable <= 1'b1;
+      host_enable[ring] <= 1'b1;
     end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -920,8 +1136,9 @@ module tb_capdma;
     for (int ring = 0; ring < NR; ring++) consume_rate[ring] = 100;
     repeat (20000) @(posedge clk);
 
-    run_rate_phase();
-    for (int ring = 0; ring < NR; ring++) ring_cfg[ring].enable <= 1'b0;
+    run_rate_phase(RATE_LOSSLESS_GBPS, 1, 1'b1);
+    run_rate_phase(RATE_SATURATED_GBPS, RATE_SATURATED_RINGS, 1'b0);
+    for (int ring = 0; ring < NR; ring++) host_enable[ring] <= 1'b0;
     for (int ring = 0; ring < NR; ring++) draining[ring] = 1'b0;
     wait (ring_status[0].idle);
     for (int step = 0; step < 50000; step++) begin
@@ -947,6 +1164,9 @@ module tb_capdma;
         fail($sformatf(
              "ring %0d: %0d admitted, %0d delivered", ring, counted[ring][0], delivered[ring]));
     end
+    for (int ring = 0; ring < NR; ring++) check_write_pointers(ring);
+    if (unknown_counted != unknown_sent)
+      fail($sformatf("%0d records for unknown rings, %0d counted", unknown_sent, unknown_counted));
     for (int id = 0; id < IDS; id++) begin
       if (id_busy[id]) fail($sformatf("packet %0d never released", id));
     end
