@@ -2,6 +2,8 @@
 // jm_verdict.sv : per-port reordering, post-discard and trailers
 // =============================================================================
 
+/* verilator lint_off PINCONNECTEMPTY */
+
 module jm_verdict
   import jm_pkg::*;
 #(
@@ -46,7 +48,7 @@ module jm_verdict
   localparam int unsigned NR = CFG.num_rings;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned PORT_IW = (NP > 1) ? $clog2(NP) : 1;
+  localparam int unsigned LANE_PORTS = (NP + CAPTURE_LANES - 1) / CAPTURE_LANES;
 
   // Stored per packet, only what the trailer and release need
   typedef struct packed {
@@ -84,16 +86,10 @@ module jm_verdict
   logic [SOURCES-1:0] source_ready;
   msg_t [SOURCES-1:0] source;
 
-  always_comb begin
-    for (int unsigned engine = 0; engine < NE; engine++) begin
-      source_in_valid[engine] = verdict_valid[engine];
-      source_in[engine]       = verdict[engine];
-      verdict_ready[engine]   = source_in_ready[engine];
-    end
-    source_in_valid[NE] = error_valid;
-    source_in[NE]       = error;
-    error_ready         = source_in_ready[NE];
-  end
+  assign source_in_valid = {error_valid, verdict_valid};
+  assign source_in       = {error, verdict};
+  assign verdict_ready   = source_in_ready[NE-1:0];
+  assign error_ready     = source_in_ready[NE];
 
   for (genvar index = 0; index < SOURCES; index++) begin : g_source
     jm_reg_slice #(
@@ -145,30 +141,29 @@ module jm_verdict
 
   for (genvar port = 0; port < NP; port++) begin : g_port
 
-    logic   [                              SOURCES-1:0] grant;
-    logic   [SOURCES > 1 ? $clog2(SOURCES) - 1 : 0 : 0] grant_index;
-    msg_t                                               granted;
-    entry_t                                             write_entry;
-    logic   [                               SLOT_W-1:0] write_slot;
-    logic                                               write_enable;
-    entry_t                                             write_entry_q;
-    logic   [                               SLOT_W-1:0] write_slot_q;
-    logic                                               write_enable_q;
-    seq_t                                               write_seq_q;
-    logic   [                                  IDS-1:0] valid_q;
-    seq_t                                               next_seq_q;
-    seq_t                                               after_seq_q;
-    logic                                               head_valid_q;
-    logic                                               head_valid_next;
-    logic   [                               SLOT_W-1:0] read_slot;
-    logic   [                               SLOT_W-1:0] after_slot;
-    logic                                               read_fire;
-    logic                                               read_pending_q;
-    logic   [                              STORE_W-1:0] read_word;
-    entry_t                                             read_entry;
-    logic                                               out_ready;
-    len_t                                               captured_length;
-    ring_t                                              ring;
+    logic   [SOURCES-1:0] grant;
+    msg_t                 granted;
+    entry_t               write_entry;
+    logic   [ SLOT_W-1:0] write_slot;
+    logic                 write_enable;
+    entry_t               write_entry_q;
+    logic   [ SLOT_W-1:0] write_slot_q;
+    logic                 write_enable_q;
+    seq_t                 write_seq_q;
+    logic   [    IDS-1:0] valid_q;
+    seq_t                 next_seq_q;
+    seq_t                 after_seq_q;
+    logic                 head_valid_q;
+    logic                 head_valid_next;
+    logic   [ SLOT_W-1:0] read_slot;
+    logic   [ SLOT_W-1:0] after_slot;
+    logic                 read_fire;
+    logic                 read_pending_q;
+    logic   [STORE_W-1:0] read_word;
+    entry_t               read_entry;
+    logic                 out_ready;
+    len_t                 captured_length;
+    ring_t                ring;
 
     jm_rr_arb #(
         .N(SOURCES)
@@ -179,11 +174,16 @@ module jm_verdict
         .advance    (1'b1),
         .grant      (grant),
         .grant_valid(port_grant_valid[port]),
-        .grant_index(grant_index)
+        .grant_index()
     );
 
     assign port_grant[port] = grant;
-    assign granted = source[grant_index];
+    always_comb begin
+      granted = '0;
+      for (int unsigned index = 0; index < SOURCES; index++) begin
+        granted |= grant[index] ? source[index] : '0;
+      end
+    end
 
     // Table entry
     always_comb begin
@@ -344,11 +344,39 @@ module jm_verdict
     assert property (@(posedge clk) disable iff (!rst_n) head_valid_q == valid_q[read_slot])
     else $error("%m: head slot state out of step");
 
+    // Sequence number of each stored verdict, kept for the checks below.
+    // They sample no history with $past, which Verilator 5.052 shares
+    // between the iterations of a generate loop.
+    seq_t stored_seq     [IDS];
+    seq_t released_seq_q;
+    logic released_any_q;
+
+    always_ff @(posedge clk) begin
+      if (write_enable_q) begin
+        stored_seq[write_slot_q] <= write_seq_q;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        released_any_q <= 1'b0;
+        released_seq_q <= '0;
+      end else if (read_fire) begin
+        released_any_q <= 1'b1;
+        released_seq_q <= stored_seq[read_slot];
+      end
+    end
+
+    head_holds_next_sequence :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_fire |-> (stored_seq[read_slot] == next_seq_q))
+    else
+      $error("%m: head slot holds sequence %0d, expected %0d", stored_seq[read_slot], next_seq_q);
+
     released_in_sequence :
-    assert property (@(posedge clk) disable iff (!rst_n) read_fire |=> (next_seq_q == $past(
-        next_seq_q
-    ) + 1'b1))
-    else $error("%m: release order broken");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_fire |-> (stored_seq[read_slot] == (released_any_q ? seq_t'(released_seq_q + 1'b1) : '0)))
+    else $error("%m: sequence %0d released after %0d", stored_seq[read_slot], released_seq_q);
 `endif
 
   end
@@ -357,62 +385,83 @@ module jm_verdict
   // Lane assignment
   // ===========================================================================
 
-  // Up to two kept and two dropped packets per cycle, at most one per port.
-  // The start port rotates so that no port waits behind the others.
+  // Port p always leaves on lane p mod CAPTURE_LANES, kept packets on the
+  // capture lane and dropped ones on the release lane. Each lane then keeps
+  // the sequence order of its ports whatever its consumer's ready does, which
+  // a lane shared by all ports could not under back-pressure.
   logic         [CAPTURE_LANES-1:0] capture_in_valid;
   logic         [CAPTURE_LANES-1:0] capture_in_ready;
   capture_t     [CAPTURE_LANES-1:0] capture_in;
   logic         [CAPTURE_LANES-1:0] release_in_valid;
   logic         [CAPTURE_LANES-1:0] release_in_ready;
   release_req_t [CAPTURE_LANES-1:0] release_in;
-  logic         [      PORT_IW-1:0] start_port_q;
 
-  always_comb begin
-    int unsigned captures;
-    int unsigned releases;
-    int unsigned port;
-    captures         = 0;
-    releases         = 0;
-    capture_in_valid = '0;
-    release_in_valid = '0;
-    capture_in       = '0;
-    release_in       = '0;
-    out_pop          = '0;
-    for (int unsigned step = 0; step < NP; step++) begin
-      port = 32'(start_port_q) + step;
-      if (port >= NP) begin
-        port -= NP;
-      end
-      if (out_valid[port]) begin
-        if (out_head[port].keep) begin
-          if (captures < CAPTURE_LANES) begin
-            if (capture_in_ready[captures]) begin
-              capture_in_valid[captures] = 1'b1;
-              capture_in[captures]       = out_head[port].capture;
-              out_pop[port]              = 1'b1;
-            end
-            captures++;
-          end
-        end else begin
-          if (releases < CAPTURE_LANES) begin
-            if (release_in_ready[releases]) begin
-              release_in_valid[releases] = 1'b1;
-              release_in[releases]       = out_head[port].release_item;
-              out_pop[port]              = 1'b1;
-            end
-            releases++;
-          end
-        end
+  for (genvar lane = 0; lane < CAPTURE_LANES; lane++) begin : g_assign
+
+    logic         [LANE_PORTS-1:0] keep_request;
+    logic         [LANE_PORTS-1:0] drop_request;
+    logic         [LANE_PORTS-1:0] keep_grant;
+    logic         [LANE_PORTS-1:0] drop_grant;
+    capture_t     [LANE_PORTS-1:0] member_capture;
+    release_req_t [LANE_PORTS-1:0] member_release;
+    capture_t                      granted_capture;
+    release_req_t                  granted_release;
+
+    // Ports of the lane
+    for (genvar member = 0; member < LANE_PORTS; member++) begin : g_member
+      localparam int unsigned PORT = lane + CAPTURE_LANES * member;
+      if (PORT < NP) begin : g_used
+        assign keep_request[member] = out_valid[PORT] && out_head[PORT].keep;
+        assign drop_request[member] = out_valid[PORT] && !out_head[PORT].keep;
+        assign member_capture[member] = out_head[PORT].capture;
+        assign member_release[member] = out_head[PORT].release_item;
+        assign out_pop[PORT] = (keep_grant[member] && capture_in_ready[lane])
+            || (drop_grant[member] && release_in_ready[lane]);
+      end else begin : g_none
+        assign keep_request[member]   = 1'b0;
+        assign drop_request[member]   = 1'b0;
+        assign member_capture[member] = '0;
+        assign member_release[member] = '0;
       end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_port_q <= '0;
-    end else begin
-      start_port_q <= (32'(start_port_q) == NP - 1) ? '0 : start_port_q + 1'b1;
+    jm_rr_arb #(
+        .N(LANE_PORTS)
+    ) u_keep_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (keep_request),
+        .advance    (capture_in_ready[lane]),
+        .grant      (keep_grant),
+        .grant_valid(capture_in_valid[lane]),
+        .grant_index()
+    );
+
+    jm_rr_arb #(
+        .N(LANE_PORTS)
+    ) u_drop_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (drop_request),
+        .advance    (release_in_ready[lane]),
+        .grant      (drop_grant),
+        .grant_valid(release_in_valid[lane]),
+        .grant_index()
+    );
+
+    // Granted heads
+    always_comb begin
+      granted_capture = '0;
+      granted_release = '0;
+      for (int unsigned member = 0; member < LANE_PORTS; member++) begin
+        granted_capture |= keep_grant[member] ? member_capture[member] : '0;
+        granted_release |= drop_grant[member] ? member_release[member] : '0;
+      end
     end
+
+    assign capture_in[lane] = granted_capture;
+    assign release_in[lane] = granted_release;
+
   end
 
   for (genvar lane = 0; lane < CAPTURE_LANES; lane++) begin : g_lane
