@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/verdict/verdict.f
+dv/unit/verdict/tb_verdict.sv
