@@ -177,7 +177,7 @@ module jm_top
   logic                    flow_end_valid;
   logic                    flow_end_ready;
   flow_end_record_t        flow_end;
-  logic                    flow_bus_error;
+  stat_count_t             flow_bus_error;
   logic                    table_clear;
   logic                    cache_flush;
   logic                    clear_busy;
@@ -253,7 +253,7 @@ module jm_top
 
   assign irq_ring   = ring_irq_pending;
   assign misc_stats = '{
-          flow_bus_error: stat_count_t'(flow_bus_error),
+          flow_bus_error: flow_bus_error,
           host_bus_error: stat_count_t'(host_bus_error),
           fill_error_verdict: stat_fill_error,
           no_flow: stat_no_flow,
@@ -312,7 +312,7 @@ module jm_top
       .slice_stats    (slice_stats),
       .ring_stats     (ring_stats),
       .misc_stats     (misc_stats),
-      .flow_bus_error (flow_bus_error),
+      .flow_bus_error (flow_bus_error != '0),
       .host_bus_error (host_bus_error),
       .irq_block      (irq_block)
   );

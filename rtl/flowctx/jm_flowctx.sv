@@ -91,7 +91,7 @@ module jm_flowctx
 
     // Statistics
     output slice_stats_t [CFG.num_slices-1:0] stats,
-    output logic                              bus_error
+    output stat_count_t                       bus_error
 );
 
   // ===========================================================================

@@ -38,7 +38,7 @@ module jm_flowctx_mem
     output logic          [   NS-1:0]            write_done_valid,
     output logic          [WID_W-1:0]            write_done_id,
     output logic          [   NS-1:0]            writeback_error,
-    output logic                                 bus_error,
+    output stat_count_t                          bus_error,
 
     // Flow memory AXI4 master
     output logic [    MEM_ID_W-1:0] m_mem_awid,
@@ -381,9 +381,10 @@ module jm_flowctx_mem
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bus_error <= 1'b0;
+      bus_error <= '0;
     end else begin
-      bus_error <= (m_mem_bvalid && m_mem_bresp[1]) || (beat_taken && m_mem_rlast && burst_error);
+      bus_error <= stat_count_t'(m_mem_bvalid && m_mem_bresp[1])
+          + stat_count_t'(beat_taken && m_mem_rlast && burst_error);
     end
   end
 

@@ -105,7 +105,7 @@ module jm_flowctx_fv
   logic                                m_mem_arvalid;
   logic                                m_mem_rready;
   slice_stats_t                        stats;
-  logic                                bus_error;
+  stat_count_t                         bus_error;
 
   jm_flowctx #(
       .CFG(CFG)

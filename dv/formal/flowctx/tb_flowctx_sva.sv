@@ -69,7 +69,7 @@ module tb_flowctx_sva;
   logic                                   m_mem_rvalid;
   logic                                   m_mem_rready;
   slice_stats_t                           stats;
-  logic                                   bus_error;
+  stat_count_t                            bus_error;
 
   jm_flowctx #(
       .CFG(CFG)

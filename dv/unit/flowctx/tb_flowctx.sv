@@ -133,7 +133,7 @@ module tb_flowctx;
   logic                                   flow_end_ready;
   flow_end_record_t                       flow_end;
   slice_stats_t     [             NS-1:0] slice_stats;
-  logic                                   bus_error;
+  stat_count_t                            bus_error;
   logic             [             NP-1:0] bypass_valid;
   logic             [             NP-1:0] bypass_ready;
   pkt_t             [             NP-1:0] bypass;
