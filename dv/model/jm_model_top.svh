@@ -19,14 +19,23 @@ typedef enum int {
 
 typedef enum int {RING_RECORD, RING_FULL, RING_OVERLOAD, RING_DISABLED} ring_counter_e;
 
-typedef enum int {MISC_FLOW_BUS, MISC_HOST_BUS, MISC_FILL_VERDICT, MISC_NO_FLOW, MISC_CONFIG_REJECTED} misc_counter_e;
+typedef enum int {
+  MISC_FLOW_BUS, MISC_HOST_BUS, MISC_FILL_VERDICT, MISC_NO_FLOW, MISC_CONFIG_REJECTED, MISC_RING_UNKNOWN
+} misc_counter_e;
 
+// Slice sums are kept beside the per-slice values; lookups and cold lookups
+// bound hit and miss, which depend on what the cache still holds
 class jm_counts;
-  longint unsigned port  [4][8];
-  longint unsigned engine[8];
-  longint unsigned slice [8];
-  longint unsigned ring  [16][4];
-  longint unsigned misc  [5];
+  longint unsigned port       [4][8];
+  longint unsigned engine     [8];
+  longint unsigned slice      [8];
+  longint unsigned slices     [4][8];
+  longint unsigned lookups    [4];
+  longint unsigned cold       [4];
+  longint unsigned ring       [16][4];
+  longint unsigned ring_bytes [16];
+  longint unsigned misc       [6];
+  string           cold_keys  [4][$];
 endclass
 
 class jm_model;
@@ -48,6 +57,9 @@ class jm_model;
   // Flows whose next packets meet a fill error response, by key
   int             fill_errors[string];
 
+  // Keys that a cache line may still hold, so that a lookup may hit
+  bit             maybe_cached[string];
+
   function new();
     cfg = new();
     prog = new("empty");
@@ -61,14 +73,25 @@ class jm_model;
     engine.prog = next;
   endfunction
 
-  // Records to the flow-end ring, from expiry and reclaim
+  function void count_slice(int slice, slice_counter_e which);
+    counts.slice[which]++;
+    counts.slices[slice][which]++;
+  endfunction
+
+  // Records to the flow-end ring; only hand-off expiries count as expired
   function void drain_flow_ends();
     while (table_model.ended.size() > 0) begin
       flow_end_record_t flow_end = table_model.ended.pop_front();
-      counts.slice[SLICE_FLOW_END]++;
-      counts.slice[SLICE_EXPIRED]++;
+      int               slice = (flow_end.flow_index >> 1) & 3;
+      count_slice(slice, SLICE_FLOW_END);
+      if (flow_end.reason == FLOW_END_HANDOFF) count_slice(slice, SLICE_EXPIRED);
       host_record(flow_end_host_record(flow_end, cfg.flow_end_ring));
     end
+  endfunction
+
+  // The cache is emptied by a flush, a table clear and a reset
+  function void cache_emptied();
+    maybe_cached.delete();
   endfunction
 
   function void host_record(jm_record record);
@@ -82,6 +105,7 @@ class jm_model;
       return;
     end
     counts.ring[record.ring][RING_RECORD]++;
+    counts.ring_bytes[record.ring] += record.bytes.size();
     expected[record.ring].push_back(record);
   endfunction
 
@@ -97,6 +121,19 @@ class jm_model;
 
     packet.order = packets++;
     counts.port[packet.port][PORT_ACCEPTED]++;
+
+    // Lookups, and those that cannot find a line
+    if (packet.parsed.parse.flow_valid) begin
+      string key_name = $sformatf("%h", packet.parsed.key);
+      int    slice = table_model.bucket_of(packet.parsed.key) & 3;
+      counts.lookups[slice]++;
+      if (!maybe_cached.exists(key_name)) begin
+        counts.cold[slice]++;
+        counts.cold_keys[slice].push_back($sformatf("port %0d seq %0d", packet.port, packet.seq));
+      end
+      if (fill_errors.exists(key_name)) maybe_cached.delete(key_name);
+      else maybe_cached[key_name] = 1;
+    end
 
     // Fill error: dropped without running, the context untouched
     if (packet.parsed.parse.flow_valid && fill_errors.exists($sformatf("%h", packet.parsed.key))) begin
@@ -115,7 +152,7 @@ class jm_model;
     if (packet.parsed.parse.flow_valid) begin
       flow = table_model.take(packet.parsed.key, packet.arrival_time, prog.classes[class_index].new_flow,
                               cfg.default_timeout);
-      if (flow.transient) counts.slice[SLICE_INSERT_FAIL]++;
+      if (flow.transient) count_slice(table_model.bucket_of(packet.parsed.key) & 3, SLICE_INSERT_FAIL);
     end else begin
       flow = new();
       counts.misc[MISC_NO_FLOW]++;
@@ -151,11 +188,6 @@ class jm_model;
   // Scanner sweep with every flow unreferenced
   function void sweep(time_t now);
     table_model.sweep(now);
-    while (table_model.ended.size() > 0) begin
-      flow_end_record_t flow_end = table_model.ended.pop_front();
-      counts.slice[SLICE_FLOW_END]++;
-      counts.slice[SLICE_EXPIRED]++;
-      host_record(flow_end_host_record(flow_end, cfg.flow_end_ring));
-    end
+    drain_flow_ends();
   endfunction
 endclass

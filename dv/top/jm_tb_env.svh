@@ -7,6 +7,14 @@ localparam longint unsigned HOST_DATA_BASE = 64'h0000_0020_0000_0000;
 localparam longint unsigned HOST_DESC_BASE = 64'h0000_0030_0000_0000;
 localparam longint unsigned HOST_RING_STRIDE = 64'h0000_0000_1000_0000;
 
+// Expected range of one counter, with the reason for a range
+typedef struct {
+  string           name;
+  logic [15:0]     address;
+  longint unsigned low;
+  longint unsigned high;
+} jm_counter_range_t;
+
 class jm_env;
   virtual jm_axis_if axis[4];
   virtual jm_ctrl_if ctrl;
@@ -49,6 +57,8 @@ class jm_env;
   int unsigned       stall_limit = 60_000;
 
   // Counter groups compared at the end
+  longint unsigned   config_rejected;
+  longint unsigned   reset_cycle;
   bit                check_slice_counters;
   longint unsigned   missing[16];
   bit                check_ring_counters = 1;
@@ -216,6 +226,12 @@ class jm_env;
       rings.rings[r].enabled = 0;
     end
     model.counts = new();
+    model.cache_emptied();
+    memory.failed_reads.delete();
+    memory.failed_writes.delete();
+    host.failed_writes.delete();
+    config_rejected = 0;
+    reset_cycle = cycle;
     scoreboard.events_seen.delete();
     model.table_model.clear();
     model.cfg.default_keep = 0;
@@ -250,6 +266,7 @@ class jm_env;
     table_log2 = log2;
     model.table_model.size_log2 = log2;
     model.table_model.clear();
+    model.cache_emptied();
     memory.regions.delete();
     memory.regions.push_back('{base: TABLE_BASE, size: (64'd1 << log2) * 128, name: "flow table"});
     csr.write64(CSR_TABLE_BASE_LO, TABLE_BASE);
@@ -535,6 +552,153 @@ class jm_env;
       jm_report::error($sformatf("no_flow counter = %0d, expected %0d", value, model.counts.misc[MISC_NO_FLOW]));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Every counter against the model
+  // ---------------------------------------------------------------------------
+
+  // Admitted records a ring that software never reads can hold
+  int                ring_capacity[int];
+
+  local function void expect_counter(ref jm_counter_range_t ranges[$], input string name, logic [15:0] address,
+                                     longint unsigned low, longint unsigned high);
+    ranges.push_back('{name: name, address: address, low: low, high: high});
+  endfunction
+
+  function longint unsigned slice_of_address(longint unsigned address);
+    return ((address - TABLE_BASE) >> 8) & 3;
+  endfunction
+
+  // Exact where the specification fixes the count, a range where it leaves
+  // the outcome to timing (hit and miss, stall, overload)
+  task check_every_counter();
+    jm_counter_range_t ranges[$];
+    longint unsigned   engine_values[4][8];
+    longint unsigned   ring_values[16][4];
+    longint unsigned   failed_fills[4];
+    longint unsigned   failed_writebacks[4];
+    longint unsigned   elapsed = cycle - reset_cycle;
+    logic [31:0]       value;
+    int                compared = 0;
+
+    foreach (memory.failed_reads[i]) failed_fills[slice_of_address(memory.failed_reads[i].address)]++;
+    foreach (memory.failed_writes[i])
+      if (memory.failed_writes[i].beats == 2) failed_writebacks[slice_of_address(memory.failed_writes[i].address)]++;
+
+    // Ports: light load, so no frame meets no_cell or no_id
+    for (int p = 0; p < 4; p++)
+      for (int c = 0; c < 8; c++)
+        expect_counter(ranges, $sformatf("port %0d %s", p, counter_name("port", c)), CSR_COUNTER_BASE + 16'(32 * p + 4 * c),
+                       expected_port[p][c], expected_port[p][c]);
+
+    // Engines: which engine runs a packet is free, so each is bounded by the sum
+    for (int e = 0; e < 4; e++)
+      for (int c = 0; c < 8; c++) begin
+        csr.read_ok(CSR_COUNTER_BASE + 16'h80 + 16'(32 * e + 4 * c), value);
+        engine_values[e][c] = value;
+        expect_counter(ranges, $sformatf("engine %0d %s", e, counter_name("engine", c)),
+                       CSR_COUNTER_BASE + 16'h80 + 16'(32 * e + 4 * c), 0, model.counts.engine[c]);
+      end
+    for (int c = 0; c < 8; c++) begin
+      longint unsigned sum = 0;
+      for (int e = 0; e < 4; e++) sum += engine_values[e][c];
+      compared++;
+      if (sum != model.counts.engine[c])
+        jm_report::error($sformatf("counter engine %s summed over the engines = %0d, expected %0d",
+                                   counter_name("engine", c), sum, model.counts.engine[c]));
+    end
+
+    // Slices: hit and miss depend on what the cache still holds
+    for (int sl = 0; sl < 4; sl++) begin
+      logic [15:0]     base = CSR_COUNTER_BASE + 16'h100 + 16'(32 * sl);
+      longint unsigned lookups = model.counts.lookups[sl];
+      longint unsigned cold = model.counts.cold[sl];
+      logic [31:0]     hits;
+      logic [31:0]     misses;
+      expect_counter(ranges, $sformatf("slice %0d hit", sl), base + 16'(4 * SLICE_HIT), 0, lookups - cold);
+      expect_counter(ranges, $sformatf("slice %0d miss", sl), base + 16'(4 * SLICE_MISS), cold, lookups);
+      for (int c = SLICE_INSERT_FAIL; c <= SLICE_EXPIRED; c++)
+        expect_counter(ranges, $sformatf("slice %0d %s", sl, counter_name("slice", c)), base + 16'(4 * c),
+                       model.counts.slices[sl][c], model.counts.slices[sl][c]);
+      expect_counter(ranges, $sformatf("slice %0d fill_error", sl), base + 16'(4 * SLICE_FILL_ERROR), failed_fills[sl],
+                     failed_fills[sl]);
+      expect_counter(ranges, $sformatf("slice %0d writeback_error", sl), base + 16'(4 * SLICE_WRITEBACK_ERROR),
+                     failed_writebacks[sl], failed_writebacks[sl]);
+      expect_counter(ranges, $sformatf("slice %0d stall", sl), base + 16'(4 * SLICE_STALL), 0, elapsed);
+      csr.read_ok(base + 16'(4 * SLICE_HIT), hits);
+      csr.read_ok(base + 16'(4 * SLICE_MISS), misses);
+      if (misses < cold)
+        jm_report::info($sformatf("slice %0d: lookups that cannot hit: %p", sl, model.counts.cold_keys[sl]));
+      compared++;
+      if (hits + misses != lookups)
+        jm_report::error($sformatf("counter slice %0d hit %0d + miss %0d, expected %0d lookups", sl, hits, misses,
+                                   lookups));
+    end
+
+    // Rings: admitted plus dropped is what the model offered
+    for (int r = 0; r < 16; r++) begin
+      logic [15:0]     base = CSR_COUNTER_BASE + 16'h200 + 16'(16 * r);
+      longint unsigned offered = model.counts.ring[r][RING_RECORD];
+      longint unsigned missing = scoreboard.outstanding_on(r);
+      longint unsigned record_low;
+      longint unsigned record_high;
+      for (int c = 0; c < 4; c++) begin
+        csr.read_ok(base + 16'(4 * c), value);
+        ring_values[r][c] = value;
+      end
+      if (ring_capacity.exists(r)) begin
+        longint unsigned room = offered - ring_values[r][RING_OVERLOAD];
+        record_low = (room < ring_capacity[r]) ? room : ring_capacity[r];
+        record_high = record_low;
+      end else begin
+        record_low = offered - missing;
+        record_high = record_low;
+      end
+      expect_counter(ranges, $sformatf("ring %0d record", r), base + 16'(4 * RING_RECORD), record_low, record_high);
+      if (!ring_capacity.exists(r) && offered <= (64'd1 << rings.rings[r].desc_log2) / DESCRIPTOR_BYTES &&
+          model.counts.ring_bytes[r] <= (64'd1 << rings.rings[r].data_log2))
+        expect_counter(ranges, $sformatf("ring %0d ring_full", r), base + 16'(4 * RING_FULL), 0, 0);
+      else
+        expect_counter(ranges, $sformatf("ring %0d ring_full", r), base + 16'(4 * RING_FULL), 0, offered);
+      expect_counter(ranges, $sformatf("ring %0d overload", r), base + 16'(4 * RING_OVERLOAD), 0, offered);
+      expect_counter(ranges, $sformatf("ring %0d disabled", r), base + 16'(4 * RING_DISABLED),
+                     model.counts.ring[r][RING_DISABLED], model.counts.ring[r][RING_DISABLED]);
+      compared++;
+      if (ring_values[r][RING_RECORD] + ring_values[r][RING_FULL] + ring_values[r][RING_OVERLOAD] != offered)
+        jm_report::error($sformatf("counter ring %0d record %0d + ring_full %0d + overload %0d, expected %0d offered", r,
+                                   ring_values[r][RING_RECORD], ring_values[r][RING_FULL],
+                                   ring_values[r][RING_OVERLOAD], offered));
+    end
+
+    // Block counters
+    expect_counter(ranges, "flow_bus_error", CSR_COUNTER_BASE + 16'h300,
+                   memory.failed_reads.size() + memory.failed_writes.size(),
+                   memory.failed_reads.size() + memory.failed_writes.size());
+    expect_counter(ranges, "host_bus_error", CSR_COUNTER_BASE + 16'h304, host.failed_writes.size(),
+                   host.failed_writes.size());
+    expect_counter(ranges, "fill_error_verdict", CSR_COUNTER_BASE + 16'h308, model.counts.misc[MISC_FILL_VERDICT],
+                   model.counts.misc[MISC_FILL_VERDICT]);
+    expect_counter(ranges, "no_flow", CSR_COUNTER_BASE + 16'h30C, model.counts.misc[MISC_NO_FLOW],
+                   model.counts.misc[MISC_NO_FLOW]);
+    expect_counter(ranges, "config_rejected", CSR_COUNTER_BASE + 16'h310, config_rejected, config_rejected);
+    expect_counter(ranges, "ring_unknown", CSR_COUNTER_BASE + 16'h314, model.counts.misc[MISC_RING_UNKNOWN],
+                   model.counts.misc[MISC_RING_UNKNOWN]);
+
+    foreach (ranges[i]) begin
+      csr.read_ok(ranges[i].address, value);
+      compared++;
+      if (value < ranges[i].low || value > ranges[i].high) begin
+        if (ranges[i].low == ranges[i].high)
+          jm_report::error($sformatf("counter %s = %0d, expected %0d", ranges[i].name, value, ranges[i].low));
+        else
+          jm_report::error($sformatf("counter %s = %0d, expected %0d to %0d", ranges[i].name, value, ranges[i].low,
+                                     ranges[i].high));
+      end else begin
+        jm_report::debug($sformatf("counter %s = %0d", ranges[i].name, value));
+      end
+    end
+    jm_report::info($sformatf("%0d counter checks, %0d counters read", compared, ranges.size()));
+  endtask
+
   function string captured_path();
     return {out_dir, "/", test_name, "_captured.pcap"};
   endfunction
@@ -564,6 +728,7 @@ class jm_env;
     int              checked = 0;
     longint unsigned records = 64'd1 << table_log2;
     csr.write_ok(CSR_COMMAND, 32'h2);
+    model.cache_emptied();
     csr.wait_for(CSR_STATUS, 32'h1 << STATUS_FLUSH_DONE, 32'h1 << STATUS_FLUSH_DONE, 5000, "cache flush", done);
     csr.read_ok(CSR_IRQ_STATUS, status);
     csr.write_ok(CSR_IRQ_STATUS, status);

@@ -35,9 +35,15 @@ class jm_axi_slave;
   bit              reorder = 1;
   longint unsigned cycle;
 
-  // Injected error responses by 256-byte block address
+  // Injected error responses by 256-byte block address, SLVERR unless the
+  // block has a code of its own
   bit              fail_read[longint unsigned];
   bit              fail_write[longint unsigned];
+  logic [1:0]      fail_code[longint unsigned];
+
+  // Error responses handed over, in order
+  jm_burst_t       failed_reads[$];
+  jm_burst_t       failed_writes[$];
 
   // Writes outside these regions are errors (none registered: no check)
   jm_region_t      regions[$];
@@ -120,6 +126,11 @@ class jm_axi_slave;
     return eligible[$urandom_range(eligible.size() - 1)];
   endfunction
 
+  function logic [1:0] response_for(bit failing, longint unsigned address);
+    if (!failing) return 2'b00;
+    return fail_code.exists(address >> 8) ? fail_code[address>>8] : 2'b10;
+  endfunction
+
   local function longint unsigned delay(int unsigned base);
     return cycle + base + ((jitter != 0) ? $urandom_range(jitter) : 0);
   endfunction
@@ -155,7 +166,7 @@ class jm_axi_slave;
           jm_burst_t burst = write_queue[index];
           write_queue.delete(index);
           burst.due = delay(write_latency);
-          burst.response = fail_write.exists(burst.address >> 8) ? 2'b10 : 2'b00;
+          burst.response = response_for(fail_write.exists(burst.address >> 8), burst.address);
           response_queue.push_back(burst);
         end
       end
@@ -215,7 +226,7 @@ class jm_axi_slave;
         burst.beats = vif.slave.arlen + 1;
         burst.done = 0;
         burst.due = delay(read_latency);
-        burst.response = fail_read.exists(burst.address >> 8) ? 2'b10 : 2'b00;
+        burst.response = response_for(fail_read.exists(burst.address >> 8), burst.address);
         if (vif.slave.arsize != 3'd6 || vif.slave.arburst != 2'b01)
           jm_report::error($sformatf("%s: read burst size %0d type %0d", name, vif.slave.arsize, vif.slave.arburst));
         on_read_burst(burst);
@@ -249,6 +260,7 @@ class jm_axi_slave;
       if (r_active && vif.slave.rready) begin
         r_index++;
         if (r_index == r_burst.beats) begin
+          if (r_burst.response[1]) failed_reads.push_back(r_burst);
           r_active = 0;
           reads_in_flight--;
           reads_outstanding[r_burst.address>>8]--;
@@ -257,6 +269,7 @@ class jm_axi_slave;
       end
       if (b_active && vif.slave.bready) begin
         b_active = 0;
+        if (b_burst.response[1]) failed_writes.push_back(b_burst);
         on_write_response(b_burst);
         for (int i = 0; i < b_burst.beats; i++) begin
           longint unsigned beat = (b_burst.address >> 6) + i;

@@ -640,6 +640,30 @@ class jm_tests;
     void'(env.send(3, first));
     void'(env.send(2, second));
     env.wait_drained();
+
+    // Port 1 ends ten cycles before port 0, and both flows share one fill of
+    // bucket 1150. Port 1 is earlier in arrival order and takes way 0.
+    env.memory.jitter = 0;
+    first = tcp_frame(32'h0a140005, 32'h0a150001, 1000, 443, 40);
+    second = tcp_frame(32'h0a140006, 32'h0a150001, 14014, 443, 40);
+    if (env.model.table_model.bucket_of(parse_frame(first).key) != env.model.table_model.bucket_of(parse_frame(second).key))
+      jm_report::error("insert_order: the last two flows are not in one bucket");
+    env.wait_ports_idle();
+    void'(env.send(1, first));
+    void'(env.send(0, second, -1, 10));
+    env.wait_drained();
+
+    // The same behind four packets of one flow of the slice (bucket 25614) on
+    // port 0, so that port 0's queue waits while port 1's packet is looked up
+    first = tcp_frame(32'h0a140007, 32'h0a150001, 1000, 443, 40);
+    second = tcp_frame(32'h0a140008, 32'h0a150001, 32459, 443, 40);
+    if (env.model.table_model.bucket_of(parse_frame(first).key) != env.model.table_model.bucket_of(parse_frame(second).key))
+      jm_report::error("insert_order: the queued pair is not in one bucket");
+    env.wait_ports_idle();
+    for (int n = 0; n < 4; n++) void'(env.send(0, frame_in_set(9, 10'h1A6, 40), -1, 1));
+    void'(env.send(0, second));
+    void'(env.send(1, first, -1, 10));
+    env.wait_drained();
     env.set_enable(0);
     env.flush_and_check_table();
   endtask
@@ -810,6 +834,141 @@ class jm_tests;
                100.0 * total / (1 << env.table_log2), total, failures, 100.0 * failures / total,
                env.model.counts.slice[SLICE_INSERT_FAIL], 100.0 * env.model.counts.slice[SLICE_INSERT_FAIL] / total);
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Every counter after a mixed run
+  // ---------------------------------------------------------------------------
+
+  function longint unsigned bucket_block(const ref bytes_t frame);
+    parse_result_t parsed = parse_frame(frame);
+    return (TABLE_BASE >> 8) + env.model.table_model.bucket_of(parsed.key);
+  endfunction
+
+  function string key_name(const ref bytes_t frame);
+    parse_result_t parsed = parse_frame(frame);
+    return $sformatf("%h", parsed.key);
+  endfunction
+
+  // A ring register write that the block must refuse
+  task ring_write_refused(int r, logic [15:0] offset, logic [31:0] data);
+    logic [1:0]  response;
+    logic [31:0] status;
+    env.csr.write(ring_register(r, offset), data, response);
+    jm_report::check(response == 2'b10, $sformatf("ring %0d register %02h written while enabled: response %0d", r,
+                                                  offset, response));
+    env.config_rejected++;
+    env.csr.read_ok(ring_register(r, RING_STATUS), status);
+    jm_report::check(status[1], $sformatf("ring %0d: RING_STATUS %08h without CONFIG_REJECTED", r, status));
+  endtask
+
+  // Frame indexes follow the layout in make_cases.py: 0-3 ARP, 4-7 malformed,
+  // 8-40 paths 1 to 11, 41-45 one bucket, 46-47 fill errors, 48 write-back error
+  task counters();
+    localparam int FULL_RING = 10;
+    localparam int OFF_RING = 9;
+    jm_program       prog;
+    jm_pcap_frame    frames[$];
+    bytes_t          runt;
+    bytes_t          giant;
+    bytes_t          largest;
+    logic [31:0]     status;
+    longint unsigned timeout = 1_000_000;
+
+    bring_up();
+    if (!read_case("counters.pcap", frames)) return;
+    load_program_named("counters", prog);
+    for (int r = 0; r < 16; r++) if (r != OFF_RING && r != FULL_RING) env.configure_ring(r);
+    env.configure_ring(FULL_RING, 12, 8);
+    env.rings.rings[FULL_RING].consume = 0;
+    env.scoreboard.lossy[FULL_RING] = 1;
+    env.ring_capacity[FULL_RING] = (1 << 8) / DESCRIPTOR_BYTES;
+    env.configure_block(1, 30, timeout, 2, 3);
+
+    // Before enable a port resynchronizes on its first frame and drops the next
+    void'(env.send(0, frames[8].data));
+    void'(env.send(0, frames[9].data));
+    void'(env.send(1, frames[10].data));
+    env.wait_ports_idle();
+    go();
+
+    // Frames without a flow, four handed off together, three times
+    for (int round = 0; round < 3; round++) begin
+      env.wait_ports_idle();
+      for (int p = 0; p < 4; p++) void'(env.send(p, frames[p].data, p));
+      env.wait_ports_idle();
+      for (int p = 0; p < 4; p++) void'(env.send(p, frames[4+p].data, 4 + p));
+    end
+
+    // Every path twice, then the full ring offered 24 records of one length
+    for (int pass = 0; pass < 2; pass++)
+      for (int i = 8; i <= 40; i++) void'(env.send(i % 4, frames[i].data, i, 2));
+    for (int pass = 0; pass < 6; pass++)
+      for (int i = 35; i <= 37; i++) void'(env.send(i % 4, frames[i].data, i, 1));
+
+    // Ingress drops between good frames
+    for (int k = 0; k < 55; k++) runt.push_back(8'(k));
+    largest = frames[8].data;
+    while (largest.size() < 9596) largest.push_back(8'h5A);
+    giant = largest;
+    giant.push_back(8'h5B);
+    void'(env.send(0, runt, -1, 1, 0, 0));
+    void'(env.send(1, frames[9].data, -1, 0, 1));
+    void'(env.send(2, giant, -1, 3));
+    void'(env.send(3, largest, -1, 0));
+
+    // Two flows of the shared bucket, one after the other, and the flow
+    // whose write-back will fail
+    env.wait_drained();
+    void'(env.send(0, frames[41].data, 41));
+    env.wait_drained();
+    void'(env.send(1, frames[42].data, 42));
+    void'(env.send(2, frames[48].data, 48));
+
+    // Configuration of enabled rings is refused
+    ring_write_refused(1, RING_DATA_BASE_LO, 32'h0);
+    ring_write_refused(2, RING_DESC_SIZE, 32'd9);
+    env.csr.read_ok(CSR_IRQ_STATUS, status);
+    jm_report::check(status[5], $sformatf("IRQ_STATUS %08h without CONFIG_REJECTED", status));
+    env.csr.write_ok(CSR_IRQ_STATUS, 32'h20);
+    env.wait_drained();
+
+    // The flush writes flow 48 back into an error response
+    env.set_enable(0);
+    env.memory.fail_write[bucket_block(frames[48].data)] = 1;
+    env.flush_and_check_table();
+    env.memory.fail_write.delete();
+
+    // Every stored flow has now expired: the next three of the shared bucket
+    // reclaim both ways and then find none, two old flows end at hand-off
+    env.advance_time(2 * timeout);
+    go();
+    for (int i = 43; i <= 45; i++) void'(env.send(i % 4, frames[i].data, i, 2));
+    void'(env.send(0, frames[8].data, 8, 2));
+    void'(env.send(1, frames[38].data, 38, 2));
+    env.wait_drained();
+
+    // Fill errors: two packets of one flow and one of another
+    env.csr.write_ok(CSR_IRQ_STATUS, 32'hFFFF_FFFF);
+    env.memory.fail_read[bucket_block(frames[46].data)] = 1;
+    env.memory.fail_read[bucket_block(frames[47].data)] = 1;
+    env.model.fill_errors[key_name(frames[46].data)] = 2;
+    env.model.fill_errors[key_name(frames[47].data)] = 1;
+    void'(env.send(2, frames[46].data, 46));
+    void'(env.send(3, frames[46].data, 46));
+    void'(env.send(1, frames[47].data, 47));
+    env.wait_drained();
+    env.memory.fail_read.delete();
+    env.csr.read_ok(CSR_IRQ_STATUS, status);
+    jm_report::check(status[3], $sformatf("IRQ_STATUS %08h without FLOW_BUS_ERROR after fill errors", status));
+    void'(env.send(0, frames[46].data, 46));
+
+    // Four more frames without a flow handed off together
+    env.wait_ports_idle();
+    for (int p = 0; p < 4; p++) void'(env.send(p, frames[3-p].data, 3 - p));
+    env.wait_drained();
+    env.tshark_check({cases_dir, "/counters.pcap"});
+    env.check_every_counter();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -988,6 +1147,7 @@ class jm_tests;
       "target_512b": target_512b();
       "target_capture": target_capture();
       "search_loop": search_loop();
+      "counters": counters();
       default: begin
         jm_report::error($sformatf("unknown test '%s'", name));
         env.finish_now();

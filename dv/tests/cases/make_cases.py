@@ -179,12 +179,98 @@ def nonflow_mix():
     write("nonflow_mix.pcap", frames)
 
 
+# -----------------------------------------------------------------------------
+# counters: every verdict, end reason and table event, for the counter test
+# -----------------------------------------------------------------------------
+
+def crc32c(data):
+    crc = 0xFFFFFFFF
+    for byte in data:
+        crc ^= byte
+        for _ in range(8):
+            crc = (crc >> 1) ^ 0x82F63B78 if crc & 1 else crc >> 1
+    return crc ^ 0xFFFFFFFF
+
+
+def table_hash(src, dst, sport, dport, proto):
+    """CRC-32C of the 38-byte IPv4 flow key."""
+    def address(text):
+        return bytes(12) + bytes(int(part) for part in text.split("."))
+    return crc32c(address(src) + address(dst) + sport.to_bytes(2, "big") + dport.to_bytes(2, "big") +
+                  bytes([proto, 0]))
+
+
+def symmetric_hash(src, dst, sport, dport, proto):
+    def order(text, port):
+        return (tuple(int(part) for part in text.split(".")), port)
+    if order(dst, dport) < order(src, sport):
+        return table_hash(dst, src, dport, sport, proto)
+    return table_hash(src, dst, sport, dport, proto)
+
+
+COUNTER_PATHS = 11
+COUNTER_FLOWS_PER_PATH = 3
+COUNTER_FULL_RING = 10
+
+
+def counters():
+    """Layout, by frame index:
+      0-3    ARP frames of one length, no flow
+      4-7    IPv4 frames with a bad version, malformed, of one length
+      8-40   TCP flows, three per path; the destination port is the path
+             (1 to 10, and 80 for path 11), the source port 20000 + index
+      41-45  five TCP flows of one bucket of a 64K-record table, path 1
+      46-47  two flows with buckets of their own, path 1 (fill errors)
+      48     a flow with a bucket of its own, path 1 (write-back error)
+    Path 6 keeps by the symmetric hash, and no flow of it lands on the full
+    ring. Buckets are table hash bits [14:0]."""
+    rng = random.Random(6)
+    frames = []
+    buckets = set()
+    for index in range(4):
+        frames.append(Ether(src=mac(index), dst="ff:ff:ff:ff:ff:ff") / ARP(psrc="10.20.0.1", pdst="10.20.0.%d" % index))
+    for index in range(4, 8):
+        frames.append(Ether(src=mac(index), dst=mac(index + 1), type=0x0800) / Raw(b"\x65" + text(rng, 59)))
+    index = 8
+    for path in range(1, COUNTER_PATHS + 1):
+        dport = 80 if path == COUNTER_PATHS else path
+        for flow in range(COUNTER_FLOWS_PER_PATH):
+            sport = 20000 + index
+            src = "10.21.%d.%d" % (path, flow + 1)
+            while path == 6 and symmetric_hash(src, "10.22.0.1", sport, dport, 6) & 0xF == COUNTER_FULL_RING:
+                sport += 1000
+            buckets.add(table_hash(src, "10.22.0.1", sport, dport, 6) & 0x7FFF)
+            frames.append(tcp(src, "10.22.0.1", sport, dport, text(rng, 100), index))
+            index += 1
+    wanted = table_hash("10.23.0.1", "10.23.0.2", 30000, 1, 6) & 0x7FFF
+    mates = []
+    for host in range(1, 250):
+        for sport in range(30000, 65536):
+            if len(mates) < 5 and table_hash("10.23.0.%d" % host, "10.23.0.2", sport, 1, 6) & 0x7FFF == wanted:
+                mates.append(("10.23.0.%d" % host, sport))
+        if len(mates) == 5:
+            break
+    buckets.add(wanted)
+    for src, sport in mates:
+        frames.append(tcp(src, "10.23.0.2", sport, 1, text(rng, 60), index))
+        index += 1
+    sport = 40000
+    for _ in range(3):
+        while table_hash("10.24.0.1", "10.24.0.2", sport, 1, 6) & 0x7FFF in buckets:
+            sport += 1
+        buckets.add(table_hash("10.24.0.1", "10.24.0.2", sport, 1, 6) & 0x7FFF)
+        frames.append(tcp("10.24.0.1", "10.24.0.2", sport, 1, text(rng, 60), index))
+        index += 1
+    write("counters.pcap", frames)
+
+
 def main():
     smoke()
     cellcount()
     pattern1()
     pattern2()
     nonflow_mix()
+    counters()
     return 0
 
 
