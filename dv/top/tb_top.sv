@@ -173,7 +173,7 @@ module tb_top;
     ports[2] = axis[2];
     ports[3] = axis[3];
     env = new(ports, memory_if, host_if, csr_if, ctrl_if);
-    void'($value$plusargs("OUT=%s", env.out_dir));
+    void'($value$plusargs("OUTDIR=%s", env.out_dir));
     jm_report::verbose = $test$plusargs("VERBOSE");
     tests = new(env);
     env.start();
