@@ -95,6 +95,7 @@ class jm_env;
       host.run();
       rings.run();
       monitor_ingress();
+      monitor_interrupts();
       watchdog();
     join_none
   endtask
@@ -108,6 +109,22 @@ class jm_env;
         jm_report::error($sformatf("watchdog: test ran past %0d cycles", max_cycles));
         finish_now();
       end
+    end
+  endtask
+
+  // Edges of the ring interrupts, by the clock edge that first sees them
+  time               irq_rise[16][$];
+  time               irq_fall[16][$];
+
+  task monitor_interrupts();
+    logic [15:0] previous = '0;
+    forever begin
+      @(ctrl.monitor);
+      for (int r = 0; r < 16; r++) begin
+        if (ctrl.monitor.irq_ring[r] === 1'b1 && previous[r] !== 1'b1) irq_rise[r].push_back($time);
+        if (ctrl.monitor.irq_ring[r] !== 1'b1 && previous[r] === 1'b1) irq_fall[r].push_back($time);
+      end
+      previous = ctrl.monitor.irq_ring;
     end
   endtask
 

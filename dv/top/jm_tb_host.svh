@@ -4,6 +4,7 @@
 
 virtual class jm_host_observer;
   pure virtual function void on_host_write(longint unsigned address, logic [511:0] data, logic [63:0] strobe);
+  pure virtual function void on_host_response(longint unsigned address, logic [63:0] strobe, logic [1:0] response);
 endclass
 
 class jm_host_memory extends jm_axi_slave;
@@ -18,6 +19,12 @@ class jm_host_memory extends jm_axi_slave;
 
   virtual function void on_write_beat(longint unsigned address, logic [511:0] data, logic [63:0] strobe);
     if (observer != null) observer.on_host_write(address, data, strobe);
+  endfunction
+
+  // Descriptor writes are single beats, so the first beat's strobes cover them
+  virtual function void on_write_response(jm_burst_t burst);
+    if (observer != null && burst_strobes.exists(burst.serial) && burst_strobes[burst.serial].size() > 0)
+      observer.on_host_response(burst.address, burst_strobes[burst.serial][0], burst.response);
   endfunction
 
   function byte unsigned byte_at(longint unsigned address);

@@ -194,6 +194,15 @@ class jm_rings extends jm_host_observer;
   // Cycle of each capture descriptor write, by MAC time
   longint unsigned descriptor_cycle[time_t];
 
+  // Descriptors delivered (write answered) per ring, and when
+  longint unsigned delivered[16];
+  time             delivery_time[16][$];
+
+  // Frame bytes of capture descriptors written, and when each was written
+  longint unsigned capture_bytes_written;
+  time             capture_written_time[$];
+  int              capture_written_bytes[$];
+
   function new(jm_host_memory host, jm_csr_driver csr, jm_scoreboard scoreboard);
     this.host = host;
     this.csr = csr;
@@ -232,6 +241,9 @@ class jm_rings extends jm_host_observer;
                                         TRAILER_BYTES, TRAILER_BYTES);
           trailer_t trailer = trailer_t'(unpack_bytes(raw, 0, TRAILER_BYTES));
           descriptor_cycle[trailer.mac_time] = host.cycle;
+          capture_bytes_written += trailer.wire_length;
+          capture_written_time.push_back($time);
+          capture_written_bytes.push_back(trailer.wire_length);
           jm_report::debug($sformatf("ring %0d: descriptor of mac_time %0d written", r, trailer.mac_time));
         end
         for (longint unsigned at = descriptor.data_offset; at < descriptor.data_offset + descriptor.record_length;
@@ -244,6 +256,18 @@ class jm_rings extends jm_host_observer;
             break;
           end
         end
+      end
+    end
+  endfunction
+
+  // Interrupt moderation counts descriptors once their write is answered
+  virtual function void on_host_response(longint unsigned address, logic [63:0] strobe, logic [1:0] response);
+    foreach (rings[r]) begin
+      if (!rings[r].in_desc(address)) continue;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (strobe[16*lane+:16] == 16'h0) continue;
+        delivered[r]++;
+        delivery_time[r].push_back($time);
       end
     end
   endfunction

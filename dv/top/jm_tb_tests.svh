@@ -972,6 +972,160 @@ class jm_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Host bus errors and ring interrupts
+  // ---------------------------------------------------------------------------
+
+  task host_bus_error();
+    logic [31:0]     status;
+    longint unsigned slave_errors = 0;
+    longint unsigned decode_errors = 0;
+    bring_up();
+    env.load_program(keep_all());
+    env.configure_ring(0);
+    env.configure_block(1);
+    env.irq_enable = 32'h10;
+    env.csr.write_ok(CSR_IRQ_ENABLE, env.irq_enable);
+    go();
+
+    // SLVERR on part of the second data block, DECERR on the second descriptor block
+    env.host.fail_write[(HOST_DATA_BASE + 4096) >> 8] = 1;
+    env.host.fail_write[(HOST_DESC_BASE + 256) >> 8] = 1;
+    env.host.fail_code[(HOST_DESC_BASE + 256) >> 8] = 2'b11;
+    for (int n = 0; n < 60; n++) void'(env.send(n % 4, flow_frame(n, 250), -1, 2));
+    env.wait_drained();
+    foreach (env.host.failed_writes[i]) begin
+      if (env.host.failed_writes[i].response == 2'b10) slave_errors++;
+      else decode_errors++;
+    end
+    jm_report::info($sformatf("host_bus_error: %0d SLVERR and %0d DECERR responses given", slave_errors, decode_errors));
+    if (slave_errors == 0 || decode_errors == 0) jm_report::error("host_bus_error: an error response was never given");
+    env.csr.read_ok(CSR_IRQ_STATUS, status);
+    jm_report::check(status[4], $sformatf("IRQ_STATUS %08h without HOST_BUS_ERROR", status));
+    jm_report::check(env.ctrl.monitor.irq_block === 1'b1, "irq_block low with HOST_BUS_ERROR enabled and set");
+    env.csr.write_ok(CSR_IRQ_STATUS, 32'h10);
+    repeat (4) @(env.ctrl.monitor);
+    jm_report::check(env.ctrl.monitor.irq_block === 1'b0, "irq_block high after HOST_BUS_ERROR was cleared");
+
+    // The ring carries on with answered writes
+    env.host.fail_write.delete();
+    env.host.fail_code.delete();
+    for (int n = 60; n < 90; n++) void'(env.send(n % 4, flow_frame(n, 250), -1, 2));
+    env.wait_drained();
+    env.csr.read_ok(CSR_IRQ_STATUS, status);
+    jm_report::check(!status[4], $sformatf("IRQ_STATUS %08h: HOST_BUS_ERROR set again without an error", status));
+    env.check_every_counter();
+  endtask
+
+  // Sends one frame to ring 0 and waits until its descriptor is answered
+  task deliver_one(int n, output time at);
+    longint unsigned previous = env.rings.delivered[0];
+    void'(env.send(n % 4, flow_frame(n, 100)));
+    while (env.rings.delivered[0] == previous) @(env.ctrl.monitor);
+    at = env.rings.delivery_time[0][$];
+  endtask
+
+  // One rise of irq_ring[0] since the count given, within a window after a time
+  function void check_rise(int rises_before, time reference, int earliest, int latest, string what);
+    int cycles;
+    if (env.irq_rise[0].size() != rises_before + 1) begin
+      jm_report::error($sformatf("%s: irq_ring[0] rose %0d times, expected once", what,
+                                 env.irq_rise[0].size() - rises_before));
+      return;
+    end
+    cycles = int'((longint'(env.irq_rise[0][$]) - longint'(reference)) / longint'(CLOCK_PS));
+    jm_report::info($sformatf("%s: irq_ring[0] rose %0d cycles after the reference", what, cycles));
+    if (cycles < earliest || cycles > latest)
+      jm_report::error($sformatf("%s: irq_ring[0] rose %0d cycles after the reference, expected %0d to %0d", what,
+                                 cycles, earliest, latest));
+  endfunction
+
+  task clear_ring_irq();
+    int falls = env.irq_fall[0].size();
+    env.csr.write_ok(ring_register(0, RING_IRQ), 1);
+    repeat (4) @(env.ctrl.monitor);
+    jm_report::check(env.ctrl.monitor.irq_ring[0] === 1'b0 && env.irq_fall[0].size() == falls + 1,
+                     "irq_ring[0] did not fall once after RING_IRQ was cleared");
+  endtask
+
+  // Interrupt moderation: the count, the timer, both, and neither. A rise may
+  // come in the cycle of the answer that sets RING_IRQ and up to the two
+  // cycles that the output follows its source, plus the register stage.
+  task ring_irq();
+    localparam int TIMER = 2000;
+    time         at;
+    time         first;
+    int          rises;
+    logic [31:0] value;
+    int          n = 0;
+    bring_up();
+    env.load_program(keep_all());
+    env.configure_ring(0, 16, 12, 0, TIMER);
+    env.configure_block(1);
+    go();
+
+    // Timer alone: from the first descriptor after the clear, and stopped by a clear
+    rises = env.irq_rise[0].size();
+    deliver_one(n++, first);
+    repeat (300) @(env.ctrl.monitor);
+    deliver_one(n++, at);
+    repeat (TIMER + 20) @(env.ctrl.monitor);
+    check_rise(rises, first, TIMER - 1, TIMER + 4, "timer of 2000 cycles");
+    clear_ring_irq();
+    rises = env.irq_rise[0].size();
+    repeat (2 * TIMER) @(env.ctrl.monitor);
+    jm_report::check(env.irq_rise[0].size() == rises, "irq_ring[0] rose after a clear without a descriptor");
+
+    // Count of five, twice, the second after a clear restarts the count
+    env.csr.write_ok(ring_register(0, RING_IRQ_TIMER), 0);
+    env.csr.write_ok(ring_register(0, RING_IRQ_COUNT), 5);
+    for (int round = 0; round < 2; round++) begin
+      rises = env.irq_rise[0].size();
+      for (int k = 1; k <= 4; k++) begin
+        deliver_one(n++, at);
+        repeat (8) @(env.ctrl.monitor);
+        if (env.irq_rise[0].size() != rises) begin
+          jm_report::error($sformatf("irq_ring[0] rose at descriptor %0d of round %0d with IRQ_COUNT 5", k, round));
+          rises = env.irq_rise[0].size();
+          clear_ring_irq();
+        end
+      end
+      env.csr.read_ok(ring_register(0, RING_IRQ), value);
+      jm_report::check(value == 0, $sformatf("RING_IRQ[0] reads %08h after four descriptors", value));
+      deliver_one(n++, at);
+      repeat (8) @(env.ctrl.monitor);
+      check_rise(rises, at, 0, 4, "count of 5");
+      env.csr.read_ok(ring_register(0, RING_IRQ), value);
+      jm_report::check(value == 1, $sformatf("RING_IRQ[0] reads %08h after five descriptors", value));
+      if (round == 0) begin
+        deliver_one(n++, at);
+        deliver_one(n++, at);
+        repeat (8) @(env.ctrl.monitor);
+        jm_report::check(env.ctrl.monitor.irq_ring[0] === 1'b1, "irq_ring[0] fell without a clear");
+      end
+      clear_ring_irq();
+    end
+
+    // Count of three ahead of a long timer
+    env.csr.write_ok(ring_register(0, RING_IRQ_COUNT), 3);
+    env.csr.write_ok(ring_register(0, RING_IRQ_TIMER), 100_000);
+    rises = env.irq_rise[0].size();
+    for (int k = 0; k < 3; k++) deliver_one(n++, at);
+    repeat (8) @(env.ctrl.monitor);
+    check_rise(rises, at, 0, 4, "count of 3 with a timer");
+    clear_ring_irq();
+
+    // Both off
+    env.csr.write_ok(ring_register(0, RING_IRQ_COUNT), 0);
+    env.csr.write_ok(ring_register(0, RING_IRQ_TIMER), 0);
+    rises = env.irq_rise[0].size();
+    for (int k = 0; k < 8; k++) deliver_one(n++, at);
+    repeat (200) @(env.ctrl.monitor);
+    jm_report::check(env.irq_rise[0].size() == rises, "irq_ring[0] rose with count and timer off");
+    for (int r = 1; r < 16; r++)
+      jm_report::check(env.irq_rise[r].size() == 0, $sformatf("irq_ring[%0d] rose without its ring enabled", r));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Targets
   // ---------------------------------------------------------------------------
 
@@ -1148,6 +1302,8 @@ class jm_tests;
       "target_capture": target_capture();
       "search_loop": search_loop();
       "counters": counters();
+      "host_bus_error": host_bus_error();
+      "ring_irq": ring_irq();
       default: begin
         jm_report::error($sformatf("unknown test '%s'", name));
         env.finish_now();
