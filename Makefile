@@ -67,10 +67,19 @@ RESULTS     := $(foreach simulator,$(SIMULATORS),$(TESTS:%=$(BUILD)/results/$(si
 # are off in test builds. make lint holds the RTL to them. Every other
 # warning stops the build. The RTL sets no time unit, so the testbench's own
 # 1 ns / 1 ps is the default for it.
-VERILATOR_TEST := verilator --binary --timing --assert --x-initial unique \
-                  --timescale 1ns/1ps -Wno-lint -Wno-style -j $(VL_BUILD_JOBS) \
-                  rtl/lint_waivers.vlt
-VERILATOR_RUN  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+VERILATOR_FLAGS := --timing --assert --x-initial unique --timescale 1ns/1ps \
+                   -Wno-lint -Wno-style rtl/lint_waivers.vlt
+VERILATOR_TEST  := verilator --binary $(VERILATOR_FLAGS) -j $(VL_BUILD_JOBS)
+VERILATOR_RUN   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# make test builds with line, branch and cover-point coverage, so that
+# make coverage only merges what the runs left. Verilator writes C++ only,
+# and its makefile runs under this make's job slots, one compiler a file.
+COVER_DIR      := $(BUILD)/coverage
+VERILATOR_CC   := verilator --cc --exe --prefix Vtb $(VERILATOR_FLAGS) \
+                  --coverage-line --coverage-user dv/cover/coverage.vlt \
+                  $(CURDIR)/dv/cover/jm_sim_main.cpp
+COVER_RUN       = +verilator+coverage+file+$(1)/coverage.dat
 
 # Verdict of one run from its log and exit code
 define judge
@@ -91,11 +100,14 @@ endef
 
 # $(call verilator_build,STATUS,FILE_LIST,TOP)
 define verilator_build
-@mkdir -p $(dir $(1)); \
++@mkdir -p $(dir $(1)); \
+log=$(dir $(1))build.log; \
 if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
-elif $(VERILATOR_TEST) -f $(2) --top-module $(3) -Mdir $(dir $(1))obj \
-     > $(dir $(1))build.log 2>&1; then echo ok > $(1); \
-else echo "FAIL: build failed, see $(dir $(1))build.log" > $(1); fi
+elif TIMEFORMAT='build: %R s wall, %U s user, %S s system'; \
+     { time { $(VERILATOR_CC) -f $(2) --top-module $(3) -Mdir $(dir $(1))obj \
+              && $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk; } > $$log 2>&1; } 2>> $$log; then \
+  echo ok > $(1); \
+else echo "FAIL: build failed, see $$log" > $(1); fi
 endef
 
 # $(call file_status,STATUS,FILE)
@@ -130,11 +142,13 @@ $(BUILD)/files/top.status: FORCE
 
 $(BUILD)/results/verilator/unit/%.result: $(BUILD)/verilator/unit/%/build.status
 	@$(call checked,$<,$@); \
-	$(call run_test,$@,$(UNIT_VL),$(UNIT_VL)/obj/Vtb_$* $(VERILATOR_RUN) +OUTDIR=$(UNIT_VL))
+	rm -f $(UNIT_VL)/coverage.dat; \
+	$(call run_test,$@,$(UNIT_VL),$(UNIT_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(UNIT_VL)) +OUTDIR=$(UNIT_VL))
 
 $(BUILD)/results/verilator/top/%.result: $(BUILD)/verilator/top/build.status
 	@$(call checked,$<,$@); \
-	$(call run_test,$@,$(TOP_VL)/$*,$(TOP_VL)/obj/Vtb_top $(VERILATOR_RUN) +TEST=$* +OUTDIR=$(TOP_VL)/$*)
+	rm -f $(TOP_VL)/$*/coverage.dat; \
+	$(call run_test,$@,$(TOP_VL)/$*,$(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +OUTDIR=$(TOP_VL)/$*)
 
 $(BUILD)/results/sim/unit/%.result: $(BUILD)/files/unit/%.status
 	@$(call checked,$<,$@); \
