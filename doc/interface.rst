@@ -2459,3 +2459,47 @@ with the terms below.
 
 With *B* = 0 a program can loop for ever and no bound holds. At the proof size
 the same formula applies with the figures of that configuration.
+
+12.6 Window read latency
+------------------------
+
+A window that lies outside the beats a thread holds is read from the packet
+buffer, one beat per read. The latency of such a read runs from the cycle the
+engine's read is taken to the cycle its beat is returned. For a read with no
+earlier read of the same engine outstanding it is made up of the parts in the
+table below, at full size.
+
+=====================  ========  ==========
+Part                   Cycles    Bound from
+=====================  ========  ==========
+Pipeline               5         Fixed
+Cell list lookup       0 to 18   Round robin over nine requesters
+Bank wait              0 to 24   Urgent reads
+Total                  5 to 47
+=====================  ========  ==========
+
+A read past the first cell looks up the packet's cell list, unless the read
+before it on the same port used the same cell. The list of a port is shared
+round robin by the four engines, the capture port and the four release lanes,
+and ingress takes it for one cycle at the start of each cell. Cells of one
+port start at most twice in two cycles and otherwise at least two cycles
+apart, because a frame holds at least two beats. In 18 cycles at most ten
+are therefore taken by ingress and eight by the other requesters, so the
+lookup is granted within 18 cycles.
+
+Ingress writes win every bank, because the MACs cannot be held. The capture
+port reads on banks free of writes, and engine reads share what is left. An
+engine read refused for four cycles becomes urgent. The capture port then
+leaves its bank alone and urgent reads are served first, round robin, so the
+read waits only for writes to its bank and for at most three urgent reads of
+other engines. The 24-cycle bank wait allows 17 cycles of writes to one bank
+within that time. A port writes one beat a cycle and the beats of a cell go
+to eight different banks, so a port returns to a bank only with a new cell.
+A longer run of writes needs cells chosen against the bank by the free list
+and is not excluded by the design. The block asserts the 24-cycle bank wait on
+every read.
+
+The unit test of the packet buffer
+(``make build/results/sim/unit/pktbuf.result``) checks the 47-cycle bound on
+every such read, and prints the longest bank wait and latency it saw with
+every port at line rate and the capture port reading at full rate.

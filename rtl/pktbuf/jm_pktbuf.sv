@@ -66,6 +66,7 @@ module jm_pktbuf
   localparam int unsigned CELL_AW = $clog2(CFG.num_cells);
   localparam int unsigned ROW_W = CELL_AW - BANK_W + 3;
   localparam int unsigned BANK_DEPTH = (CFG.num_cells / NB) * BEATS_PER_CELL;
+  localparam int unsigned WAIT_W = 6;
 
   // Cell list requesters: engines, then capture, then release lanes
   localparam int unsigned CAPTURE_REQUESTER = NE;
@@ -104,17 +105,24 @@ module jm_pktbuf
   // Read ports
   // ===========================================================================
 
-  logic [    NE-1:0]             engine_bank_valid;
-  logic [    NE-1:0][BANK_W-1:0] engine_bank;
-  logic [    NE-1:0][ ROW_W-1:0] engine_row;
-  logic [    NE-1:0]             engine_grant;
-  logic [BANK_W-1:0]             capture_bank;
-  logic [BANK_W-1:0]             capture_bank_next;
-  logic [ ROW_W-1:0]             capture_row;
-  logic [ ROW_W-1:0]             capture_row_next;
-  logic                          capture_grant;
-  logic [    NB-1:0][BEAT_W-1:0] bank_rdata;
-  logic [    NB-1:0]             write_busy;
+  logic    [NE-1:0]             engine_bank_valid;
+  logic    [NE-1:0][BANK_W-1:0] engine_bank;
+  logic    [NE-1:0][ ROW_W-1:0] engine_row;
+  logic    [NE-1:0]             engine_grant;
+  logic    [NE-1:0][WAIT_W-1:0] engine_wait;
+  logic    [   1:0]             capture_take;
+  logic    [   1:0][BANK_W-1:0] capture_bank;
+  logic    [   1:0][ ROW_W-1:0] capture_row;
+  logic    [NB-1:0]             capture_blocked;
+  logic    [NB-1:0][BEAT_W-1:0] bank_rdata;
+  logic    [NB-1:0]             write_busy;
+  pkt_id_t [NP-1:0]             list_id;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      list_id[port] = cell_list[port].id;
+    end
+  end
 
   for (genvar engine = 0; engine < NE; engine++) begin : g_reader
     jm_pktbuf_reader #(
@@ -128,6 +136,8 @@ module jm_pktbuf
         .req_first_cell(read_req[engine].first_cell),
         .req_cell_index(read_req[engine].beat[BEAT_IDX_W-1:3]),
         .req_beat      (read_req[engine].beat[2:0]),
+        .list_valid    (cell_list_valid),
+        .list_id       (list_id),
         .lookup_valid  (lookup_valid[engine]),
         .lookup_id     (lookup_id[engine]),
         .lookup_index  (lookup_index[engine]),
@@ -138,13 +148,14 @@ module jm_pktbuf
         .bank_index    (engine_bank[engine]),
         .bank_row      (engine_row[engine]),
         .bank_grant    (engine_grant[engine]),
+        .bank_wait     (engine_wait[engine]),
         .bank_rdata    (bank_rdata),
         .data_valid    (read_data_valid[engine]),
         .data          (read_data[engine])
     );
   end
 
-  // A pair is two adjacent beats of one cell, so its banks differ
+  // A pair is two adjacent beats of one cell
   jm_pktbuf_capture #(
       .CFG(CFG)
   ) u_capture (
@@ -156,23 +167,22 @@ module jm_pktbuf
       .req_first_cell(capture_req.first_cell),
       .req_cell_index(capture_req.pair[BEAT_IDX_W-2:2]),
       .req_beat      ({capture_req.pair[1:0], 1'b0}),
+      .list_valid    (cell_list_valid),
+      .list_id       (list_id),
       .lookup_valid  (lookup_valid[CAPTURE_REQUESTER]),
       .lookup_id     (lookup_id[CAPTURE_REQUESTER]),
       .lookup_index  (lookup_index[CAPTURE_REQUESTER]),
       .lookup_grant  (lookup_grant[CAPTURE_REQUESTER]),
       .lookup_cell   (lookup_cell[CAPTURE_REQUESTER]),
       .lookup_count  (lookup_count[CAPTURE_REQUESTER]),
-      .write_busy    (write_busy),
-      .bank_take     (capture_grant),
+      .blocked       (capture_blocked),
+      .bank_take     (capture_take),
       .bank_index    (capture_bank),
       .bank_row      (capture_row),
       .bank_rdata    (bank_rdata),
       .data_valid    (capture_data_valid),
       .data          (capture_data)
   );
-
-  assign capture_bank_next = capture_bank + 1'b1;
-  assign capture_row_next  = capture_row + 1'b1;
 
   // ===========================================================================
   // Releases
@@ -206,14 +216,24 @@ module jm_pktbuf
   // Bank arbitration
   // ===========================================================================
 
-  // Ingress writes win every bank. The capture port picks a pair whose two
-  // banks are free of writes, and engine reads share what is left round robin.
+  // Ingress writes win every bank, because the MACs cannot be held. Capture
+  // beats take banks free of writes, and engine reads share what is left
+  // round robin. An engine read refused for URGENT_WAIT cycles is urgent: the
+  // capture port leaves its bank alone and urgent reads go first, so it
+  // waits only for writes and for the urgent reads of other engines.
+  localparam int unsigned URGENT_WAIT = 4;
+  localparam int unsigned READ_WAIT_LIMIT = 24;
+
   logic [NP-1:0][BANK_W-1:0] write_bank;
   logic [NP-1:0][ ROW_W-1:0] write_row;
   logic [NB-1:0][    NP-1:0] write_request;
   logic [NB-1:0][    NP-1:0] write_grant;
-  logic [NB-1:0]             capture_take;
+  logic [NE-1:0]             engine_urgent;
+  logic [NB-1:0]             urgent_bank;
+  logic [NB-1:0][       1:0] capture_bank_take;
+  logic [NB-1:0]             capture_busy;
   logic [NB-1:0][    NE-1:0] engine_request;
+  logic [NB-1:0][    NE-1:0] engine_urgent_request;
   logic [NB-1:0][    NE-1:0] engine_bank_grant;
   logic [NB-1:0]             engine_take;
 
@@ -232,12 +252,28 @@ module jm_pktbuf
   end
 
   always_comb begin
+    for (int unsigned engine = 0; engine < NE; engine++) begin
+      engine_urgent[engine] = engine_bank_valid[engine] && (32'(engine_wait[engine]) >= URGENT_WAIT);
+    end
     for (int unsigned bank = 0; bank < NB; bank++) begin
-      capture_take[bank] = capture_grant
-          && ((capture_bank == BANK_W'(bank)) || (capture_bank_next == BANK_W'(bank)));
+      urgent_bank[bank] = 1'b0;
+      for (int unsigned engine = 0; engine < NE; engine++) begin
+        urgent_bank[bank] |= engine_urgent[engine] && (engine_bank[engine] == BANK_W'(bank));
+      end
+      capture_blocked[bank] = write_busy[bank] || urgent_bank[bank];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NB; bank++) begin
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        capture_bank_take[bank][lane] = capture_take[lane] && (capture_bank[lane] == BANK_W'(bank));
+      end
+      capture_busy[bank] = capture_bank_take[bank] != '0;
       for (int unsigned engine = 0; engine < NE; engine++) begin
         engine_request[bank][engine] = engine_bank_valid[engine]
-            && (engine_bank[engine] == BANK_W'(bank)) && !write_busy[bank] && !capture_take[bank];
+            && (engine_bank[engine] == BANK_W'(bank)) && !write_busy[bank] && !capture_busy[bank];
+        engine_urgent_request[bank][engine] = engine_request[bank][engine] && engine_urgent[engine];
       end
     end
   end
@@ -245,6 +281,7 @@ module jm_pktbuf
   for (genvar bank = 0; bank < NB; bank++) begin : g_bank
 
     logic [ROW_W-1:0] address;
+    logic [   NE-1:0] read_request;
 
     jm_rr_arb #(
         .N(NP)
@@ -258,12 +295,15 @@ module jm_pktbuf
         .grant_index()
     );
 
+    assign read_request = (engine_urgent_request[bank] != '0) ? engine_urgent_request[bank]
+                                                               : engine_request[bank];
+
     jm_rr_arb #(
         .N(NE)
     ) u_read_arb (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (engine_request[bank]),
+        .request    (read_request),
         .advance    (1'b1),
         .grant      (engine_bank_grant[bank]),
         .grant_valid(engine_take[bank]),
@@ -288,8 +328,8 @@ module jm_pktbuf
       end
       if (write_busy[bank]) begin
         address = write_address;
-      end else if (capture_take[bank]) begin
-        address = (capture_bank == BANK_W'(bank)) ? capture_row : capture_row_next;
+      end else if (capture_busy[bank]) begin
+        address = capture_bank_take[bank][0] ? capture_row[0] : capture_row[1];
       end else begin
         address = engine_address;
       end
@@ -300,7 +340,7 @@ module jm_pktbuf
         .WIDTH(BEAT_W)
     ) u_bank (
         .clk  (clk),
-        .req  (write_busy[bank] || capture_take[bank] || engine_take[bank]),
+        .req  (write_busy[bank] || capture_busy[bank] || engine_take[bank]),
         .we   (write_busy[bank]),
         .addr (address),
         .wdata(write_word),
@@ -335,7 +375,7 @@ module jm_pktbuf
   for (genvar bank = 0; bank < NB; bank++) begin : g_checks
     one_bank_user :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {write_busy[bank], capture_take[bank], engine_take[bank]}
+        {write_busy[bank], capture_bank_take[bank], engine_take[bank]}
     ))
     else $error("%m: bank %0d given to two users", bank);
 
@@ -354,9 +394,19 @@ module jm_pktbuf
     else $error("%m: port %0d writes cell %0d", port, write_data[port].cell_id);
   end
 
-  capture_pair_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) capture_grant |-> (capture_row[2:0] != 3'd7))
-  else $error("%m: capture pair crosses a cell");
+  // An engine read is granted a bank within READ_WAIT_LIMIT cycles
+  for (genvar engine = 0; engine < NE; engine++) begin : g_engine_checks
+    read_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        engine_bank_valid[engine] |-> (32'(engine_wait[engine]) <= READ_WAIT_LIMIT))
+    else
+      $error(
+          "%m: engine %0d read waited %0d cycles for bank %0d",
+          engine,
+          engine_wait[engine],
+          engine_bank[engine]
+      );
+  end
 `endif
 
 endmodule

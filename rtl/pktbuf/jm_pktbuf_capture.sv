@@ -1,9 +1,6 @@
 // =============================================================================
-// jm_pktbuf_capture.sv : capture read port with pair lookahead
+// jm_pktbuf_capture.sv : capture read port with beat lookahead
 // =============================================================================
-
-// FIFO levels are left open where only the handshake is used
-/* verilator lint_off PINCONNECTEMPTY */
 
 module jm_pktbuf_capture
   import jm_pkg::*;
@@ -24,6 +21,10 @@ module jm_pktbuf_capture
     input  logic    [CELL_IDX_W-1:0] req_cell_index,
     input  logic    [           2:0] req_beat,
 
+    // New cell lists
+    input logic    [CFG.num_ports-1:0] list_valid,
+    input pkt_id_t [CFG.num_ports-1:0] list_id,
+
     // Cell list lookup
     output logic                     lookup_valid,
     output pkt_id_t                  lookup_id,
@@ -32,12 +33,12 @@ module jm_pktbuf_capture
     input  cell_t                    lookup_cell,
     input  logic    [CELL_IDX_W-1:0] lookup_count,
 
-    // Banks taken by writes this cycle, and the pair read chosen around them
-    input  logic [    NB-1:0]             write_busy,
-    output logic                          bank_take,
-    output logic [BANK_W-1:0]             bank_index,
-    output logic [ ROW_W-1:0]             bank_row,
-    input  logic [    NB-1:0][BEAT_W-1:0] bank_rdata,
+    // Banks closed to capture this cycle, and up to two beat reads around them
+    input  logic [NB-1:0]             blocked,
+    output logic [   1:0]             bank_take,
+    output logic [   1:0][BANK_W-1:0] bank_index,
+    output logic [   1:0][ ROW_W-1:0] bank_row,
+    input  logic [NB-1:0][BEAT_W-1:0] bank_rdata,
 
     // Pairs in request order
     output logic                data_valid,
@@ -48,146 +49,138 @@ module jm_pktbuf_capture
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned REQUEST_DEPTH = 2;
-  localparam int unsigned ENTRIES = 8;
+  localparam int unsigned ENTRIES = 16;
   localparam int unsigned SLOT_W = $clog2(ENTRIES);
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
-
-  typedef struct packed {
-    pkt_id_t               id;
-    cell_t                 first_cell;
-    logic [CELL_IDX_W-1:0] cell_index;
-    logic [2:0]            beat;
-  } request_t;
-
-  // ===========================================================================
-  // Requests
-  // ===========================================================================
-
-  request_t request_in;
-  logic     head_valid;
-  logic     head_pop;
-  request_t head;
-
-  always_comb begin
-    request_in            = '0;
-    request_in.id         = req_id;
-    request_in.first_cell = req_first_cell;
-    request_in.cell_index = req_cell_index;
-    request_in.beat       = req_beat;
-  end
-
-  jm_fifo #(
-      .T    (request_t),
-      .DEPTH(REQUEST_DEPTH)
-  ) u_request (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (req_valid),
-      .in_ready (req_ready),
-      .in_data  (request_in),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
-      .level    ()
-  );
+  localparam int unsigned BEATS = 2 * ENTRIES;
+  localparam int unsigned BEAT_SLOT_W = SLOT_W + 1;
 
   // ===========================================================================
   // Cell resolution
   // ===========================================================================
 
-  // Every request spends one cycle here, with or without a lookup, and then
-  // takes the next entry of the reorder ring.
-  logic                   needs_lookup;
-  logic                   credit;
-  logic  [   COUNT_W-1:0] used_q;
-  logic                   inflight_q;
-  logic                   inflight_lookup_q;
-  cell_t                  inflight_first_cell_q;
-  logic  [CELL_IDX_W-1:0] inflight_cell_index_q;
-  logic  [           2:0] inflight_beat_q;
-  cell_t                  resolved_cell;
-  logic                   resolved_in_range;
+  logic [COUNT_W-1:0] used_q;
+  logic               resolved_valid;
+  logic               resolved_in_range;
+  logic [ BANK_W-1:0] resolved_bank;
+  logic [  ROW_W-1:0] resolved_row;
 
-  assign needs_lookup = (head.cell_index != '0);
-  assign credit       = (32'(used_q) + 32'(inflight_q)) < ENTRIES;
-  assign lookup_valid = head_valid && needs_lookup && credit;
-  assign lookup_id    = head.id;
-  assign lookup_index = head.cell_index;
-  assign head_pop     = head_valid && credit && (!needs_lookup || lookup_grant);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= 1'b0;
-    end else begin
-      inflight_q <= head_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_pop) begin
-      inflight_lookup_q     <= needs_lookup;
-      inflight_first_cell_q <= head.first_cell;
-      inflight_cell_index_q <= head.cell_index;
-      inflight_beat_q       <= head.beat;
-    end
-  end
-
-  assign resolved_cell = inflight_lookup_q ? lookup_cell : inflight_first_cell_q;
-  assign resolved_in_range = !inflight_lookup_q || (inflight_cell_index_q < lookup_count);
+  jm_pktbuf_resolve #(
+      .CFG      (CFG),
+      .OUT_DEPTH(ENTRIES)
+  ) u_resolve (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (req_valid),
+      .req_ready     (req_ready),
+      .req_id        (req_id),
+      .req_first_cell(req_first_cell),
+      .req_cell_index(req_cell_index),
+      .req_beat      (req_beat),
+      .list_valid    (list_valid),
+      .list_id       (list_id),
+      .lookup_valid  (lookup_valid),
+      .lookup_id     (lookup_id),
+      .lookup_index  (lookup_index),
+      .lookup_grant  (lookup_grant),
+      .lookup_cell   (lookup_cell),
+      .lookup_count  (lookup_count),
+      .out_level     (used_q),
+      .out_valid     (resolved_valid),
+      .out_in_range  (resolved_in_range),
+      .out_bank      (resolved_bank),
+      .out_row       (resolved_row)
+  );
 
   // ===========================================================================
   // Reorder ring
   // ===========================================================================
 
-  // A pair reads both of its banks in one cycle. Any of the waiting pairs
-  // may read, oldest first, so a pair whose bank is being written does not
-  // hold up the ones behind it. Pairs leave in order.
-  logic [ ENTRIES-1:0]               issued_q;
-  logic [ ENTRIES-1:0]               filled_q;
-  logic [ ENTRIES-1:0][  BANK_W-1:0] entry_bank_q;
-  logic [ ENTRIES-1:0][   ROW_W-1:0] entry_row_q;
-  logic [ ENTRIES-1:0][2*BEAT_W-1:0] entry_data_q;
-  logic [  SLOT_W-1:0]               first_q;
-  logic [  SLOT_W-1:0]               tail;
-  logic                              pick;
-  logic [  SLOT_W-1:0]               pick_entry;
-  logic                              read_q;
-  logic [  SLOT_W-1:0]               read_entry_q;
-  logic [  BANK_W-1:0]               read_bank_q;
-  logic                              leave;
-  logic                              arriving;
-  logic [2*BEAT_W-1:0]               pair_rdata;
-  logic [  BANK_W-1:0]               resolved_bank;
-  logic [   ROW_W-1:0]               resolved_row;
+  // Each entry holds one pair as two beats that read their banks on their
+  // own. Up to two beats of any waiting pairs read in a cycle, oldest first
+  // and on different banks, so a bank taken by a write delays only its own
+  // beat. Pairs leave in order. Beat slot {entry, half} holds the low beat
+  // of the pair in half 0.
+  logic [ENTRIES-1:0][            1:0]             issued_q;
+  logic [ENTRIES-1:0][            1:0]             filled_q;
+  logic [ENTRIES-1:0][            1:0][BEAT_W-1:0] entry_data_q;
+  logic [ENTRIES-1:0][     BANK_W-1:0]             entry_bank_q;
+  logic [ENTRIES-1:0][      ROW_W-1:0]             entry_row_q;
+  logic [ SLOT_W-1:0]                              first_q;
+  logic [ SLOT_W-1:0]                              tail;
+  logic [  BEATS-1:0]                              ready_beat;
+  logic [  BEATS-1:0][     BANK_W-1:0]             age_bank;
+  logic [  BEATS-1:0][BEAT_SLOT_W-1:0]             age_slot;
+  logic [        1:0]                              pick;
+  logic [        1:0][BEAT_SLOT_W-1:0]             pick_slot;
+  logic [        1:0][     BANK_W-1:0]             pick_bank;
+  logic [        1:0]                              read_q;
+  logic [        1:0][BEAT_SLOT_W-1:0]             read_slot_q;
+  logic [        1:0][     BANK_W-1:0]             read_bank_q;
+  logic [        1:0][     BEAT_W-1:0]             read_rdata;
+  logic [        1:0]                              arriving;
+  logic [        1:0][     BEAT_W-1:0]             arriving_data;
+  logic                                            leave;
 
-  assign tail          = first_q + SLOT_W'(used_q);
-  assign resolved_bank = resolved_cell[BANK_W-1:0] + BANK_W'(inflight_beat_q);
-  assign resolved_row  = ROW_W'({(32'(resolved_cell) >> BANK_W), inflight_beat_q});
+  assign tail = first_q + SLOT_W'(used_q);
 
+  // Beats by age, the low beat of a pair first
   always_comb begin
     logic [SLOT_W-1:0] entry;
-    logic [BANK_W-1:0] next_bank;
-    pick       = 1'b0;
-    pick_entry = '0;
-    for (int unsigned age = 0; age < ENTRIES; age++) begin
-      entry     = first_q + SLOT_W'(age);
-      next_bank = entry_bank_q[entry] + 1'b1;
-      if (!pick && (age < 32'(used_q)) && !issued_q[entry]
-          && !write_busy[entry_bank_q[entry]] && !write_busy[next_bank]) begin
-        pick       = 1'b1;
-        pick_entry = entry;
+    for (int unsigned age = 0; age < BEATS; age++) begin
+      entry = first_q + SLOT_W'(age / 2);
+      age_slot[age] = {entry, 1'(age % 2)};
+      age_bank[age] = entry_bank_q[entry] + BANK_W'(age % 2);
+      ready_beat[age] = ((age / 2) < 32'(used_q)) && !issued_q[entry][age%2]
+          && !blocked[age_bank[age]];
+    end
+  end
+
+  // The oldest ready beat, then the oldest ready beat on another bank
+  always_comb begin
+    pick      = '0;
+    pick_slot = '0;
+    pick_bank = '0;
+    for (int unsigned age = 0; age < BEATS; age++) begin
+      if (ready_beat[age] && !pick[0]) begin
+        pick[0]      = 1'b1;
+        pick_slot[0] = age_slot[age];
+        pick_bank[0] = age_bank[age];
+      end else if (ready_beat[age] && !pick[1] && (age_bank[age] != pick_bank[0])) begin
+        pick[1]      = 1'b1;
+        pick_slot[1] = age_slot[age];
+        pick_bank[1] = age_bank[age];
       end
     end
   end
 
-  assign bank_take  = pick;
-  assign bank_index = entry_bank_q[pick_entry];
-  assign bank_row   = entry_row_q[pick_entry];
-  // The oldest pair leaves as soon as its data is in, from the banks directly
-  assign arriving   = read_q && (read_entry_q == first_q);
-  assign pair_rdata = {bank_rdata[read_bank_q+1'b1], bank_rdata[read_bank_q]};
-  assign leave      = (used_q != '0) && (filled_q[first_q] || arriving);
+  // Beats of one pair share a cell, so the high beat's row is the next one
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      bank_take[lane]  = pick[lane];
+      bank_index[lane] = pick_bank[lane];
+      bank_row[lane]   = entry_row_q[pick_slot[lane][BEAT_SLOT_W-1:1]] + ROW_W'(pick_slot[lane][0]);
+    end
+  end
+
+  // The oldest pair leaves as soon as both beats are in, from the banks
+  // directly for a beat read in the cycle before
+  always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      arriving[half]      = 1'b0;
+      arriving_data[half] = entry_data_q[first_q][half];
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        read_rdata[lane] = bank_rdata[read_bank_q[lane]];
+        if (read_q[lane] && (read_slot_q[lane] == {first_q, 1'(half)})) begin
+          arriving[half]      = 1'b1;
+          arriving_data[half] = read_rdata[lane];
+        end
+      end
+    end
+  end
+
+  assign leave = (used_q != '0) && (filled_q[first_q][0] || arriving[0])
+      && (filled_q[first_q][1] || arriving[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,43 +188,47 @@ module jm_pktbuf_capture
       used_q   <= '0;
       issued_q <= '0;
       filled_q <= '0;
-      read_q   <= 1'b0;
+      read_q   <= '0;
     end else begin
       read_q <= pick;
-      used_q <= used_q + COUNT_W'(inflight_q) - COUNT_W'(leave);
+      used_q <= used_q + COUNT_W'(resolved_valid) - COUNT_W'(leave);
       if (leave) begin
         first_q           <= first_q + 1'b1;
-        issued_q[first_q] <= 1'b0;
-        filled_q[first_q] <= 1'b0;
+        issued_q[first_q] <= '0;
+        filled_q[first_q] <= '0;
       end
-      if (pick) begin
-        issued_q[pick_entry] <= 1'b1;
-      end
-      if (read_q && !arriving) begin
-        filled_q[read_entry_q] <= 1'b1;
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        if (pick[lane]) begin
+          issued_q[pick_slot[lane][BEAT_SLOT_W-1:1]][pick_slot[lane][0]] <= 1'b1;
+        end
+        if (read_q[lane] && !(leave && (read_slot_q[lane][BEAT_SLOT_W-1:1] == first_q))) begin
+          filled_q[read_slot_q[lane][BEAT_SLOT_W-1:1]][read_slot_q[lane][0]] <= 1'b1;
+        end
       end
       // A pair past the packet's cells reads no bank and is zeros at once
-      if (inflight_q && !resolved_in_range) begin
-        issued_q[tail] <= 1'b1;
-        filled_q[tail] <= 1'b1;
+      if (resolved_valid && !resolved_in_range) begin
+        issued_q[tail] <= '1;
+        filled_q[tail] <= '1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick) begin
-      read_entry_q <= pick_entry;
-      read_bank_q  <= entry_bank_q[pick_entry];
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      if (pick[lane]) begin
+        read_slot_q[lane] <= pick_slot[lane];
+        read_bank_q[lane] <= pick_bank[lane];
+      end
+      if (read_q[lane]) begin
+        entry_data_q[read_slot_q[lane][BEAT_SLOT_W-1:1]][read_slot_q[lane][0]] <= read_rdata[lane];
+      end
     end
-    if (inflight_q) begin
+    if (resolved_valid) begin
       entry_bank_q[tail] <= resolved_bank;
       entry_row_q[tail]  <= resolved_row;
       if (!resolved_in_range) begin
         entry_data_q[tail] <= '0;
       end
-    end
-    if (read_q) begin
-      entry_data_q[read_entry_q] <= pair_rdata;
     end
   end
 
@@ -252,7 +249,7 @@ module jm_pktbuf_capture
 
   always_ff @(posedge clk) begin
     if (leave) begin
-      data_q <= arriving ? pair_rdata : entry_data_q[first_q];
+      data_q <= {arriving_data[1], arriving_data[0]};
     end
   end
 
@@ -270,38 +267,36 @@ module jm_pktbuf_capture
   end
 
   ring_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_q |-> (32'(used_q) < ENTRIES))
+  assert property (@(posedge clk) disable iff (!rst_n) resolved_valid |-> (32'(used_q) < ENTRIES))
   else $error("%m: reorder ring overflow");
 
-  pick_waiting_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) pick |-> !issued_q[pick_entry])
-  else $error("%m: pair read twice");
+  for (genvar lane = 0; lane < 2; lane++) begin : g_checks
+    pick_waiting_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pick[lane] |-> !issued_q[pick_slot[lane][BEAT_SLOT_W-1:1]][pick_slot[lane][0]])
+    else $error("%m: beat read twice");
 
-  pick_avoids_writes :
+    pick_avoids_closed_banks :
+    assert property (@(posedge clk) disable iff (!rst_n) pick[lane] |-> !blocked[pick_bank[lane]])
+    else $error("%m: beat read on a closed bank");
+
+    fill_after_issue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_q[lane] |-> issued_q[read_slot_q[lane][BEAT_SLOT_W-1:1]][read_slot_q[lane][0]]
+        && !filled_q[read_slot_q[lane][BEAT_SLOT_W-1:1]][read_slot_q[lane][0]]
+        && (used_q != '0))
+    else $error("%m: beat data for a slot not waiting for it");
+  end
+
+  picks_on_two_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick |-> !write_busy[bank_index] && !write_busy[bank_index+1'b1])
-  else $error("%m: pair read on a bank being written");
+      pick[1] |-> pick[0] && (pick_bank[0] != pick_bank[1]))
+  else $error("%m: two beat reads on one bank");
 
-  fill_after_issue :
+  pair_within_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_q |-> issued_q[read_entry_q] && !filled_q[read_entry_q] && (used_q != '0))
-  else $error("%m: pair data for an entry not waiting for it");
-
-  lookup_grant_only_when_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_grant |-> lookup_valid)
-  else $error("%m: lookup granted without a request");
-
-  first_cell_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |-> (32'(req_first_cell) < CFG.num_cells))
-  else $error("%m: first cell %0d past the cell count", req_first_cell);
-
-  request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
-      request_in
-  ))
-  else $error("%m: request changed before it was taken");
+      resolved_valid && resolved_in_range |-> (resolved_row[2:0] != 3'd7))
+  else $error("%m: capture pair crosses a cell");
 `endif
 
 endmodule

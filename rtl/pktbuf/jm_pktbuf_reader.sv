@@ -2,7 +2,7 @@
 // jm_pktbuf_reader.sv : in-order beat read port of the packet buffer
 // =============================================================================
 
-// FIFO levels are left open where only the handshake is used
+// The resolved queue is sized so that its ready is never needed
 /* verilator lint_off PINCONNECTEMPTY */
 
 module jm_pktbuf_reader
@@ -11,7 +11,8 @@ module jm_pktbuf_reader
     parameter  jm_cfg_t     CFG    = JM_CFG_FULL,
     localparam int unsigned NB     = CFG.num_banks,
     localparam int unsigned BANK_W = $clog2(CFG.num_banks),
-    localparam int unsigned ROW_W  = $clog2(CFG.num_cells) - BANK_W + 3
+    localparam int unsigned ROW_W  = $clog2(CFG.num_cells) - BANK_W + 3,
+    localparam int unsigned WAIT_W = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,10 @@ module jm_pktbuf_reader
     input  cell_t                    req_first_cell,
     input  logic    [CELL_IDX_W-1:0] req_cell_index,
     input  logic    [           2:0] req_beat,
+
+    // New cell lists
+    input logic    [CFG.num_ports-1:0] list_valid,
+    input pkt_id_t [CFG.num_ports-1:0] list_id,
 
     // Cell list lookup
     output logic                     lookup_valid,
@@ -37,6 +42,7 @@ module jm_pktbuf_reader
     output logic [BANK_W-1:0]             bank_index,
     output logic [ ROW_W-1:0]             bank_row,
     input  logic                          bank_grant,
+    output logic [WAIT_W-1:0]             bank_wait,
     input  logic [    NB-1:0][BEAT_W-1:0] bank_rdata,
 
     // Data in request order
@@ -48,16 +54,8 @@ module jm_pktbuf_reader
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned REQUEST_DEPTH = 2;
   localparam int unsigned RESOLVED_DEPTH = 4;
   localparam int unsigned RESOLVED_LEVEL_W = $clog2(RESOLVED_DEPTH + 1);
-
-  typedef struct packed {
-    pkt_id_t               id;
-    cell_t                 first_cell;
-    logic [CELL_IDX_W-1:0] cell_index;
-    logic [2:0]            beat;
-  } request_t;
 
   typedef struct packed {
     logic              in_range;
@@ -66,85 +64,39 @@ module jm_pktbuf_reader
   } resolved_t;
 
   // ===========================================================================
-  // Requests
-  // ===========================================================================
-
-  request_t request_in;
-  logic     head_valid;
-  logic     head_pop;
-  request_t head;
-
-  always_comb begin
-    request_in            = '0;
-    request_in.id         = req_id;
-    request_in.first_cell = req_first_cell;
-    request_in.cell_index = req_cell_index;
-    request_in.beat       = req_beat;
-  end
-
-  jm_fifo #(
-      .T    (request_t),
-      .DEPTH(REQUEST_DEPTH)
-  ) u_request (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (req_valid),
-      .in_ready (req_ready),
-      .in_data  (request_in),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
-      .level    ()
-  );
-
-  // ===========================================================================
   // Cell resolution
   // ===========================================================================
 
-  // Every request spends one cycle here, with or without a lookup, so the
-  // order is kept. A request issues only with room in the resolved queue.
-  logic                             needs_lookup;
-  logic                             credit;
+  logic                             resolved_push;
   logic      [RESOLVED_LEVEL_W-1:0] resolved_level;
-  logic                             inflight_q;
-  logic                             inflight_lookup_q;
-  cell_t                            inflight_first_cell_q;
-  logic      [      CELL_IDX_W-1:0] inflight_cell_index_q;
-  logic      [                 2:0] inflight_beat_q;
-  cell_t                            resolved_cell;
   resolved_t                        resolved_in;
 
-  assign needs_lookup = (head.cell_index != '0);
-  assign credit       = (32'(resolved_level) + 32'(inflight_q)) < RESOLVED_DEPTH;
-  assign lookup_valid = head_valid && needs_lookup && credit;
-  assign lookup_id    = head.id;
-  assign lookup_index = head.cell_index;
-  assign head_pop     = head_valid && credit && (!needs_lookup || lookup_grant);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inflight_q <= 1'b0;
-    end else begin
-      inflight_q <= head_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_pop) begin
-      inflight_lookup_q     <= needs_lookup;
-      inflight_first_cell_q <= head.first_cell;
-      inflight_cell_index_q <= head.cell_index;
-      inflight_beat_q       <= head.beat;
-    end
-  end
-
-  always_comb begin
-    resolved_cell        = inflight_lookup_q ? lookup_cell : inflight_first_cell_q;
-    resolved_in          = '0;
-    resolved_in.in_range = !inflight_lookup_q || (inflight_cell_index_q < lookup_count);
-    resolved_in.bank     = resolved_cell[BANK_W-1:0] + BANK_W'(inflight_beat_q);
-    resolved_in.row      = ROW_W'({(32'(resolved_cell) >> BANK_W), inflight_beat_q});
-  end
+  jm_pktbuf_resolve #(
+      .CFG      (CFG),
+      .OUT_DEPTH(RESOLVED_DEPTH)
+  ) u_resolve (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (req_valid),
+      .req_ready     (req_ready),
+      .req_id        (req_id),
+      .req_first_cell(req_first_cell),
+      .req_cell_index(req_cell_index),
+      .req_beat      (req_beat),
+      .list_valid    (list_valid),
+      .list_id       (list_id),
+      .lookup_valid  (lookup_valid),
+      .lookup_id     (lookup_id),
+      .lookup_index  (lookup_index),
+      .lookup_grant  (lookup_grant),
+      .lookup_cell   (lookup_cell),
+      .lookup_count  (lookup_count),
+      .out_level     (resolved_level),
+      .out_valid     (resolved_push),
+      .out_in_range  (resolved_in.in_range),
+      .out_bank      (resolved_in.bank),
+      .out_row       (resolved_in.row)
+  );
 
   // ===========================================================================
   // Bank reads
@@ -165,7 +117,7 @@ module jm_pktbuf_reader
   ) u_resolved (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (inflight_q),
+      .in_valid (resolved_push),
       .in_ready (),
       .in_data  (resolved_in),
       .out_valid(resolved_valid),
@@ -179,6 +131,21 @@ module jm_pktbuf_reader
   assign bank_index   = resolved.bank;
   assign bank_row     = resolved.row;
   assign resolved_pop = resolved_valid && (!resolved.in_range || bank_grant);
+
+  // Cycles the head read has been refused a bank, for its priority
+  logic [WAIT_W-1:0] wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (!bank_valid || bank_grant) begin
+      wait_q <= '0;
+    end else if (wait_q != '1) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  assign bank_wait = wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,28 +176,20 @@ module jm_pktbuf_reader
 
 `ifndef SYNTHESIS
   resolved_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_q |-> (32'(resolved_level) < RESOLVED_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolved_push |-> (32'(resolved_level) < RESOLVED_DEPTH))
   else $error("%m: resolved queue overflow");
 
   grant_only_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n) bank_grant |-> bank_valid)
   else $error("%m: bank granted without a request");
 
-  lookup_grant_only_when_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_grant |-> lookup_valid)
-  else $error("%m: lookup granted without a request");
-
-  first_cell_in_range :
+  wait_counts_refusals :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |-> (32'(req_first_cell) < CFG.num_cells))
-  else $error("%m: first cell %0d past the cell count", req_first_cell);
-
-  request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
-      request_in
-  ))
-  else $error("%m: request changed before it was taken");
+      bank_valid && !bank_grant && (wait_q != '1) |=> (wait_q == $past(
+      wait_q
+  ) + 1'b1))
+  else $error("%m: bank wait count lost a cycle");
 `endif
 
 endmodule

@@ -31,6 +31,16 @@ module tb_pktbuf;
   localparam int unsigned PAST_END_READS = 2;
   localparam real RELEASE_RATE = 1.3;
 
+  // Capture at line rate: 1,500-byte frames, pairs a cycle over the window
+  localparam int unsigned CAPTURE_FRAME_BYTES = 1500;
+  localparam int unsigned CAPTURE_BACKLOG = 48;
+  localparam int unsigned CAPTURE_WINDOW = 4000;
+  localparam real CAPTURE_RATE = 0.95;
+
+  // Stated bound of a window read from request to data, with no earlier read
+  // of the engine outstanding
+  localparam int unsigned READ_LATENCY_LIMIT = 47;
+
   typedef enum int unsigned {
     OUT_ACCEPTED,
     OUT_RUNT,
@@ -235,6 +245,7 @@ module tb_pktbuf;
     packet_c         packet;
     int unsigned     beat;
     longint unsigned taken;
+    logic            alone;
   } read_expect_t;
 
   taken_t          taken_q             [           NP] [2];
@@ -284,6 +295,11 @@ module tb_pktbuf;
   logic            release_burst;
   real             release_rate;
   logic            short_only;
+  int unsigned     fixed_length;
+  logic            capture_hold;
+  int unsigned     capture_pairs_seen;
+  int unsigned     read_wait_max;
+  longint unsigned phase_latency_max;
 
   // Read, capture and release drivers
   packet_c         engine_packet       [           NE];
@@ -332,6 +348,9 @@ module tb_pktbuf;
     pick = $urandom_range(0, 99);
     if (short_only) begin
       return $urandom_range(MIN_BYTES, CELL_BYTES);
+    end
+    if (fixed_length != 0) begin
+      return fixed_length;
     end
     if (pick < error_percent / 2) begin
       return $urandom_range(1, MIN_BYTES - 1);
@@ -620,7 +639,9 @@ module tb_pktbuf;
     packet.capture_done  = 1'b0;
     packet.releasing     = 1'b0;
     packet.capture_pairs = packet.cell_count * BEATS_PER_CELL / 2;
-    if (packet.cell_count < CFG.max_cells_per_packet) begin
+    if (fixed_length != 0) begin
+      packet.capture_pairs = (item.frame.length + 2 * BEAT_BYTES - 1) / (2 * BEAT_BYTES);
+    end else if (packet.cell_count < CFG.max_cells_per_packet) begin
       packet.capture_pairs++;
     end
     capture_queue.push_back(packet);
@@ -701,6 +722,11 @@ module tb_pktbuf;
                                                                      : read_latency_min;
           read_latency_max = (cycle - item.taken > read_latency_max) ? cycle - item.taken
                                                                      : read_latency_max;
+          phase_latency_max = (cycle - item.taken > phase_latency_max) ? cycle - item.taken
+                                                                       : phase_latency_max;
+          if (item.alone && (cycle - item.taken > READ_LATENCY_LIMIT)) begin
+            $fatal(1, "FAIL: engine %0d read took %0d cycles", engine, cycle - item.taken);
+          end
           check_beat(item.packet, item.beat, read_data[engine], "read");
           beats_read++;
           item.packet.reads_left--;
@@ -719,6 +745,9 @@ module tb_pktbuf;
         check_beat(item.packet, 2 * item.beat, capture_data[BEAT_W-1:0], "capture");
         check_beat(item.packet, 2 * item.beat + 1, capture_data[2*BEAT_W-1:BEAT_W], "capture");
         pairs_read++;
+        if (cell_index_ok(item.packet, 2 * item.beat)) begin
+          capture_pairs_seen++;
+        end
         if (item.beat + 1 == item.packet.capture_pairs) begin
           item.packet.capture_done = 1'b1;
         end
@@ -731,6 +760,7 @@ module tb_pktbuf;
           item.packet = engine_packet[engine];
           item.beat   = int'(read_req[engine].beat);
           item.taken  = cycle;
+          item.alone  = (engine_expected[engine].size() == 0);
           engine_expected[engine].push_back(item);
           engine_taken[engine] = 1'b1;
         end
@@ -746,6 +776,7 @@ module tb_pktbuf;
         item.packet = capture_packet;
         item.beat   = int'(capture_req.pair);
         item.taken  = cycle;
+        item.alone  = 1'b0;
         capture_expected.push_back(item);
         capture_taken_count++;
         capture_taken = 1'b1;
@@ -839,7 +870,7 @@ module tb_pktbuf;
         capture_valid <= 1'b0;
         capture_free = 1'b1;
       end
-      if (capture_free) begin
+      if (capture_free && !capture_hold) begin
         if (capture_packet != null && capture_next == capture_packet.capture_pairs) begin
           capture_packet = null;
         end
@@ -968,6 +999,11 @@ module tb_pktbuf;
     void'($urandom(seed));
     capture_offered     = 0;
     capture_taken_count = 0;
+    fixed_length        = 0;
+    capture_hold        = 1'b0;
+    capture_pairs_seen  = 0;
+    read_wait_max       = 0;
+    phase_latency_max   = 0;
     read_offered        = 0;
     read_accepted       = 0;
     read_latency_min    = '1;
@@ -1037,6 +1073,44 @@ module tb_pktbuf;
       pulse_reset();
     end
     run_frames(FRAMES_PER_PHASE / 2);
+
+    // Capture requests every cycle under line rate on every port, from a
+    // backlog of 1,500-byte frames built up while capture was held
+    drain();
+    check_no_leak();
+`ifndef TB_PROOF
+    set_phase(100, 0, 0);
+    fixed_length      = CAPTURE_FRAME_BYTES;
+    capture_hold      = 1'b1;
+    traffic_on        = 1'b1;
+    phase_latency_max = 0;
+    wait (capture_queue.size() >= CAPTURE_BACKLOG);
+    @(negedge clk);
+    capture_hold = 1'b0;
+    begin
+      int unsigned start_count;
+      real         capture_rate;
+      start_count = capture_pairs_seen;
+      repeat (CAPTURE_WINDOW) begin
+        @(posedge clk);
+        if (capture_queue.size() == 0) begin
+          $fatal(1, "FAIL: capture backlog ran out during the rate window");
+        end
+      end
+      capture_rate = real'(capture_pairs_seen - start_count) / real'(CAPTURE_WINDOW);
+      $display("tb_pktbuf: capture delivered %0.3f pairs a cycle over %0d cycles at line rate",
+               capture_rate, CAPTURE_WINDOW);
+      $display("tb_pktbuf: engine reads waited at most %0d cycles for a bank, latency %0d cycles",
+               read_wait_max, phase_latency_max);
+      if (capture_rate < CAPTURE_RATE) begin
+        $fatal(1, "FAIL: capture rate %0.3f pairs a cycle, below %0.2f", capture_rate,
+               CAPTURE_RATE);
+      end
+    end
+    fixed_length = 0;
+    drain();
+    check_no_leak();
+`endif
 
     // Pools run dry while nothing is released: IDs with short frames, then
     // cells with long ones
@@ -1121,6 +1195,15 @@ module tb_pktbuf;
 
   always @(posedge clk) begin
     block_time <= block_time + 64'd3;
+  end
+
+  // Longest bank wait of an engine read, for the report
+  always @(posedge clk) begin
+    for (int unsigned engine = 0; engine < NE; engine++) begin
+      if (rst_n && int'(u_pktbuf.engine_wait[engine]) > read_wait_max) begin
+        read_wait_max = int'(u_pktbuf.engine_wait[engine]);
+      end
+    end
   end
 
 endmodule
