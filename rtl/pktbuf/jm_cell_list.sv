@@ -32,13 +32,14 @@ module jm_cell_list
   // Sizes
   // ===========================================================================
 
-  // Each port owns one table, so the ingress writes never collide. A list is
-  // stored at a power-of-two stride of entries per packet ID.
+  // Each port owns one table pair, so the ingress writes never collide. A
+  // list's first LOW_CELLS entries are in the low table, the rest high.
   localparam int unsigned NP = CFG.num_ports;
   localparam int unsigned IDS = CFG.ids_per_port;
   localparam int unsigned ID_AW = $clog2(IDS);
-  localparam int unsigned LIST_DEPTH = IDS << CELL_IDX_W;
-  localparam int unsigned LIST_AW = ID_AW + CELL_IDX_W;
+  localparam int unsigned LOW_W = $clog2(CFG.max_cells_per_packet) - 1;
+  localparam int unsigned LOW_CELLS = 1 << LOW_W;
+  localparam int unsigned HIGH_W = $clog2(CFG.max_cells_per_packet - LOW_CELLS);
   localparam int unsigned PORT_IW = (NP > 1) ? $clog2(NP) : 1;
 
   // ===========================================================================
@@ -53,8 +54,7 @@ module jm_cell_list
 
   for (genvar port = 0; port < NP; port++) begin : g_table
 
-    logic [LIST_AW-1:0] address;
-    logic [  ID_AW-1:0] read_local;
+    logic [ID_AW-1:0] read_local;
 
     // The single-port table gives every cycle with an ingress write to it
     always_comb begin
@@ -88,20 +88,52 @@ module jm_cell_list
       end
     end
 
-    assign address = write_valid[port] ? {write[port].id[ID_AW-1:0], write[port].index}
-                                       : {read_local, read_index};
+    // Low and high tables
+    logic                                write_high;
+    logic                                read_high;
+    logic                                read_high_q;
+    logic [ ID_AW+LOW_W-1:0]             low_address;
+    logic [ID_AW+HIGH_W-1:0]             high_address;
+    logic [             1:0][CELL_W-1:0] half_rdata;
+
+    assign write_high = (32'(write[port].index) >= LOW_CELLS);
+    assign read_high = (32'(read_index) >= LOW_CELLS);
+    assign low_address  = write_valid[port] ? {write[port].id[ID_AW-1:0], write[port].index[LOW_W-1:0]}
+                                           : {read_local, read_index[LOW_W-1:0]};
+    assign high_address = write_valid[port] ? {write[port].id[ID_AW-1:0], write[port].index[HIGH_W-1:0]}
+                                           : {read_local, read_index[HIGH_W-1:0]};
 
     jm_ram_sp #(
-        .DEPTH(LIST_DEPTH),
+        .DEPTH(IDS << LOW_W),
         .WIDTH(CELL_W)
-    ) u_list (
+    ) u_list_low (
         .clk  (clk),
-        .req  (write_valid[port] || read[port]),
+        .req  (write_valid[port] ? !write_high : (read[port] && !read_high)),
         .we   (write_valid[port]),
-        .addr (address),
+        .addr (low_address),
         .wdata(write[port].cell_id),
-        .rdata(list_rdata[port])
+        .rdata(half_rdata[0])
     );
+
+    jm_ram_sp #(
+        .DEPTH(IDS << HIGH_W),
+        .WIDTH(CELL_W)
+    ) u_list_high (
+        .clk  (clk),
+        .req  (write_valid[port] ? write_high : (read[port] && read_high)),
+        .we   (write_valid[port]),
+        .addr (high_address),
+        .wdata(write[port].cell_id),
+        .rdata(half_rdata[1])
+    );
+
+    always_ff @(posedge clk) begin
+      if (read[port]) begin
+        read_high_q <= read_high;
+      end
+    end
+
+    assign list_rdata[port] = half_rdata[read_high_q];
 
     // A list write also sets the count, so the first-cell write of a new
     // packet clears whatever the ID held before.
@@ -151,6 +183,11 @@ module jm_cell_list
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (HIGH_W >= 1 && CFG.max_cells_per_packet <= (1 << CELL_IDX_W))
+    else $fatal(1, "%m: %0d cells a packet do not split into two tables", CFG.max_cells_per_packet);
+  end
+
   for (genvar port = 0; port < NP; port++) begin : g_checks
     write_from_own_port :
     assert property (@(posedge clk) disable iff (!rst_n)
