@@ -1,4 +1,5 @@
 rtl/common/jm_pkg.sv
+rtl/common/jm_ram_pkg.sv
 rtl/common/jm_ram_sp.sv
 rtl/common/jm_ram_1r1w.sv
 rtl/common/jm_fifo.sv

@@ -16,44 +16,6 @@ module jm_ram_sp #(
 );
 
   // ===========================================================================
-  // Macro selection
-  // ===========================================================================
-
-  localparam int unsigned MACRO_KINDS = 6;
-
-  // Candidates: depth, width and area with the 2 um placement halo (0.01 um2)
-  localparam int unsigned MACRO_DEPTH[MACRO_KINDS] = '{256, 64, 256, 256, 2048, 512};
-  localparam int unsigned MACRO_WIDTH[MACRO_KINDS] = '{256, 256, 128, 64, 39, 8};
-  localparam longint unsigned MACRO_AREA[MACRO_KINDS] = '{
-      327800,
-      189230,
-      182336,
-      95312,
-      415070,
-      37628
-  };
-
-  function automatic int unsigned best_macro();
-    longint unsigned best_area;
-    longint unsigned area;
-    int unsigned     rows;
-    int unsigned     columns;
-    int unsigned     best;
-    best      = 0;
-    best_area = '1;
-    for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
-      rows    = (DEPTH + MACRO_DEPTH[kind] - 1) / MACRO_DEPTH[kind];
-      columns = (WIDTH + MACRO_WIDTH[kind] - 1) / MACRO_WIDTH[kind];
-      area    = {32'd0, rows} * {32'd0, columns} * MACRO_AREA[kind];
-      if (area < best_area) begin
-        best_area = area;
-        best      = kind;
-      end
-    end
-    return best;
-  endfunction
-
-  // ===========================================================================
   // Storage
   // ===========================================================================
 
@@ -94,9 +56,10 @@ module jm_ram_sp #(
 
   end else begin : g_macro
 
-    localparam int unsigned KIND = best_macro();
-    localparam int unsigned TILE_DEPTH = MACRO_DEPTH[KIND];
-    localparam int unsigned TILE_WIDTH = MACRO_WIDTH[KIND];
+    localparam int unsigned KIND = jm_ram_pkg::best_macro(jm_ram_pkg::MACRO_SRAM, DEPTH, WIDTH);
+    localparam jm_ram_pkg::macro_t TILE = jm_ram_pkg::macro_of(jm_ram_pkg::MACRO_SRAM, KIND);
+    localparam int unsigned TILE_DEPTH = TILE.depth;
+    localparam int unsigned TILE_WIDTH = TILE.width;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
