@@ -11,6 +11,10 @@
 # $(call sim_run,FILE_LIST,TOP,PLUSARGS)
 sim_run = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(SEED) $(3)
 
+# Compile and elaborate only, so a build error is told apart from a failed run
+# $(call sim_elab,FILE_LIST,TOP)
+sim_elab = poppy elab --timescale 1ns/1ps -f $(1) --top $(2)
+
 # -----------------------------------------------------------------------------
 # Synthesis lint
 # -----------------------------------------------------------------------------
