@@ -1529,6 +1529,46 @@ module tb_flowctx;
     hold_max = 40;
   endtask
 
+  // A fifth flow on a full set stalls the slice's lookups until a line is
+  // released. Nothing is released during the window, so every cycle of it
+  // counts as a stall.
+  task automatic case_stall_until_release();
+    int          set_flows          [5];
+    int unsigned handoffs_before;
+    int unsigned retirements_before;
+    int unsigned stalls_before;
+    for (int index = 0; index < 5; index++) begin
+      set_flows[index] = directed_flow(19 + index, bucket_in(230 + index, 1, 0));
+    end
+    handoffs_before    = handoffs;
+    retirements_before = retirements;
+    hold_min           = 1_000_000;
+    hold_max           = hold_min;
+    for (int index = 0; index < 4; index++) begin
+      new_packet(set_flows[index]);
+    end
+    wait_for_handoffs(handoffs_before + 4, 2000, "stall until release");
+    new_packet(set_flows[4]);
+    wait_cycles(50);
+    stalls_before = stat_stalls;
+    wait_cycles(200);
+    if (stat_stalls - stalls_before != 200) begin
+      fail($sformatf("stall until release: %0d stall cycles in a wait of 200",
+                     stat_stalls - stalls_before));
+    end
+    force_retire_flow = set_flows[1];
+    while (retirements == retirements_before) begin
+      @(posedge clk);
+    end
+    force_retire_flow = -2;
+    wait_for_handoffs(handoffs_before + 5, 3000, "stall until release");
+    force_retire_all = 1'b1;
+    wait_idle();
+    force_retire_all = 1'b0;
+    hold_min = 1;
+    hold_max = 40;
+  endtask
+
   // Scanner on the low buckets: a cached line that expired (line aging) and
   // a memory way that expired, with a miss on that bucket sent as the
   // scanner's zero write goes out (T2)
@@ -1767,6 +1807,7 @@ module tb_flowctx;
     case_fill_error();
     case_set_full(1'b0, 5, 0);
     case_set_full(1'b1, 10, 1);
+    case_stall_until_release();
     case_offsets();
     case_scanner();
     $display("directed cases: %0d hand-offs", handoffs);
