@@ -11,6 +11,11 @@
 # $(call sim_run,FILE_LIST,TOP,PLUSARGS)
 sim_run = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(SEED) $(3)
 
+# The same run, ended by the hundredth error, for copies with deliberate bugs
+# that can fail an assertion on every cycle
+# $(call sim_run_bounded,FILE_LIST,TOP,PLUSARGS)
+sim_run_bounded = $(call sim_run,$(1),$(2),--stop-after-errors 100 $(3))
+
 # Compile and elaborate only, so a build error is told apart from a failed run
 # $(call sim_elab,FILE_LIST,TOP)
 sim_elab = poppy elab --timescale 1ns/1ps -f $(1) --top $(2)
