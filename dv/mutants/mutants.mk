@@ -4,7 +4,8 @@
 
 # Each row of the table is a deliberate test bug. It is applied to a copy of
 # rtl/ and dv/ under $(MUTANT_DIR)/<id>, never to the design, and the copy's
-# own unit test is built and run from there with the options of make test.
+# own unit test is run there in the simulator with the seed of make test.
+# dv/mutants/apply.py finds the row's line, as the table's header states.
 
 ifndef MUTANT_SELF
 MUTANT_SELF := $(lastword $(MAKEFILE_LIST))
@@ -15,7 +16,7 @@ MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.txt
 MUTANT_DIR     := $(abspath $(BUILD))/mutants
 MUTANT_JOBS    ?= 4
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 300
 MUTANT_WAIVER_LIMIT := 2
 
 MUTANT_ROWS    := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F'\t' '/^m[0-9]/ {print $$1 "/" $$8}' $(MUTANT_TABLE)))
@@ -41,18 +42,22 @@ rm -rf $(1); mkdir -p $(1); cp -r rtl dv $(1)/
 endef
 
 # $(call mutant_run,DIR,UNIT) builds and runs tb_UNIT in DIR and writes
-# DIR/verdict: PASS, FAIL with the reason, build error or time-out.
+# DIR/verdict: PASS, FAIL with the reason, build error or time-out. A
+# time-out is no kill, but the testbench's own cycle watchdog is one.
 define mutant_run
 cd $(1); \
-if ! $(VERILATOR_TEST) -f dv/unit/$(2)/tb.f --top-module tb_$(2) -Mdir obj > build.log 2>&1; then \
+if [ -z "$(strip $(call sim_run_bounded,x,y,z))" ] || [ -z "$(strip $(call sim_elab,x,y))" ]; then \
+  echo "build error: simulator command undefined"; \
+elif [ ! -f dv/unit/$(2)/tb.f ]; then echo "build error: dv/unit/$(2)/tb.f missing"; \
+elif ! $(call sim_elab,dv/unit/$(2)/tb.f,tb_$(2)) > build.log 2>&1; then \
   echo "build error: see $(1)/build.log"; \
 else \
-  timeout --kill-after=10 $(MUTANT_TIMEOUT) obj/Vtb_$(2) $(VERILATOR_RUN) +OUTDIR=$(1) \
-    > run.log 2>&1; code=$$?; \
+  timeout --kill-after=10 $(MUTANT_TIMEOUT) \
+    $(call sim_run_bounded,dv/unit/$(2)/tb.f,tb_$(2),+OUTDIR=$(1)) > run.log 2>&1; code=$$?; \
   if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then echo "time-out: after $(MUTANT_TIMEOUT) s"; \
-  elif grep -q '^FAIL' run.log; then grep -m1 '^FAIL' run.log; \
+  elif grep -qE '(^|: )FAIL' run.log; then grep -m1 -oE 'FAIL.*' run.log; \
   elif [ $$code -ne 0 ]; then \
-    echo "FAIL: exit code $$code $$(grep -m1 -o '%Error.*' run.log | cut -c1-100)"; \
+    echo "FAIL: exit code $$code $$(grep -m1 -iE 'error|assert' run.log | cut -c1-100)"; \
   elif grep -qx '[[:space:]]*PASS[[:space:]]*' run.log; then echo PASS; \
   else echo "FAIL: no PASS line"; fi; \
 fi > $(1)/verdict
@@ -66,38 +71,34 @@ endef
 $(MUTANT_DIR)/base/%/result:
 	@$(call mutant_copy,$(dir $@)tree); \
 	$(call mutant_run,$(dir $@)tree,$*); \
-	cp $(dir $@)tree/verdict $@; \
-	rm -rf $(dir $@)tree/obj
+	cp $(dir $@)tree/verdict $@
 
 # =============================================================================
 # Mutants
 # =============================================================================
 
-# Result lines: killed, survived, build error, time-out, gone, not run or
-# no baseline, each with its detail.
+# Result lines: killed, survived, build error, time-out, gone, ambiguous,
+# not run or no baseline, each with its detail.
 $(MUTANT_DIR)/%/result: FORCE
-	@file=$$($(call mutant_field,$*,2)); line=$$($(call mutant_field,$*,3)); \
-	old=$$($(call mutant_field,$*,4)); new=$$($(call mutant_field,$*,5)); \
-	test=$$($(call mutant_field,$*,8)); unit=$${test#tb_}; \
+	@test=$$($(call mutant_field,$*,8)); unit=$${test#tb_}; \
 	mkdir -p $(dir $@); \
 	if ! echo " $(MUTANT_LISTED) " | grep -q " $$unit "; then \
 	  echo "not run: $$test is not in $(MUTANT_UNITS)" > $@; exit 0; fi; \
-	if [ "$$(sed -n "$${line}p" $$file 2>/dev/null)" != "$$old" ]; then \
-	  echo "gone: old text is not at $$file:$$line" > $@; exit 0; fi; \
+	where=$$(dv/mutants/apply.py $*); code=$$?; \
+	if [ $$code -ne 0 ]; then echo "$$where" > $@; exit 0; fi; \
 	base=$$(cat $(MUTANT_DIR)/base/$$unit/result); \
 	if [ "$$base" != PASS ]; then echo "no baseline: unmutated $$test gave $$base" > $@; exit 0; fi; \
 	tree=$(dir $@)tree; \
 	$(call mutant_copy,$$tree); \
-	NEW="$$new" LINE="$$line" \
-	  awk 'FNR == ENVIRON["LINE"] {print ENVIRON["NEW"]; next} {print}' $$file > $$tree/$$file; \
+	if ! dv/mutants/apply.py $* $$tree > $(dir $@)where 2>&1; then \
+	  echo "build error: $$(cat $(dir $@)where)" > $@; exit 0; fi; \
 	$(call mutant_run,$$tree,$$unit); \
 	verdict=$$(cat $$tree/verdict); \
 	case "$$verdict" in \
 	  PASS) echo "survived: $$test passes" ;; \
 	  FAIL*) echo "killed: $${verdict#FAIL: }" ;; \
 	  *) echo "$$verdict" ;; \
-	esac > $@; \
-	rm -rf $$tree/obj
+	esac > $@
 
 mutant-results: $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 
@@ -129,7 +130,8 @@ mutants:
 	killed=0; survived=0; equivalent=0; waived=0; gone=0; waiting=0; broken=0; \
 	for id in $(MUTANT_IDS); do \
 	  result=$$(cat $(MUTANT_DIR)/$$id/result 2>/dev/null || echo "no result"); \
-	  where=$$($(call mutant_field,$$id,2)):$$($(call mutant_field,$$id,3)); \
+	  where=$$(cat $(MUTANT_DIR)/$$id/where 2>/dev/null || \
+	           echo $$($(call mutant_field,$$id,2)):$$($(call mutant_field,$$id,3))); \
 	  test=$$($(call mutant_field,$$id,8)); note=""; \
 	  case "$$result" in \
 	    killed*) killed=$$((killed + 1)) ;; \
@@ -140,15 +142,17 @@ mutants:
 	      reason=$$(sed -n "s/^$$id:[[:space:]]*//p" $(MUTANT_WAIVERS) 2>/dev/null); \
 	      if [ -f dv/mutants/$$id.eqy ]; then \
 	        rm -rf $(MUTANT_DIR)/$$id/eqy; \
-	        if eqy -f dv/mutants/$$id.eqy -d $(MUTANT_DIR)/$$id/eqy \
-	             > $(MUTANT_DIR)/$$id/eqy.log 2>&1; then \
+	        sed -e "s#@ROOT@#$(CURDIR)#g" -e "s#@MUTANT@#$(MUTANT_DIR)/$$id/tree#g" \
+	          dv/mutants/$$id.eqy > $(MUTANT_DIR)/$$id/$$id.eqy; \
+	        if timeout --kill-after=10 $(MUTANT_TIMEOUT) eqy -f -d $(MUTANT_DIR)/$$id/eqy \
+	             $(MUTANT_DIR)/$$id/$$id.eqy > $(MUTANT_DIR)/$$id/eqy.log 2>&1; then \
 	          equivalent=$$((equivalent + 1)); note=" (equivalent, $$id.eqy)"; \
 	        else note=" (equivalence not proved, see $(MUTANT_DIR)/$$id/eqy.log)"; status=1; fi; \
 	      elif [ -n "$$reason" ]; then waived=$$((waived + 1)); note=" (waived: $$reason)"; \
 	      else status=1; fi ;; \
 	    *) broken=$$((broken + 1)); status=1 ;; \
 	  esac; \
-	  printf '%-4s %-11s %-40s %s%s\n' $$id $$test $$where "$$result" "$$note"; \
+	  printf '%-4s %-11s %-36s %s%s\n' $$id $$test $$where "$$result" "$$note"; \
 	done; \
 	echo "$$killed killed, $$survived survived ($$equivalent equivalent, $$waived waived)," \
 	     "$$broken build errors, time-outs or missing baselines, $$gone gone," \
