@@ -5,13 +5,15 @@ bmc
 
 [options]
 unique: mode prove
+unique: depth 1
 starve: mode prove
+starve: depth 10
 bmc: mode bmc
 bmc: depth 16
 
 [engines]
-unique: abc pdr
-starve: abc pdr
+unique: smtbmc yices
+starve: smtbmc yices
 bmc: abc bmc3
 
 [script]

@@ -118,6 +118,122 @@ module jm_cells_fv
   end
 
   // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Induction needs the pool's own bookkeeping: every cell is in exactly one
+  // place, which is the fresh range, a user, a return lane, a free bank or a
+  // stash. These assertions are proved together with the properties, so the
+  // proof needs no unreachable state ruled out by hand.
+  localparam int unsigned CELLS = CFG.num_cells;
+  localparam int unsigned CELL_AW = $clog2(CELLS);
+  localparam int unsigned BANKS = 4;
+  localparam int unsigned BANK_DEPTH = CELLS / BANKS;
+  localparam int unsigned PLACES = 2 * LANES + BANKS * BANK_DEPTH + 2 * NP;
+
+  logic  [        PLACES-1:0] place_used;
+  cell_t [        PLACES-1:0] place_cell;
+  logic  [LANES+BANKS+NP-1:0] fifo_consistent;
+
+  // A FIFO slot is used when it lies within level of the read pointer
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_view
+    logic [1:0] level;
+    logic       read_pointer;
+    logic       write_pointer;
+    logic       ready;
+
+    assign level         = u_pool.g_lane[lane].u_lane.g_flops.level_q;
+    assign read_pointer  = u_pool.g_lane[lane].u_lane.g_flops.read_pointer_q;
+    assign write_pointer = u_pool.g_lane[lane].u_lane.g_flops.write_pointer_q;
+    assign ready         = u_pool.g_lane[lane].u_lane.in_ready_q;
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+      assign place_used[2*lane+slot] = 2'(1'(slot - read_pointer)) < level;
+      assign place_cell[2*lane+slot] = u_pool.g_lane[lane].u_lane.g_flops.entry_q[slot];
+    end
+
+    assign fifo_consistent[lane] = (level <= 2) && (write_pointer == 1'(read_pointer + level))
+        && (ready == (level != 2));
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_view
+    logic [2:0] level;
+    logic [1:0] read_pointer;
+    logic [1:0] write_pointer;
+    logic       ready;
+
+    assign level         = u_pool.g_bank[bank].u_bank.g_flops.level_q;
+    assign read_pointer  = u_pool.g_bank[bank].u_bank.g_flops.read_pointer_q;
+    assign write_pointer = u_pool.g_bank[bank].u_bank.g_flops.write_pointer_q;
+    assign ready         = u_pool.g_bank[bank].u_bank.in_ready_q;
+
+    for (genvar slot = 0; slot < BANK_DEPTH; slot++) begin : g_slot
+      assign place_used[2*LANES+BANK_DEPTH*bank+slot] = 3'(2'(slot - read_pointer)) < level;
+      assign place_cell[2*LANES+BANK_DEPTH*bank+slot] =
+          cell_t'({u_pool.g_bank[bank].u_bank.g_flops.entry_q[slot], 2'(bank)});
+    end
+
+    assign fifo_consistent[LANES+bank] = (level <= 4)
+        && (write_pointer == 2'(read_pointer + level)) && (ready == (level != 4));
+  end
+
+  for (genvar port = 0; port < NP; port++) begin : g_stash_view
+    localparam int unsigned BASE = 2 * LANES + BANKS * BANK_DEPTH + 2 * port;
+
+    logic [1:0] level;
+    logic       read_pointer;
+    logic       write_pointer;
+    logic       ready;
+
+    assign level         = u_pool.g_stash[port].u_stash.g_flops.level_q;
+    assign read_pointer  = u_pool.g_stash[port].u_stash.g_flops.read_pointer_q;
+    assign write_pointer = u_pool.g_stash[port].u_stash.g_flops.write_pointer_q;
+    assign ready         = u_pool.g_stash[port].u_stash.in_ready_q;
+
+    for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+      assign place_used[BASE+slot] = 2'(1'(slot - read_pointer)) < level;
+      assign place_cell[BASE+slot] = u_pool.g_stash[port].u_stash.g_flops.entry_q[slot];
+    end
+
+    assign fifo_consistent[LANES+BANKS+port] = (level <= 2)
+        && (write_pointer == 1'(read_pointer + level)) && (ready == (level != 2));
+  end
+
+  logic [CELLS-1:0]             cell_once;
+  logic [CELLS-1:0][PLACES+1:0] cell_where;
+  logic                         places_in_range;
+
+  // Cells are matched on their low bits, and places_in_range clears the rest
+  always_comb begin
+    places_in_range = (u_pool.fresh_q <= (CELL_AW + 1)'(CELLS));
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      if (place_used[place] && (32'(place_cell[place]) >= CELLS)) begin
+        places_in_range = 1'b0;
+      end
+    end
+    for (int unsigned index = 0; index < CELLS; index++) begin
+      cell_where[index][PLACES]   = (32'(u_pool.fresh_q) <= index);
+      cell_where[index][PLACES+1] = u_shadow.held_q[index];
+      for (int unsigned place = 0; place < PLACES; place++) begin
+        cell_where[index][place] = place_used[place]
+            && (place_cell[place][CELL_AW-1:0] == CELL_AW'(index));
+      end
+      cell_once[index] = (cell_where[index] != '0)
+          && ((cell_where[index] & (cell_where[index] - 1'b1)) == '0);
+    end
+  end
+
+  // Checked on the present state, unlike the clocked properties, so that a
+  // one-step induction can use them
+  always_comb begin
+    if (rst_n) begin
+      fifos_consistent : assert (&fifo_consistent);
+      cells_in_range : assert (places_in_range);
+      every_cell_in_one_place : assert (&cell_once);
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 

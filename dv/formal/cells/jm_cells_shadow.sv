@@ -46,12 +46,7 @@ module jm_cells_shadow
   logic [COUNT_W-1:0] held_count;
   logic [  LANES-1:0] free_fire;
 
-  always_comb begin
-    held_count = '0;
-    for (int unsigned index = 0; index < CELLS; index++) begin
-      held_count += COUNT_W'(held_q[index]);
-    end
-  end
+  assign held_count = COUNT_W'($countones(held_q));
 
   always_comb begin
     for (int unsigned port = 0; port < NP; port++) begin

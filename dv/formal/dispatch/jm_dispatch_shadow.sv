@@ -74,7 +74,7 @@ module jm_dispatch_shadow
   endfunction
 
   function automatic logic id_in_range(pkt_id_t id);
-    return (32'(id[PKT_ID_W-1-:PORT_W]) < CFG.num_ports) && (id[LOCAL_ID_W-1:LOCAL_BITS] == '0);
+    return (32'(id[PKT_ID_W-1-:PORT_W]) < CFG.num_ports) && ((id[LOCAL_ID_W-1:0] >> LOCAL_BITS) == '0);
   endfunction
 
   function automatic logic line_in_range(line_t line);
@@ -138,12 +138,15 @@ module jm_dispatch_shadow
     handoff_line_free = line_in_range(handoff.line) && !held_q[handoff_slot];
     handoff_of_waiting_packet = id_in_range(handoff.packet.id) && waiting_q[handoff_index] &&
         (line_q[handoff_index] == handoff_slot);
+    // The packet scan runs only on a hand-off, to keep large builds fast
     handoff_in_line_order = 1'b1;
-    for (int unsigned index = 0; index < PACKETS; index++) begin
-      if (waiting_q[index] && (line_q[index] == handoff_slot) && older(
-              stamp_q[index], stamp_q[handoff_index]
-          )) begin
-        handoff_in_line_order = 1'b0;
+    if (handoff_valid) begin
+      for (int unsigned index = 0; index < PACKETS; index++) begin
+        if (waiting_q[index] && (line_q[index] == handoff_slot) && older(
+                stamp_q[index], stamp_q[handoff_index]
+            )) begin
+          handoff_in_line_order = 1'b0;
+        end
       end
     end
     error_of_waiting_packet = id_in_range(error.packet.id) && waiting_q[error_index] &&
@@ -162,10 +165,17 @@ module jm_dispatch_shadow
     end else begin
       flight_q <= flight_q + FLIGHT_W'(context_req_valid && context_req_ready)
           - FLIGHT_W'(context_resp_valid);
-      for (int unsigned line = 0; line < LINES; line++) begin
-        refs_q[line] <= refs_q[line]
-            + REF_W'(lookup_fire && (32'(lookup_slot) == line))
-            - REF_W'(write_fire && (32'(write_slot) == line));
+      // Only the lines of this cycle's lookup and write change, which keeps
+      // the full-size build fast in simulation
+      if (lookup_fire && write_fire && (lookup_slot == write_slot)) begin
+        refs_q[lookup_slot] <= refs_q[lookup_slot];
+      end else begin
+        if (lookup_fire) begin
+          refs_q[lookup_slot] <= refs_q[lookup_slot] + 1'b1;
+        end
+        if (write_fire) begin
+          refs_q[write_slot] <= refs_q[write_slot] - 1'b1;
+        end
       end
       if (lookup_fire) begin
         waiting_q[lookup_index] <= 1'b1;

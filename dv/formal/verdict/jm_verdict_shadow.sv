@@ -104,14 +104,17 @@ module jm_verdict_shadow
       offset = source[index].packet.seq - base_now[port];
       source_fire[index] = source_valid[index] && source_ready[index];
       source_well_formed[index] = (32'(source[index].packet.id[PKT_ID_W-1-:PORT_W]) < NP)
-          && (source[index].packet.id[LOCAL_ID_W-1:SLOT_W] == '0) && (32'(offset) < IDS);
+          && ((source[index].packet.id[LOCAL_ID_W-1:0] >> SLOT_W) == '0) && (32'(offset) < IDS);
       source_fresh[index] = !delivered_q[port][slot]
           && (!done_q[port][slot] || retiring[port][slot]);
+      // The slot scans run only on a valid offer, to keep large builds fast
       source_id_unique[index] = 1'b1;
-      for (int unsigned other = 0; other < IDS; other++) begin
-        if (delivered_q[port][other]
-            && (id_q[port][other] == source[index].packet.id[SLOT_W-1:0])) begin
-          source_id_unique[index] = 1'b0;
+      if (source_valid[index]) begin
+        for (int unsigned other = 0; other < IDS; other++) begin
+          if (delivered_q[port][other]
+              && (id_q[port][other] == source[index].packet.id[SLOT_W-1:0])) begin
+            source_id_unique[index] = 1'b0;
+          end
         end
       end
     end
@@ -151,16 +154,19 @@ module jm_verdict_shadow
     for (int unsigned index = 0; index < OUTCOMES; index++) begin
       outcome_port[index]  = outcome_id[index][LOCAL_ID_W+:PORT_IW];
       outcome_known[index] = 1'b0;
-      for (int unsigned slot = 0; slot < IDS; slot++) begin
-        outcome_match[index][slot] = delivered_q[outcome_port[index]][slot]
-            && (id_q[outcome_port[index]][slot] == outcome_id[index][SLOT_W-1:0]);
-        if (outcome_match[index][slot] && (keep_q[outcome_port[index]][slot]
-            == outcome_keep[index])) begin
-          outcome_known[index] = 1'b1;
+      outcome_match[index] = '0;
+      if (outcome_fire[index]) begin
+        for (int unsigned slot = 0; slot < IDS; slot++) begin
+          outcome_match[index][slot] = delivered_q[outcome_port[index]][slot]
+              && (id_q[outcome_port[index]][slot] == outcome_id[index][SLOT_W-1:0]);
+          if (outcome_match[index][slot] && (keep_q[outcome_port[index]][slot]
+              == outcome_keep[index])) begin
+            outcome_known[index] = 1'b1;
+          end
         end
       end
       outcome_known[index] &= (32'(outcome_id[index][PKT_ID_W-1-:PORT_W]) < NP)
-          && (outcome_id[index][LOCAL_ID_W-1:SLOT_W] == '0);
+          && ((outcome_id[index][LOCAL_ID_W-1:0] >> SLOT_W) == '0);
     end
     for (int unsigned lane = 0; lane < CAPTURE_LANES; lane++) begin
       capture_known[lane] = outcome_known[lane];

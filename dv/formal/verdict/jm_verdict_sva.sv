@@ -8,7 +8,8 @@ module jm_verdict_sva
   import jm_pkg::*;
 #(
     parameter jm_cfg_t     CFG   = JM_CFG_PROOF,
-    parameter int unsigned BOUND = 16
+    parameter int unsigned BOUND = 16,
+    parameter int unsigned WATCHED_SLOTS = CFG.ids_per_port
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -42,6 +43,10 @@ module jm_verdict_sva
   // One shadow per watched packet slot
   // ===========================================================================
 
+  // Every slot is watched unless WATCHED_SLOTS is lowered, which large builds
+  // do to stay fast. The watched slots are then spread evenly over the pool.
+  localparam int unsigned SLOT_STEP = IDS / WATCHED_SLOTS;
+
   logic [      SOURCES-1:0] source_well_formed;
   logic [      SOURCES-1:0] source_fresh;
   logic [      SOURCES-1:0] source_id_unique;
@@ -53,7 +58,8 @@ module jm_verdict_sva
   logic                     lanes_distinct;
 
   for (genvar port = 0; port < NP; port++) begin : g_port
-    for (genvar slot = 0; slot < IDS; slot++) begin : g_slot
+    for (genvar watched = 0; watched < WATCHED_SLOTS; watched++) begin : g_slot
+      localparam int unsigned SLOT = watched * SLOT_STEP;
       logic [      SOURCES-1:0] well_formed_each;
       logic [      SOURCES-1:0] fresh_each;
       logic [      SOURCES-1:0] id_unique_each;
@@ -81,7 +87,7 @@ module jm_verdict_sva
           .release_ready     (release_ready),
           .release_req       (release_req),
           .watch_port        ($clog2(NP)'(port)),
-          .watch_slot        ($clog2(IDS)'(slot)),
+          .watch_slot        ($clog2(IDS)'(SLOT)),
           .source_well_formed(well_formed_each),
           .source_fresh      (fresh_each),
           .source_id_unique  (id_unique_each),
@@ -96,7 +102,7 @@ module jm_verdict_sva
       );
 
       // Every copy keeps the same bookkeeping, so the first one speaks
-      if ((port == 0) && (slot == 0)) begin : g_first
+      if ((port == 0) && (watched == 0)) begin : g_first
         assign source_well_formed = well_formed_each;
         assign source_fresh       = fresh_each;
         assign source_id_unique   = id_unique_each;
@@ -110,7 +116,7 @@ module jm_verdict_sva
 
       packet_released_within_bound :
       assert property (@(posedge clk) disable iff (!rst_n) watch_wait <= 6'(BOUND))
-      else $error("%m: packet of port %0d slot %0d waited past %0d cycles", port, slot, BOUND);
+      else $error("%m: packet of port %0d slot %0d waited past %0d cycles", port, SLOT, BOUND);
     end
   end
 
