@@ -133,7 +133,7 @@ module tb_flowctx;
   logic                                   flow_end_ready;
   flow_end_record_t                       flow_end;
   slice_stats_t     [             NS-1:0] slice_stats;
-  logic                                   bus_error;
+  stat_count_t                            bus_error;
   logic             [             NP-1:0] bypass_valid;
   logic             [             NP-1:0] bypass_ready;
   pkt_t             [             NP-1:0] bypass;
@@ -1626,6 +1626,46 @@ module tb_flowctx;
     hold_max = 40;
   endtask
 
+  // A fifth flow on a full set stalls the slice's lookups until a line is
+  // released. Nothing is released during the window, so every cycle of it
+  // counts as a stall.
+  task automatic case_stall_until_release();
+    int          set_flows          [5];
+    int unsigned handoffs_before;
+    int unsigned retirements_before;
+    int unsigned stalls_before;
+    for (int index = 0; index < 5; index++) begin
+      set_flows[index] = directed_flow(19 + index, bucket_in(230 + index, 1, 0));
+    end
+    handoffs_before    = handoffs;
+    retirements_before = retirements;
+    hold_min           = 1_000_000;
+    hold_max           = hold_min;
+    for (int index = 0; index < 4; index++) begin
+      new_packet(set_flows[index]);
+    end
+    wait_for_handoffs(handoffs_before + 4, 2000, "stall until release");
+    new_packet(set_flows[4]);
+    wait_cycles(50);
+    stalls_before = stat_stalls;
+    wait_cycles(200);
+    if (stat_stalls - stalls_before != 200) begin
+      fail($sformatf("stall until release: %0d stall cycles in a wait of 200",
+                     stat_stalls - stalls_before));
+    end
+    force_retire_flow = set_flows[1];
+    while (retirements == retirements_before) begin
+      @(posedge clk);
+    end
+    force_retire_flow = -2;
+    wait_for_handoffs(handoffs_before + 5, 3000, "stall until release");
+    force_retire_all = 1'b1;
+    wait_idle();
+    force_retire_all = 1'b0;
+    hold_min = 1;
+    hold_max = 40;
+  endtask
+
   // Scanner on the low buckets: a cached line that expired (line aging) and
   // a memory way that expired, with a miss on that bucket sent as the
   // scanner's zero write goes out (T2)
@@ -1707,10 +1747,10 @@ module tb_flowctx;
     int          filler;
     int unsigned bucket;
     for (int round = 0; round < 4; round++) begin
-      bucket  = bucket_in(230 + round, 1, 0);
+      bucket  = bucket_in(1500 + round, 1, 0);
       older   = directed_flow(first_number + 3 * round, bucket);
       younger = directed_flow(first_number + 3 * round + 1, bucket);
-      filler  = directed_flow(first_number + 3 * round + 2, bucket_in(240 + round, 0, 0));
+      filler  = directed_flow(first_number + 3 * round + 2, bucket_in(1510 + round, 0, 0));
       new_packet(filler);
       wait_idle();
       hold_one_address = bucket_address(bucket);
@@ -2329,6 +2369,7 @@ module tb_flowctx;
     case_fill_error();
     case_set_full(1'b0, 5, 0);
     case_set_full(1'b1, 10, 1);
+    case_stall_until_release();
     case_offsets();
     case_scanner();
     case_insert_order(24);
