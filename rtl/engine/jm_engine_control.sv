@@ -43,7 +43,6 @@ module jm_engine_control
   localparam logic [STACK_COUNT_W-1:0] FULL_STACK = STACK_COUNT_W'(STACK_DEPTH);
 
   // Destination
-
   always_comb begin
     logic [OPERAND_W-1:0] dest;
     dest = action.dest;
