@@ -305,6 +305,7 @@ module tb_engine;
   int unsigned         cover_default = 0;
   int unsigned         cover_write_discarded = 0;
   int unsigned         cover_past_end = 0;
+  int unsigned         cover_nonflow_start_event = 0;
   int unsigned         cover_flow_call_active = 0;
   int unsigned         cover_flow_leave_no_context = 0;
   int unsigned         cover_stack_discard = 0;
@@ -1047,6 +1048,11 @@ module tb_engine;
         expected = expect_events[id].pop_front();
         if (event_record !== expected) begin
           $fatal(1, "FAIL: packet %0d event %h, expected %h", id, event_record, expected);
+        end
+        // Records of packets without a flow, with the start-of-packet event
+        if (!cases[id].has_flow && (event_record.flow_index == '1)
+            && (event_record.event_code == 4'd1)) begin
+          cover_nonflow_start_event++;
         end
         events_seen++;
       end
@@ -1817,6 +1823,7 @@ module tb_engine;
     if (cover_default == 0) missing = {missing, " default_verdict"};
     if (cover_write_discarded == 0) missing = {missing, " discarded_flow_write"};
     if (cover_past_end == 0) missing = {missing, " past_end"};
+    if (cover_nonflow_start_event == 0) missing = {missing, " nonflow_start_event"};
     if (event_stalls == 0) missing = {missing, " event_backpressure"};
     if (cover_flow_call_active == 0) missing = {missing, " flow_call_while_active"};
     if (cover_flow_leave_no_context == 0) missing = {missing, " flow_leave_without_flow"};
