@@ -30,6 +30,9 @@ class jm_mac;
   jm_tx_frame        queue[$];
   int unsigned       sent;
 
+  // Start time of every frame, for rate measurements
+  time               start_time[$];
+
   // Idle cycles inside a frame, in percent of beats
   int unsigned       bubble_percent;
 
@@ -81,6 +84,7 @@ class jm_mac;
         if (next_start_ps + CLOCK_PS < cycle * CLOCK_PS) next_start_ps = cycle * CLOCK_PS - CLOCK_PS;
         next_start_ps += (frame.data.size() + WIRE_OVERHEAD_BYTES) * BYTE_PS_100G;
       end
+      start_time.push_back($time);
       beats = (frame.data.size() + BEAT_BYTES - 1) / BEAT_BYTES;
       for (int beat = 0; beat < beats; beat++) begin
         logic [255:0] data = '0;

@@ -1146,10 +1146,24 @@ class jm_tests;
   endtask
 
   // Line-rate frames on every port: hot flows hit, the rest are new
-  task line_rate(string name, string program_name, int frame_bytes, int frames, int miss_percent);
+  // Flows of one cache slice (table hash bucket bits [1:0]), from a first number
+  function void flows_of_slice(int slice, int first, int count, int frame_bytes, ref int flows[$]);
+    for (int flow = first; flows.size() < count; flow++) begin
+      bytes_t        frame = flow_frame(flow, frame_bytes - 46, 1);
+      parse_result_t parsed = parse_frame(frame);
+      if ((env.model.table_model.bucket_of(parsed.key) & 3) == slice) flows.push_back(flow);
+    end
+  endfunction
+
+  // A skew of s percent sends that share of the packets, hits and misses
+  // alike, to slice 0 and spreads the rest evenly over slices 1 to 3
+  task line_rate(string name, string program_name, int frame_bytes, int frames, int miss_percent,
+                 int skew_percent = -1);
     jm_program       prog;
     int              hot = 256;
     int              fresh = 100000;
+    int              hot_of[4][$];
+    int              fresh_of[4][$];
     longint unsigned dropped;
     longint unsigned accepted;
     longint unsigned first_cycle;
@@ -1161,14 +1175,28 @@ class jm_tests;
     go();
 
     // Warm the cache with the hot flows
-    for (int f = 0; f < hot; f++) void'(env.send(f % 4, flow_frame(f, frame_bytes - 46, 1), -1, 4));
+    if (skew_percent >= 0) begin
+      for (int slice = 0; slice < 4; slice++) begin
+        flows_of_slice(slice, 0, hot / 4, frame_bytes, hot_of[slice]);
+        flows_of_slice(slice, fresh, frames * miss_percent / 100 + 64, frame_bytes, fresh_of[slice]);
+      end
+      for (int f = 0; f < hot; f++) void'(env.send(f % 4, flow_frame(hot_of[f%4][f/4], frame_bytes - 46, 1), -1, 4));
+    end else begin
+      for (int f = 0; f < hot; f++) void'(env.send(f % 4, flow_frame(f, frame_bytes - 46, 1), -1, 4));
+    end
     env.wait_drained();
 
     foreach (env.macs[p]) env.macs[p].pace = 1;
     first_cycle = env.cycle;
     for (int n = 0; n < frames; n++) begin
       int flow = $urandom_range(hot - 1);
-      if ($urandom_range(99) < miss_percent) flow = fresh++;
+      bit miss = $urandom_range(99) < miss_percent;
+      if (skew_percent >= 0) begin
+        int slice = ($urandom_range(99) < skew_percent) ? 0 : 1 + $urandom_range(2);
+        flow = miss ? fresh_of[slice].pop_front() : hot_of[slice][$urandom_range(hot_of[slice].size() - 1)];
+      end else if (miss) begin
+        flow = fresh++;
+      end
       void'(env.send(n % 4, flow_frame(flow, frame_bytes - 46, 1)));
     end
     env.wait_ports_idle();
@@ -1200,45 +1228,108 @@ class jm_tests;
     line_rate("target_64b", "touch", 64, 4000, 10);
   endtask
 
+  // The same with 40% of the packets on one flow cache slice
+  task target_64b_skew();
+    env.max_cycles = 200_000;
+    line_rate("target_64b_skew", "touch", 64, 4000, 10, 40);
+  endtask
+
   task target_512b();
     env.max_cycles = 200_000;
     line_rate("target_512b", "walk16", 512, 2000, 40);
   endtask
 
-  task target_capture();
-    longint unsigned first_cycle;
-    longint unsigned beats;
-    longint unsigned busy;
-    longint unsigned cycles;
-    real             rate;
-    real             utilization;
-    int              frames = 600;
-    env.max_cycles = 300_000;
+  // Kept 1,500-byte frames at line rate on the given ports into ring 0 (2 MiB
+  // of data, 1,024 descriptors), host writes answered after 1 us. The window
+  // opens after the warm-up and closes when a port has started its last
+  // frame. The offered rate of a port is taken between its first and last
+  // frame starts in the window. Delivered traffic counts the frame bytes of capture descriptors
+  // written in the window, utilization the cycles with a W beat accepted.
+  task capture_load(string name, int ports, int frames_per_port, int warmup, output real delivered,
+                    output real utilization, output real offered);
+    longint unsigned open_cycle;
+    longint unsigned close_cycle;
+    longint unsigned busy_open;
+    longint unsigned busy_close;
+    time             open_time;
+    time             close_time;
+    longint unsigned bytes = 0;
+    longint unsigned started = 0;
+    env.max_cycles = 400_000;
     bring_up();
     env.host.write_latency = 480;
+    env.host.w_ready_percent = 100;
     env.load_program(keep_all());
     env.configure_ring(0, 21, 14);
     env.configure_block(1, 0, 48'd1_000_000_000, 0, 0, 16);
     go();
 
-    // Two ports at 100 Gb/s of 1,500-byte frames, every one kept
-    env.macs[0].pace = 1;
-    env.macs[1].pace = 1;
-    beats = env.host.write_beats;
-    busy = env.host.busy_write_cycles;
-    first_cycle = env.cycle;
-    for (int n = 0; n < frames; n++) void'(env.send(n % 2, flow_frame(n % 64, 1500 - 46, 1)));
+    for (int p = 0; p < ports; p++) env.macs[p].pace = 1;
+    for (int n = 0; n < frames_per_port; n++)
+      for (int p = 0; p < ports; p++) void'(env.send(p, flow_frame((n * ports + p) % 64, 1500 - 46, 1)));
+    repeat (warmup) @(env.ctrl.monitor);
+    open_cycle = env.cycle;
+    open_time = $time;
+    busy_open = env.host.busy_write_cycles;
+    while (env.macs[0].queue.size() > 0 && env.macs[ports-1].queue.size() > 0) @(env.ctrl.monitor);
+    close_cycle = env.cycle;
+    close_time = $time;
+    busy_close = env.host.busy_write_cycles;
+    offered = 0;
+    for (int p = 0; p < ports; p++) begin
+      time first_start = 0;
+      time last_start = 0;
+      int  count = 0;
+      foreach (env.macs[p].start_time[i])
+        if (env.macs[p].start_time[i] >= open_time && env.macs[p].start_time[i] < close_time) begin
+          if (count == 0) first_start = env.macs[p].start_time[i];
+          last_start = env.macs[p].start_time[i];
+          count++;
+        end
+      started += count;
+      if (count > 1) offered += (count - 1) * (1500 + WIRE_OVERHEAD_BYTES) * 8.0 / ((last_start - first_start) / 1000.0);
+    end
     env.wait_ports_idle();
-    cycles = env.cycle - first_cycle;
+    foreach (env.rings.capture_written_time[i])
+      if (env.rings.capture_written_time[i] > open_time && env.rings.capture_written_time[i] <= close_time)
+        bytes += env.rings.capture_written_bytes[i];
+    delivered = bytes * 8.0 / ((close_time - open_time) / 1000.0);
+    utilization = 100.0 * (busy_close - busy_open) / (close_cycle - open_cycle);
+    jm_report::info($sformatf("%s: %0d ports offered %0.1f Gb/s in a window of %0d cycles (%0t) after %0d of warm-up, %0d frames",
+                              name, ports, offered, close_cycle - open_cycle, close_time - open_time, warmup,
+                              started));
     env.wait_drained();
-    beats = env.host.write_beats - beats;
-    busy = env.host.busy_write_cycles - busy;
-    rate = frames * 1520 * 8.0 / (cycles * 2.083);
-    utilization = 100.0 * busy / cycles;
-    jm_report::info($sformatf("target_capture: offered %0.1f Gb/s, %0d write beats, write data busy %0.1f%% of %0d cycles",
-                              rate, beats, utilization, cycles));
-    target_line("target_capture", env.scoreboard.matched[0] * 1520 * 8.0 / (cycles * 2.083), "Gb/s",
-                env.scoreboard.matched[0] == frames);
+  endtask
+
+  task target_capture();
+    real delivered;
+    real utilization;
+    real offered;
+    capture_load("target_capture", 4, 400, 4000, delivered, utilization, offered);
+    target_line("target_capture_delivered", delivered, "Gb/s", delivered >= 200.0);
+    target_line("target_capture_write_utilization", utilization, "%", utilization >= 90.0);
+  endtask
+
+  // Exactly 200 Gb/s offered: every record delivered, nothing dropped at admission
+  task capture_200g();
+    real         delivered;
+    real         utilization;
+    real         offered;
+    logic [31:0] value;
+    int          frames_per_port = 300;
+    capture_load("capture_200g", 2, frames_per_port, 2000, delivered, utilization, offered);
+    if (offered < 198.0 || offered > 202.0) jm_report::error($sformatf("capture_200g: offered %0.2f Gb/s", offered));
+    env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(4 * RING_FULL), value);
+    jm_report::check(value == 0, $sformatf("capture_200g: %0d records dropped as ring full", value));
+    env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(4 * RING_OVERLOAD), value);
+    jm_report::check(value == 0, $sformatf("capture_200g: %0d records dropped as overload", value));
+    jm_report::check(env.scoreboard.matched[0] == 2 * frames_per_port,
+                     $sformatf("capture_200g: %0d of %0d records delivered", env.scoreboard.matched[0],
+                               2 * frames_per_port));
+    // Frame bytes at 200 Gb/s of 1,500-byte frames on the wire are 197.4 Gb/s
+    target_line("capture_200g_delivered", delivered, "Gb/s",
+                env.scoreboard.matched[0] == 2 * frames_per_port && env.scoreboard.outstanding_on(0) == 0);
+    jm_report::info($sformatf("capture_200g: host write-data utilization %0.1f%%", utilization));
   endtask
 
   // Loop time from the latency difference of two packets alone in the block
@@ -1299,7 +1390,9 @@ class jm_tests;
       "insert_curve": insert_curve();
       "target_64b": target_64b();
       "target_512b": target_512b();
+      "target_64b_skew": target_64b_skew();
       "target_capture": target_capture();
+      "capture_200g": capture_200g();
       "search_loop": search_loop();
       "counters": counters();
       "host_bus_error": host_bus_error();
