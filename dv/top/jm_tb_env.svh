@@ -218,12 +218,18 @@ class jm_env;
   // ---------------------------------------------------------------------------
 
   // Holds reset for the given cycles; MACs keep running
-  task apply_reset(int cycles = 16);
+  // Holds reset for the given cycles; MACs keep running. The AXI peers are
+  // reset with the block unless the block is reset alone.
+  task apply_reset(int cycles = 16, bit peers = 1);
     in_reset = 1;
-    memory.in_reset = 1;
-    host.in_reset = 1;
+    memory.in_reset = peers;
+    host.in_reset = peers;
     ctrl.rst_n <= 1'b0;
-    repeat (cycles) @(ctrl.monitor);
+    reset_faults = 0;
+    repeat (cycles) begin
+      @(ctrl.monitor);
+      check_outputs_in_reset();
+    end
     ctrl.rst_n <= 1'b1;
     release_time = $time;
     foreach (first_transfer_time[p]) first_transfer_time[p] = 0;
@@ -231,6 +237,32 @@ class jm_env;
     host.in_reset = 0;
     after_reset();
   endtask
+
+  // Every request and ready output is low while reset is asserted; each
+  // group is reported once a reset
+  bit [3:0] reset_faults;
+
+  local function void reset_fault(int group, string message);
+    if (reset_faults[group]) return;
+    reset_faults[group] = 1'b1;
+    jm_report::error(message);
+  endfunction
+
+  function void check_outputs_in_reset();
+    if (memory.vif.slave.arvalid !== 1'b0 || memory.vif.slave.awvalid !== 1'b0 || memory.vif.slave.wvalid !== 1'b0 ||
+        memory.vif.slave.bready !== 1'b0 || memory.vif.slave.rready !== 1'b0)
+      reset_fault(0, $sformatf("flow memory port active during reset: arvalid %b awvalid %b wvalid %b bready %b rready %b",
+                               memory.vif.slave.arvalid, memory.vif.slave.awvalid, memory.vif.slave.wvalid,
+                               memory.vif.slave.bready, memory.vif.slave.rready));
+    if (host.vif.slave.awvalid !== 1'b0 || host.vif.slave.wvalid !== 1'b0 || host.vif.slave.bready !== 1'b0)
+      reset_fault(1, $sformatf("host port active during reset: awvalid %b wvalid %b bready %b", host.vif.slave.awvalid,
+                               host.vif.slave.wvalid, host.vif.slave.bready));
+    if (csr.vif.master.awready !== 1'b0 || csr.vif.master.wready !== 1'b0 || csr.vif.master.arready !== 1'b0 ||
+        csr.vif.master.bvalid !== 1'b0 || csr.vif.master.rvalid !== 1'b0)
+      reset_fault(2, "register port ready or responding during reset");
+    if (ctrl.monitor.irq_ring !== '0 || ctrl.monitor.irq_block !== 1'b0)
+      reset_fault(3, "interrupt high during reset");
+  endfunction
 
   // Forgets everything the block held
   function void after_reset();

@@ -34,3 +34,31 @@ class jm_report;
     else $display("FAIL: %s (%0d errors)", first_error, errors);
   endfunction
 endclass
+
+// Search-to-search times of one thread, split by the seek of the first result
+class jm_search_stats;
+  static int unsigned     far_from = 256;
+  static longint unsigned far_count, far_sum, far_max;
+  static longint unsigned near_count, near_sum, near_max;
+
+  static function void add(bit is_far, longint unsigned cycles);
+    if (is_far) begin
+      far_count++;
+      far_sum += cycles;
+      if (cycles > far_max) far_max = cycles;
+    end else begin
+      near_count++;
+      near_sum += cycles;
+      if (cycles > near_max) near_max = cycles;
+    end
+  endfunction
+
+  static function void clear();
+    far_count = 0;
+    far_sum = 0;
+    far_max = 0;
+    near_count = 0;
+    near_sum = 0;
+    near_max = 0;
+  endfunction
+endclass

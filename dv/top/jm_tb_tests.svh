@@ -458,6 +458,151 @@ class jm_tests;
     end
   endtask
 
+  // A read and a write of IRQ_ENABLE presented together from inside reset, so
+  // that both are taken in the first cycle after it. The read returns the
+  // value before the write.
+  task first_cycle_accesses(output time ar_time, output time aw_time, output time w_time,
+                            output logic [31:0] read_value, output logic [1:0] read_response,
+                            output logic [1:0] write_response);
+    virtual jm_axil_if bus = env.csr.vif;
+    bit ar_done = 0;
+    bit aw_done = 0;
+    bit w_done = 0;
+    bit r_done = 0;
+    bit b_done = 0;
+    int waited = 0;
+    env.csr.lock.get();
+    bus.master.araddr <= CSR_IRQ_ENABLE;
+    bus.master.arvalid <= 1'b1;
+    bus.master.rready <= 1'b1;
+    bus.master.awaddr <= CSR_IRQ_ENABLE;
+    bus.master.awvalid <= 1'b1;
+    bus.master.wdata <= 32'h0000_007F;
+    bus.master.wstrb <= 4'hF;
+    bus.master.wvalid <= 1'b1;
+    bus.master.bready <= 1'b1;
+    while (!(r_done && b_done) && waited < 4000) begin
+      @(bus.master);
+      waited++;
+      if (!ar_done && bus.master.arready) begin
+        ar_done = 1;
+        ar_time = $time;
+        bus.master.arvalid <= 1'b0;
+      end
+      if (!aw_done && bus.master.awready) begin
+        aw_done = 1;
+        aw_time = $time;
+        bus.master.awvalid <= 1'b0;
+      end
+      if (!w_done && bus.master.wready) begin
+        w_done = 1;
+        w_time = $time;
+        bus.master.wvalid <= 1'b0;
+      end
+      if (!r_done && bus.master.rvalid) begin
+        r_done = 1;
+        read_value = bus.master.rdata;
+        read_response = bus.master.rresp;
+        bus.master.rready <= 1'b0;
+      end
+      if (!b_done && bus.master.bvalid) begin
+        b_done = 1;
+        write_response = bus.master.bresp;
+        bus.master.bready <= 1'b0;
+      end
+    end
+    if (!(r_done && b_done)) jm_report::error("accesses of the first cycle after reset got no response");
+    env.csr.lock.put();
+  endtask
+
+  // Reset of the block alone, with the flow memory and host keeping their
+  // state: idle and drained first, as the reset section requires. Registers
+  // and counters return to their reset values, a read, a write and a frame on
+  // every port are taken in the first cycle, and the block runs again.
+  task reset_alone();
+    time             ar_time;
+    time             aw_time;
+    time             w_time;
+    time             accept_edge;
+    logic [31:0]     value;
+    logic [1:0]      read_response;
+    logic [1:0]      write_response;
+    bit              done;
+    logic [15:0]     changed[8] = '{CSR_CTRL, CSR_IRQ_ENABLE, CSR_SEARCH_BUDGET, CSR_RING_SELECT, CSR_BLOCK_IDLE,
+                                     CSR_GLOBAL_BASE, CSR_TIME_INCREMENT, CSR_SCAN_INTERVAL};
+    logic [31:0]     reset_values[8] = '{32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, TIME_INCREMENT_RESET, 32'h0};
+    bring_up();
+    start_keep_all(0);
+    env.csr.write_ok(CSR_IRQ_ENABLE, 32'h41);
+    env.csr.write_ok(CSR_SEARCH_BUDGET, 32'd500);
+    env.csr.write_ok(CSR_GLOBAL_BASE, 32'hCAFE_0001);
+    for (int n = 0; n < 24; n++) void'(env.send(n % 4, flow_frame(n, 100 + 40 * n), -1, 2));
+    env.wait_drained();
+
+    // Idle, drained and every ring idle
+    env.set_enable(0);
+    env.csr.write_ok(ring_register(0, RING_CTRL), 0);
+    env.csr.wait_for(ring_register(0, RING_STATUS), 32'h1, 32'h1, 2000, "ring idle", done);
+    env.csr.wait_for(CSR_STATUS, 32'h1, 32'h1, 2000, "READY", done);
+    env.rings.rings[0].enabled = 0;
+    env.wait_drained();
+
+    // A frame waits on every port and both accesses wait on the register port
+    for (int p = 0; p < 4; p++) void'(env.send(p, flow_frame(40 + p, 300), -1, 0));
+    fork
+      env.apply_reset(10, 0);
+      begin
+        repeat (2) @(env.ctrl.monitor);
+        first_cycle_accesses(ar_time, aw_time, w_time, value, read_response, write_response);
+      end
+    join
+    accept_edge = env.release_time + 3 * CLOCK_PS;
+    jm_report::check(ar_time == accept_edge && aw_time == accept_edge && w_time == accept_edge,
+                     $sformatf("register accesses taken at %0t, %0t and %0t, expected %0t", ar_time, aw_time, w_time,
+                               accept_edge));
+    jm_report::check(read_response == 2'b00 && value == 32'h0,
+                     $sformatf("IRQ_ENABLE read in the first cycle: %08h response %0d, expected the reset value",
+                               value, read_response));
+    jm_report::check(write_response == 2'b00, $sformatf("IRQ_ENABLE write in the first cycle: response %0d",
+                                                        write_response));
+    for (int p = 0; p < 4; p++)
+      if (env.first_transfer_time[p] != accept_edge)
+        jm_report::error($sformatf("port %0d: first beat after reset taken at %0t, expected %0t", p,
+                                   env.first_transfer_time[p], accept_edge));
+    env.wait_reset_done();
+    env.csr.read_ok(CSR_IRQ_ENABLE, value);
+    jm_report::check(value == 32'h7F, $sformatf("IRQ_ENABLE written in the first cycle reads %08h", value));
+    env.csr.write_ok(CSR_IRQ_ENABLE, 0);
+
+    // Reset values of the registers that were changed
+    foreach (changed[i]) begin
+      if (changed[i] == CSR_IRQ_ENABLE) continue;
+      env.csr.read_ok(changed[i], value);
+      jm_report::check(value == reset_values[i], $sformatf("register %04h reads %08h after reset, expected %08h",
+                                                           changed[i], value, reset_values[i]));
+    end
+    env.csr.read_ok(CSR_STATUS, value);
+    jm_report::check(value == 32'h1, $sformatf("STATUS reads %08h after reset", value));
+    env.csr.read_ok(ring_register(0, RING_STATUS), value);
+    jm_report::check(value == 32'h1, $sformatf("ring 0 status reads %08h after reset", value));
+    env.csr.read_ok(ring_register(0, RING_DESC_WRITE), value);
+    jm_report::check(value == 32'h0, $sformatf("ring 0 DESC_WRITE reads %08h after reset", value));
+
+    // The frames of the first cycle resynchronize; every counter starts again
+    env.wait_ports_idle();
+    env.check_every_counter();
+
+    // Up again on a zeroed table
+    env.memory.store.delete();
+    env.memory.garbage = 0;
+    env.set_time(env.block_time);
+    env.csr.write64(CSR_TABLE_BASE_LO, TABLE_BASE);
+    env.csr.write_ok(CSR_TABLE_SIZE, env.table_log2);
+    start_keep_all(1);
+    for (int n = 0; n < 16; n++) void'(env.send(n % 4, flow_frame(n, 64 + 50 * n), -1, 2));
+    env.wait_drained();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Program store rewrite under traffic with a ring full
   // ---------------------------------------------------------------------------
@@ -1025,14 +1170,14 @@ class jm_tests;
   endtask
 
   // One rise of irq_ring[0] since the count given, within a window after a time
-  function void check_rise(int rises_before, time reference, int earliest, int latest, string what);
+  function void check_rise(int rises_before, time since, int earliest, int latest, string what);
     int cycles;
     if (env.irq_rise[0].size() != rises_before + 1) begin
       jm_report::error($sformatf("%s: irq_ring[0] rose %0d times, expected once", what,
                                  env.irq_rise[0].size() - rises_before));
       return;
     end
-    cycles = int'((longint'(env.irq_rise[0][$]) - longint'(reference)) / longint'(CLOCK_PS));
+    cycles = int'((longint'(env.irq_rise[0][$]) - longint'(since)) / longint'(CLOCK_PS));
     jm_report::info($sformatf("%s: irq_ring[0] rose %0d cycles after the reference", what, cycles));
     if (cycles < earliest || cycles > latest)
       jm_report::error($sformatf("%s: irq_ring[0] rose %0d cycles after the reference, expected %0d to %0d", what,
@@ -1332,6 +1477,53 @@ class jm_tests;
     jm_report::info($sformatf("capture_200g: host write-data utilization %0.1f%%", utilization));
   endtask
 
+  // Search-to-search time of one thread after a far seek, under 4 x 100 Gb/s
+  // of kept 1,500-byte frames. Each packet makes four far seeks (absolute
+  // offsets 1024, 300, 1300 and 600) and one search after a hold. Times are
+  // taken at the program store pins over a window after the warm-up.
+  task far_seek_load();
+    jm_program       prog;
+    longint unsigned far_count, far_sum, far_max;
+    longint unsigned near_count, near_sum, near_max;
+    real             far_mean;
+    real             near_mean;
+    env.max_cycles = 300_000;
+    bring_up();
+    env.host.write_latency = 480;
+    load_program_named("farload", prog);
+    env.configure_ring(0, 21, 14);
+    env.configure_block(0, 0, 48'd1_000_000_000, 0, 0, 16);
+    go();
+    foreach (env.macs[p]) env.macs[p].pace = 1;
+    for (int n = 0; n < 250; n++)
+      for (int p = 0; p < 4; p++) void'(env.send(p, flow_frame((n * 4 + p) % 256, 1500 - 46, 1)));
+    repeat (3000) @(env.ctrl.monitor);
+    jm_search_stats::clear();
+    while (env.macs[0].queue.size() > 0 && env.macs[3].queue.size() > 0) @(env.ctrl.monitor);
+    far_count = jm_search_stats::far_count;
+    far_sum = jm_search_stats::far_sum;
+    far_max = jm_search_stats::far_max;
+    near_count = jm_search_stats::near_count;
+    near_sum = jm_search_stats::near_sum;
+    near_max = jm_search_stats::near_max;
+    env.wait_ports_idle();
+    foreach (env.macs[p]) env.macs[p].pace = 0;
+    if (far_count == 0 || near_count == 0) begin
+      jm_report::error($sformatf("far_seek_load: %0d far and %0d near searches measured", far_count, near_count));
+      return;
+    end
+    far_mean = real'(far_sum) / far_count;
+    near_mean = real'(near_sum) / near_count;
+    $display("FIGURE far_seek_loop mean %0.2f max %0d cycles over %0d searches (no bound stated)", far_mean, far_max,
+             far_count);
+    $display("FIGURE far_seek_latency mean %0.2f max %0d cycles beyond the 12-cycle loop", far_mean - 12.0,
+             far_max - 12);
+    target_line("far_seek_load_near_loop", near_max, "cycles", near_max <= 12);
+    jm_report::info($sformatf("far_seek_load: near searches mean %0.2f max %0d cycles over %0d searches", near_mean,
+                              near_max, near_count));
+    env.wait_drained();
+  endtask
+
   // Loop time from the latency difference of two packets alone in the block
   task search_loop();
     jm_program       prog;
@@ -1380,6 +1572,7 @@ class jm_tests;
       "probe": probe();
       "budget_nomatch_stack": budget_nomatch_stack();
       "reset_mid_frame": reset_mid_frame();
+      "reset_alone": reset_alone();
       "ring_full_rewrite": ring_full_rewrite();
       "ring_disable_reconfig": ring_disable_reconfig();
       "fill_reorder": fill_reorder();
@@ -1393,6 +1586,7 @@ class jm_tests;
       "target_64b_skew": target_64b_skew();
       "target_capture": target_capture();
       "capture_200g": capture_200g();
+      "far_seek_load": far_seek_load();
       "search_loop": search_loop();
       "counters": counters();
       "host_bus_error": host_bus_error();

@@ -4,4 +4,5 @@
 dv/model/jm_model_pkg.sv
 dv/top/jm_tb_if.sv
 dv/top/jm_tb_pkg.sv
+dv/top/jm_tb_search_probe.sv
 dv/top/tb_top.sv

@@ -141,6 +141,22 @@ module tb_top;
       .irq_block     (ctrl_if.irq_block)
   );
 
+  // Search times at the program store pins, for the far-seek measurement
+  bind jm_tcam jm_tb_search_probe #(
+      .ENGINES(4)
+  ) u_search_probe (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .search_valid (search_valid),
+      .search_key   (search_key),
+      .search_tag   (search_tag),
+      .search_hold  (search_hold),
+      .result_valid (result_valid),
+      .result_tag   (result_tag),
+      .result_hit   (result_hit),
+      .result_action(result_action)
+  );
+
   // ===========================================================================
   // Test
   // ===========================================================================
