@@ -1276,7 +1276,8 @@ class jm_tests;
 
   // A missed target fails the test, so that it is listed
   function void target_line(string name, real figure, string unit, bit met);
-    $display("TARGET %s %0.2f %s %s", name, figure, unit, met ? "met" : "missed");
+    string verdict = met ? "met" : "missed";
+    $display("TARGET %s %0.2f %s %s", name, figure, unit, verdict);
     if (!met) jm_report::error($sformatf("target %s missed: %0.2f %s", name, figure, unit));
   endfunction
 
@@ -1462,7 +1463,7 @@ class jm_tests;
     real         offered;
     logic [31:0] value;
     int          frames_per_port = 300;
-    capture_load("capture_200g", 2, frames_per_port, 2000, delivered, utilization, offered);
+    capture_load("capture_200g", 2, frames_per_port, 5000, delivered, utilization, offered);
     if (offered < 198.0 || offered > 202.0) jm_report::error($sformatf("capture_200g: offered %0.2f Gb/s", offered));
     env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(4 * RING_FULL), value);
     jm_report::check(value == 0, $sformatf("capture_200g: %0d records dropped as ring full", value));
