@@ -19,7 +19,7 @@ include tools/synth.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test test-results elab clean FORCE
+.PHONY: all lint test test-results elab coverage clean FORCE
 
 # Build status files are kept for the next run to read
 .SECONDARY:
@@ -73,11 +73,18 @@ VERILATOR_TEST  := verilator --binary $(VERILATOR_FLAGS) -j $(VL_BUILD_JOBS)
 VERILATOR_RUN   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # make test builds with line, branch and cover-point coverage, so that
-# make coverage only merges what the runs left. Verilator writes C++ only,
-# and its makefile runs under this make's job slots, one compiler a file.
+# make coverage only merges what the runs left (COVERAGE=0 builds without).
+# The cover points are bound into the top-level build. Verilator writes C++
+# only, in files and functions small enough to compile in parallel, and its
+# makefile runs under this make's job slots, one compiler a file.
+COVERAGE       ?= 1
 COVER_DIR      := $(BUILD)/coverage
+COVER_FLAGS    := --coverage-line --coverage-user dv/cover/coverage.vlt
+COVER_POINTS   := $(if $(filter 1,$(COVERAGE)),dv/cover/cover.f)
+COVER_WAIVERS  := dv/cover/waivers.txt
 VERILATOR_CC   := verilator --cc --exe --prefix Vtb $(VERILATOR_FLAGS) \
-                  --coverage-line --coverage-user dv/cover/coverage.vlt \
+                  --output-split 20000 --output-split-cfuncs 3000 \
+                  $(if $(filter 1,$(COVERAGE)),$(COVER_FLAGS)) \
                   $(CURDIR)/dv/cover/jm_sim_main.cpp
 COVER_RUN       = +verilator+coverage+file+$(1)/coverage.dat
 
@@ -98,13 +105,13 @@ timeout --kill-after=10 $(TEST_TIMEOUT) $(3) > $$log 2>&1; code=$$?; \
 { $(judge); } > $(1)
 endef
 
-# $(call verilator_build,STATUS,FILE_LIST,TOP)
+# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST)
 define verilator_build
 +@mkdir -p $(dir $(1)); \
 log=$(dir $(1))build.log; \
 if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
 elif TIMEFORMAT='build: %R s wall, %U s user, %S s system'; \
-     { time { $(VERILATOR_CC) -f $(2) --top-module $(3) -Mdir $(dir $(1))obj \
+     { time { $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
               && $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk; } > $$log 2>&1; } 2>> $$log; then \
   echo ok > $(1); \
 else echo "FAIL: build failed, see $$log" > $(1); fi
@@ -132,7 +139,7 @@ $(BUILD)/verilator/unit/%/build.status: FORCE
 	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*)
 
 $(BUILD)/verilator/top/build.status: FORCE
-	$(call verilator_build,$@,dv/top/tb.f,tb_top)
+	$(call verilator_build,$@,dv/top/tb.f,tb_top,$(COVER_POINTS))
 
 $(BUILD)/files/unit/%.status: FORCE
 	$(call file_status,$@,dv/unit/$*/tb.f)
@@ -141,13 +148,13 @@ $(BUILD)/files/top.status: FORCE
 	$(call file_status,$@,dv/top/tb.f)
 
 $(BUILD)/results/verilator/unit/%.result: $(BUILD)/verilator/unit/%/build.status
-	@$(call checked,$<,$@); \
-	rm -f $(UNIT_VL)/coverage.dat; \
+	@rm -f $(UNIT_VL)/coverage.dat; \
+	$(call checked,$<,$@); \
 	$(call run_test,$@,$(UNIT_VL),$(UNIT_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(UNIT_VL)) +OUTDIR=$(UNIT_VL))
 
 $(BUILD)/results/verilator/top/%.result: $(BUILD)/verilator/top/build.status
-	@$(call checked,$<,$@); \
-	rm -f $(TOP_VL)/$*/coverage.dat; \
+	@rm -f $(TOP_VL)/$*/coverage.dat; \
+	$(call checked,$<,$@); \
 	$(call run_test,$@,$(TOP_VL)/$*,$(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +OUTDIR=$(TOP_VL)/$*)
 
 $(BUILD)/results/sim/unit/%.result: $(BUILD)/files/unit/%.status
@@ -164,7 +171,11 @@ $(BUILD)/results/%/list/unit.result:
 $(BUILD)/results/%/list/top.result:
 	@mkdir -p $(dir $@); echo "FAIL: $(TOP_LIST) missing" > $@
 
-test-results: $(RESULTS)
+# Builds are named first so that the top-level one, the longest, starts first
+VL_BUILDS := $(BUILD)/verilator/top/build.status \
+             $(patsubst unit/%,$(BUILD)/verilator/unit/%/build.status,$(filter unit/%,$(TESTS)))
+
+test-results: $(VL_BUILDS) $(RESULTS)
 
 # Known issues are run and reported, and fail no build
 test:
@@ -191,6 +202,38 @@ test:
 	echo "$$known of the failures are known issues"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq $$known ]
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+# Merges the data that the Verilator runs of make test left, and runs them
+# first when there are no results. A test without data fails the target.
+coverage:
+	@start=$$(date +%s); \
+	if [ ! -d $(BUILD)/results/verilator ]; then \
+	  $(MAKE) --no-print-directory -j$(JOBS) --output-sync=target \
+	    $(filter $(BUILD)/results/verilator/%,$(RESULTS)); \
+	fi; \
+	rm -rf $(COVER_DIR); mkdir -p $(COVER_DIR); \
+	status=0; data=""; \
+	for test in $(TESTS); do \
+	  file=$(BUILD)/verilator/$$test/coverage.dat; \
+	  if [ -f $$file ]; then data="$$data $$file"; else \
+	    echo "coverage: no data from $$test ($$(cat $(BUILD)/results/verilator/$$test.result 2>/dev/null || echo not run))"; \
+	    status=1; \
+	  fi; \
+	done; \
+	if [ -z "$$data" ]; then echo "coverage: no data"; exit 1; fi; \
+	verilator_coverage --write $(COVER_DIR)/coverage.dat $$data \
+	  && verilator_coverage --write-info $(COVER_DIR)/coverage.info $(COVER_DIR)/coverage.dat \
+	  && verilator_coverage --annotate $(COVER_DIR)/annotated $(COVER_DIR)/coverage.dat > /dev/null \
+	  || status=1; \
+	python3 dv/cover/jm_cover_report.py --info $(COVER_DIR)/coverage.info \
+	  --dat $(COVER_DIR)/coverage.dat --waivers $(COVER_WAIVERS) \
+	  | tee $(COVER_DIR)/report.txt || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
 
 # =============================================================================
 # Synthesis lint

@@ -1,0 +1,4 @@
+dv/cover/jm_cover_top.sv
+dv/cover/jm_cover_engine.sv
+dv/cover/jm_cover_flowctx.sv
+dv/cover/jm_cover_binds.sv

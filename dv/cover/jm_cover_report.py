@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+# =============================================================================
+# jm_cover_report.py : coverage table by unit and cover point list
+# =============================================================================
+
+import argparse
+import fnmatch
+import re
+import sys
+from collections import defaultdict
+
+TARGET = 90.0
+
+
+def read_waivers(path):
+    files, lines, points, errors = [], [], [], []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith('#'):
+                continue
+            match = re.match(r'(file|lines|point)\s+(\S+)(?:\s+(\d+)-(\d+))?\s*:\s*(\S.*)$', text)
+            if not match:
+                errors.append(f'{path}:{number}: unparsed waiver: {text}')
+                continue
+            kind, name, first, last, _ = match.groups()
+            if kind == 'file':
+                files.append(name)
+            elif kind == 'lines' and first:
+                lines.append((name, int(first), int(last)))
+            elif kind == 'point':
+                points.append(name)
+            else:
+                errors.append(f'{path}:{number}: a lines waiver needs a range: {text}')
+    return files, lines, points, errors
+
+
+def waived(path, line, files, lines):
+    if any(fnmatch.fnmatch(path, pattern) for pattern in files):
+        return True
+    return any(path == name and first <= line <= last for name, first, last in lines)
+
+
+def unit_of(path):
+    parts = path.split('/')
+    return parts[1] if len(parts) > 2 else 'top'
+
+
+def read_info(path, files, lines):
+    # Per unit: lines found and hit, branches found and hit
+    counts = defaultdict(lambda: [0, 0, 0, 0])
+    source = None
+    with open(path) as handle:
+        for text in handle:
+            text = text.rstrip('\n')
+            if text.startswith('SF:'):
+                source = text[3:]
+                continue
+            if source is None or not source.startswith('rtl/'):
+                continue
+            if text.startswith('DA:'):
+                line, hits = text[3:].split(',')[:2]
+                if not waived(source, int(line), files, lines):
+                    counts[unit_of(source)][0] += 1
+                    counts[unit_of(source)][1] += int(hits) > 0
+            elif text.startswith('BRDA:'):
+                fields = text[5:].split(',')
+                if not waived(source, int(fields[0]), files, lines):
+                    counts[unit_of(source)][2] += 1
+                    counts[unit_of(source)][3] += fields[3] not in ('-', '0')
+    return counts
+
+
+def read_points(path):
+    # Cover points by group, coverpoint and bin, summed over instances
+    points = defaultdict(int)
+    with open(path) as handle:
+        for text in handle:
+            match = re.match(r"C '(.*)' (\d+)$", text.strip())
+            if not match:
+                continue
+            fields = {}
+            for field in match.group(1).split('\x01')[1:]:
+                for key in ('page', 'bin', 'f', 'l', 't', 'h', 'o'):
+                    if field.startswith(key):
+                        fields.setdefault(key, field[len(key):])
+                        break
+            kind = fields.get('t')
+            if kind == 'covergroup':
+                group = fields['page'].split('/', 1)[1]
+                name = group + '.' + '.'.join(fields['h'].split('.')[1:])
+            elif kind == 'user':
+                name = fields['f'] + ':' + fields['l'] + ' ' + fields.get('o', '')
+            else:
+                continue
+            points[name] += int(match.group(2))
+    return points
+
+
+def percent(hit, found):
+    return 100.0 * hit / found if found else 100.0
+
+
+def cell(found, hit):
+    return f'{hit:>6}/{found:<6} {percent(hit, found):6.1f}%'
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--info', required=True)
+    parser.add_argument('--dat', required=True)
+    parser.add_argument('--waivers', required=True)
+    args = parser.parse_args()
+
+    files, lines, point_waivers, errors = read_waivers(args.waivers)
+    counts = read_info(args.info, files, lines)
+    points = read_points(args.dat)
+    status = 0
+    for error in errors:
+        print(error)
+        status = 1
+
+    # Lines and branches
+    print('1. Line and branch coverage of the RTL')
+    print()
+    print(f'{"Unit":<10} {"Lines":<21} {"Branches":<21}')
+    total = [0, 0, 0, 0]
+    for unit in sorted(counts):
+        total = [a + b for a, b in zip(total, counts[unit])]
+        print(f'{unit:<10} {cell(*counts[unit][0:2])} {cell(*counts[unit][2:4])}')
+    print(f'{"total":<10} {cell(*total[0:2])} {cell(*total[2:4])}')
+    line_total = percent(total[1], total[0])
+    branch_total = percent(total[3], total[2])
+    if not counts:
+        print('no RTL coverage data')
+        status = 1
+    if line_total < TARGET or branch_total < TARGET:
+        status = 1
+        print()
+        print(f'Below the target of {TARGET:.0f}%. Shortfall by unit, lines and branches '
+              'still to be hit for the unit to reach the target:')
+        for unit in sorted(counts):
+            line_found, line_hit, branch_found, branch_hit = counts[unit]
+            line_short = max(0, -(-int(TARGET * line_found) // 100) - line_hit)
+            branch_short = max(0, -(-int(TARGET * branch_found) // 100) - branch_hit)
+            if line_short or branch_short:
+                print(f'  {unit:<10} {line_short:>5} lines {branch_short:>5} branches')
+
+    # Cover points
+    print()
+    print('2. Cover points')
+    print()
+    missed = 0
+    for name in sorted(points):
+        note = ''
+        if any(fnmatch.fnmatch(name, pattern) for pattern in point_waivers):
+            note = '  (waived)'
+        elif points[name] == 0:
+            note = '  NEVER HIT'
+            missed += 1
+        print(f'{name:<60} {points[name]:>10}{note}')
+    for pattern in point_waivers:
+        if not any(fnmatch.fnmatch(name, pattern) for name in points):
+            print(f'waiver matches no cover point: {pattern}')
+            status = 1
+    if not points:
+        print('no cover point data')
+        status = 1
+    print()
+    print(f'{len(points)} cover points, {missed} never hit')
+    if missed:
+        status = 1
+    print(f'coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%, '
+          f'target {TARGET:.0f}%: {"met" if status == 0 else "not met"}')
+    return status
+
+
+if __name__ == '__main__':
+    sys.exit(main())
