@@ -177,7 +177,7 @@ module jm_top
   logic                    flow_end_valid;
   logic                    flow_end_ready;
   flow_end_record_t        flow_end;
-  logic                    flow_bus_error;
+  stat_count_t             flow_bus_error;
   logic                    table_clear;
   logic                    cache_flush;
   logic                    clear_busy;
@@ -247,17 +247,18 @@ module jm_top
   logic         [NR-1:0]     ring_irq_clear;
   ring_stats_t  [NR-1:0]     ring_stats;
   logic                      host_bus_error;
+  stat_count_t               stat_ring_unknown;
   misc_stats_t               misc_stats;
 
   logic         [NR-1:0]     ring_irq_pending;
 
   assign irq_ring   = ring_irq_pending;
   assign misc_stats = '{
-          flow_bus_error: stat_count_t'(flow_bus_error),
+          flow_bus_error: flow_bus_error,
           host_bus_error: stat_count_t'(host_bus_error),
           fill_error_verdict: stat_fill_error,
           no_flow: stat_no_flow,
-          ring_unknown: '0
+          ring_unknown: stat_ring_unknown
       };
 
   // ===========================================================================
@@ -312,7 +313,7 @@ module jm_top
       .slice_stats    (slice_stats),
       .ring_stats     (ring_stats),
       .misc_stats     (misc_stats),
-      .flow_bus_error (flow_bus_error),
+      .flow_bus_error (flow_bus_error != '0),
       .host_bus_error (host_bus_error),
       .irq_block      (irq_block)
   );
@@ -647,6 +648,7 @@ module jm_top
       .m_host_bvalid  (m_host_bvalid),
       .m_host_bready  (m_host_bready),
       .stats          (ring_stats),
+      .ring_unknown   (stat_ring_unknown),
       .bus_error      (host_bus_error)
   );
 
