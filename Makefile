@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test and elaboration of the block
+# Makefile : lint, test, coverage and elaboration of the block
 # =============================================================================
 
 SHELL         := /bin/bash
