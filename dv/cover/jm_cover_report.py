@@ -46,8 +46,8 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 else 'top'
 
 
-def read_info(path, files, lines):
-    # Per unit: lines found and hit, branches found and hit
+def read_lines(path, files, lines):
+    # Lines found and hit per unit, as the info file gives them
     counts = defaultdict(lambda: [0, 0, 0, 0])
     source = None
     with open(path) as handle:
@@ -55,45 +55,55 @@ def read_info(path, files, lines):
             text = text.rstrip('\n')
             if text.startswith('SF:'):
                 source = text[3:]
-                continue
-            if source is None or not source.startswith('rtl/'):
-                continue
-            if text.startswith('DA:'):
+            elif text.startswith('DA:') and source and source.startswith('rtl/'):
                 line, hits = text[3:].split(',')[:2]
                 if not waived(source, int(line), files, lines):
                     counts[unit_of(source)][0] += 1
                     counts[unit_of(source)][1] += int(hits) > 0
-            elif text.startswith('BRDA:'):
-                fields = text[5:].split(',')
-                if not waived(source, int(fields[0]), files, lines):
-                    counts[unit_of(source)][2] += 1
-                    counts[unit_of(source)][3] += fields[3] not in ('-', '0')
     return counts
+
+
+def read_data(path):
+    # Every point of the data file as its fields and count
+    with open(path) as handle:
+        for text in handle:
+            match = re.match(r"C '(.*)' (\d+)$", text.strip())
+            if match:
+                # Fields are key and value apart by 0x02, each led by 0x01
+                fields = dict(field.split('\x02', 1) for field in match.group(1).split('\x01')[1:]
+                              if '\x02' in field)
+                yield fields, int(match.group(2))
+
+
+def add_branches(counts, path, files, lines):
+    # A branch is one arm of an if or a conditional operator at one place in
+    # the source, hit when any instance takes it
+    arms = defaultdict(int)
+    for fields, count in read_data(path):
+        source = fields.get('f', '')
+        if fields.get('t') != 'branch' or not source.startswith('rtl/'):
+            continue
+        if waived(source, int(fields['l']), files, lines):
+            continue
+        arms[(source, fields['l'], fields.get('n'), fields.get('o'))] += count
+    for (source, _, _, _), count in arms.items():
+        counts[unit_of(source)][2] += 1
+        counts[unit_of(source)][3] += count > 0
 
 
 def read_points(path):
     # Cover points by group, coverpoint and bin, summed over instances
     points = defaultdict(int)
-    with open(path) as handle:
-        for text in handle:
-            match = re.match(r"C '(.*)' (\d+)$", text.strip())
-            if not match:
-                continue
-            fields = {}
-            for field in match.group(1).split('\x01')[1:]:
-                for key in ('page', 'bin', 'f', 'l', 't', 'h', 'o'):
-                    if field.startswith(key):
-                        fields.setdefault(key, field[len(key):])
-                        break
-            kind = fields.get('t')
-            if kind == 'covergroup':
-                group = fields['page'].split('/', 1)[1]
-                name = group + '.' + '.'.join(fields['h'].split('.')[1:])
-            elif kind == 'user':
-                name = fields['f'] + ':' + fields['l'] + ' ' + fields.get('o', '')
-            else:
-                continue
-            points[name] += int(match.group(2))
+    for fields, count in read_data(path):
+        kind = fields.get('t')
+        if kind == 'covergroup':
+            group = fields['page'].split('/', 1)[1]
+            name = group + '.' + '.'.join(fields['h'].split('.')[1:])
+        elif kind == 'user':
+            name = fields['f'] + ':' + fields['l'] + ' ' + fields.get('o', '')
+        else:
+            continue
+        points[name] += count
     return points
 
 
@@ -113,7 +123,8 @@ def main():
     args = parser.parse_args()
 
     files, lines, point_waivers, errors = read_waivers(args.waivers)
-    counts = read_info(args.info, files, lines)
+    counts = read_lines(args.info, files, lines)
+    add_branches(counts, args.dat, files, lines)
     points = read_points(args.dat)
     status = 0
     for error in errors:
