@@ -18,20 +18,20 @@ module jm_cover_engine
     input stack_state_t [ T-1:0] stack_state
 );
 
-  logic [T-1:0] done_q;
-  logic [T-1:0] flow_active_q;
+  logic [T-1:0][STACK_COUNT_W-1:0] depth_q;
+  logic [T-1:0]                    flow_active_q;
 
-  // Depth at the end of every packet, and the flow layer left with its
-  // frame saved or entered again with saved frames above it
+  // Every depth that a thread's call stack reaches, and the flow layer left
+  // with its frame saved or entered again with saved frames above it
   covergroup cg_engine_stack with function sample (int unsigned kind);
     cp_kind : coverpoint kind {
-      bins depth_0      = {0};
-      bins depth_1      = {1};
-      bins depth_2      = {2};
-      bins depth_3      = {3};
-      bins depth_4      = {4};
-      bins flow_save    = {8};
-      bins flow_resume  = {9};
+      bins depth_0     = {0};
+      bins depth_1     = {1};
+      bins depth_2     = {2};
+      bins depth_3     = {3};
+      bins depth_4     = {4};
+      bins flow_save   = {8};
+      bins flow_resume = {9};
     }
   endgroup
 
@@ -39,10 +39,10 @@ module jm_cover_engine
 
   always_ff @(posedge clk) begin
     for (int unsigned thread = 0; thread < T; thread++) begin
-      done_q[thread]        <= rst_n && done[thread];
+      depth_q[thread]       <= stack_state[thread].depth;
       flow_active_q[thread] <= rst_n && stack_state[thread].flow_active;
       if (rst_n && !(start_valid && (start_thread == TW'(thread)))) begin
-        if (done[thread] && !done_q[thread]) begin
+        if (stack_state[thread].depth != depth_q[thread]) begin
           stack_cov.sample(int'(stack_state[thread].depth));
         end
         if (flow_active_q[thread] && !stack_state[thread].flow_active && !done[thread]) begin

@@ -271,7 +271,9 @@ module jm_cover_top
   // Program rewrite and reset under traffic
   // ===========================================================================
 
-  logic [NP-1:0] in_frame_q;
+  // Cleared from time zero, so that random register contents at the start
+  // count no frame as cut by the first reset
+  logic [NP-1:0] in_frame_q = '0;
 
   covergroup cg_top_rewrite with function sample (int unsigned kind);
     cp_kind : coverpoint kind {
