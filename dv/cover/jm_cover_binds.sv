@@ -78,8 +78,8 @@ bind jm_flowctx_decide jm_cover_flowctx_decide u_cover_decide (
     .fill_alloc      (fill_alloc),
     .lookup_fail     (lookup_fail),
     .decide_valid    (c_valid_q),
-    .decide_kind     (c_q.op.kind),
-    .rule_two_held   ((c_q.op.kind == jm_flowctx_pkg::OP_FLUSH) ? line_fill_busy[op_line] : (|line_fill_busy))
+    .decide_kind     (c_op.kind),
+    .rule_two_held   ((c_op.kind == jm_flowctx_pkg::OP_FLUSH) ? line_fill_busy[op_line] : (|line_fill_busy))
 );
 
 bind jm_flowctx_fill jm_cover_flowctx_fill #(
