@@ -548,8 +548,20 @@ module jm_capdma_host
 
   logic  retire;
   slot_t retire_entry;
+  logic  running_q;
+  logic  response_taken;
 
-  assign m_host_bready = 1'b1;
+  // Responses are taken from the first cycle after reset, never during it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign m_host_bready = running_q;
+  assign response_taken = m_host_bvalid && running_q;
   assign retire        = (slots_used_q != '0) && done_q[retire_slot_q];
   assign retire_entry  = slot_q[retire_slot_q];
 
@@ -568,11 +580,11 @@ module jm_capdma_host
         retire_slot_q         <= (32'(retire_slot_q) == MB - 1) ? '0 : retire_slot_q + 1'b1;
         done_q[retire_slot_q] <= 1'b0;
       end
-      if (m_host_bvalid) begin
+      if (response_taken) begin
         done_q[SLOT_W'(m_host_bid)] <= 1'b1;
       end
       slots_used_q <= slots_used_q + SLOT_COUNT_W'(issue) - SLOT_COUNT_W'(retire);
-      bus_error    <= m_host_bvalid && ((m_host_bresp == 2'b10) || (m_host_bresp == 2'b11));
+      bus_error    <= response_taken && ((m_host_bresp == 2'b10) || (m_host_bresp == 2'b11));
     end
   end
 

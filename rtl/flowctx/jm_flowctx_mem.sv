@@ -177,6 +177,7 @@ module jm_flowctx_mem
   // any order between them but not interleaved with them.
   logic                                     gather_full_q;
   logic [GATHER_BEAT_W-1:0]                 gather_beat_q;
+  logic                                     running_q;
   logic [   FILL_BEATS-1:0][AXI_DATA_W-1:0] gather_data_q;
   logic                                     gather_error_q;
   logic [     MEM_ID_W-1:0]                 gather_id_q;
@@ -186,7 +187,7 @@ module jm_flowctx_mem
 
   assign gather_slice = id_slice(gather_id_q, FID_W);
   assign gather_taken = gather_full_q && fill_ready_slot[gather_slice];
-  assign m_mem_rready = !gather_full_q || gather_taken;
+  assign m_mem_rready = running_q && (!gather_full_q || gather_taken);
   assign beat_taken   = m_mem_rvalid && m_mem_rready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -375,17 +376,28 @@ module jm_flowctx_mem
 
   logic [SLICE_IW-1:0] response_slice;
   logic                response_clear;
+  logic                response_taken;
 
-  assign m_mem_bready   = 1'b1;
+  // Responses are taken from the first cycle after reset, never during it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign m_mem_bready   = running_q;
+  assign response_taken = m_mem_bvalid && running_q;
   assign response_clear = m_mem_bid[MEM_ID_W-1];
   assign response_slice = id_slice(m_mem_bid, WID_W);
-  assign clear_response = m_mem_bvalid && response_clear;
+  assign clear_response = response_taken && response_clear;
   assign write_done_id  = WID_W'(m_mem_bid);
 
   always_comb begin
     write_done_valid = '0;
     writeback_error  = '0;
-    if (m_mem_bvalid && !response_clear) begin
+    if (response_taken && !response_clear) begin
       write_done_valid[response_slice] = 1'b1;
       writeback_error[response_slice]  = m_mem_bresp[1];
     end
@@ -399,7 +411,7 @@ module jm_flowctx_mem
     if (!rst_n) begin
       bus_error <= '0;
     end else begin
-      bus_error <= stat_count_t'(m_mem_bvalid && m_mem_bresp[1])
+      bus_error <= stat_count_t'(response_taken && m_mem_bresp[1])
           + stat_count_t'(beat_taken && m_mem_rlast && burst_error);
     end
   end
