@@ -285,7 +285,6 @@ module jm_flowctx_decide
   // Stage C: decision
   // ===========================================================================
 
-
   always_comb begin
     nxt                = cur;
     nxt_visit          = cur_visit;
