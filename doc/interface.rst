@@ -1995,6 +1995,10 @@ The status bits have the meanings in the table below.
    * - FLUSH_BUSY
      - A cache flush is in progress.
 
+READY is 0 in the first two cycles in which ``CTRL.ENABLE`` is 0, because a
+frame or a scanner visit can still start in them. Otherwise it rises one cycle
+after the last of its conditions is met.
+
 A write is refused with SLVERR, and has no effect at all, in the cases of the
 table below.
 
@@ -2162,6 +2166,8 @@ full.
 ------------
 
 Counters are 32-bit, read-only, wrap at 2^32, and are cleared by reset only.
+Every event is counted, also when several events of one counter fall in the
+same cycle.
 The groups are listed in the table below. Within a group the counters follow
 at consecutive words, in the order given.
 

@@ -134,6 +134,7 @@ module jm_top
   logic             [NP-1:0] frame_end_valid;
   frame_end_t       [NP-1:0] frame_end;
   port_stats_t      [NP-1:0] port_stats;
+  logic                      ingress_idle;
 
   // Free lists
   logic    [FREE_LANES-1:0] cell_free_valid;
@@ -178,6 +179,7 @@ module jm_top
   logic                    flow_end_ready;
   flow_end_record_t        flow_end;
   stat_count_t             flow_bus_error;
+  logic                    flow_idle;
   logic                    table_clear;
   logic                    cache_flush;
   logic                    clear_busy;
@@ -303,6 +305,8 @@ module jm_top
       .clear_done     (clear_done),
       .flush_busy     (flush_busy),
       .flush_done     (flush_done),
+      .ingress_idle   (ingress_idle),
+      .flow_idle      (flow_idle),
       .ring_cfg       (ring_cfg),
       .ring_status    (ring_status),
       .ring_irq       (ring_irq_pending),
@@ -349,7 +353,8 @@ module jm_top
       .id_free_valid  (id_free_valid),
       .id_free_ready  (id_free_ready),
       .id_free        (id_free),
-      .stats          (port_stats)
+      .stats          (port_stats),
+      .idle           (ingress_idle)
   );
 
   jm_pktbuf #(
@@ -472,7 +477,8 @@ module jm_top
       .m_mem_rvalid       (m_mem_rvalid),
       .m_mem_rready       (m_mem_rready),
       .stats              (slice_stats),
-      .bus_error          (flow_bus_error)
+      .bus_error          (flow_bus_error),
+      .idle               (flow_idle)
   );
 
   // ===========================================================================

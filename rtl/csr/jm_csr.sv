@@ -53,6 +53,10 @@ module jm_csr
     input  logic flush_busy,
     input  logic flush_done,
 
+    // Quiet units: no packet ID out, no scanner visit or memory request
+    input logic ingress_idle,
+    input logic flow_idle,
+
     // Capture rings
     output ring_cfg_t    [CFG.num_rings-1:0] ring_cfg,
     input  ring_status_t [CFG.num_rings-1:0] ring_status,
@@ -310,6 +314,8 @@ module jm_csr
   write_bits_t write_bits;
   logic read_only_write;
   logic block_ready;
+  logic [1:0] enable_history_q;
+  logic units_quiet_q;
   logic aligned_write;
   logic table_locked;
   word_t ctrl_merged;
@@ -332,9 +338,22 @@ module jm_csr
   assign entry_command = (write_ones[ENTRY_WRITE_BIT] || write_ones[ENTRY_INVALIDATE_BIT]);
 
   // Write decode
-  // READY also stands for the block being quiet, which the units report
-  // through clear_busy and flush_busy only.
-  assign block_ready = !ctrl_q[0] && !clear_busy && !flush_busy;
+  // The units report their quiet state a cycle late, and a frame or a
+  // scanner visit can start up to two cycles after ENABLE falls. READY
+  // therefore waits until ENABLE has been 0 for three cycles, so that no work
+  // can start that the quiet state does not show yet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_history_q <= '0;
+      units_quiet_q    <= 1'b1;
+    end else begin
+      enable_history_q <= {enable_history_q[0], ctrl_q[0]};
+      units_quiet_q    <= ingress_idle && flow_idle;
+    end
+  end
+
+  assign block_ready = !ctrl_q[0] && (enable_history_q == '0) && units_quiet_q && !clear_busy
+      && !flush_busy;
   assign ctrl_merged = merge(ctrl_q, CTRL_BITS, write_bits);
   assign read_only_write = (aw_addr == ADDR_ID) || (aw_addr == ADDR_STATUS) || counter_write_hit;
   assign table_locked = !block_ready || clear_busy || flush_busy;

@@ -91,7 +91,10 @@ module jm_flowctx
 
     // Statistics
     output slice_stats_t [CFG.num_slices-1:0] stats,
-    output stat_count_t                       bus_error
+    output stat_count_t                       bus_error,
+
+    // No scanner visit and no memory request outstanding
+    output logic idle
 );
 
   // ===========================================================================
@@ -369,6 +372,30 @@ module jm_flowctx
       .out_ready(flow_end_ready),
       .out_data (flow_end)
   );
+
+  // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  // Memory requests taken from the slices and not yet answered by a fill or
+  // a write response
+  localparam int unsigned PENDING_W = $clog2(CFG.fill_entries + WRITES + 1);
+
+  logic [PENDING_W-1:0] pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + PENDING_W'($countones(read_valid & read_ready))
+          + PENDING_W'($countones(write_valid & write_ready))
+          - PENDING_W'($countones(fill_valid & fill_ready))
+          - PENDING_W'($countones(write_done_valid));
+    end
+  end
+
+  assign idle = (pending_q == '0) && (read_valid == '0) && (write_valid == '0)
+      && !scan_request_q && !scan_visit_q && !clear_busy;
 
   // ===========================================================================
   // Assertions

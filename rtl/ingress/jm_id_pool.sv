@@ -26,7 +26,10 @@ module jm_id_pool
     // IDs of frames dropped in ingress, one lane per port
     input  logic [CFG.num_ports-1:0]                 drop_valid,
     output logic [CFG.num_ports-1:0]                 drop_ready,
-    input  logic [CFG.num_ports-1:0][LOCAL_ID_W-1:0] drop_local
+    input  logic [CFG.num_ports-1:0][LOCAL_ID_W-1:0] drop_local,
+
+    // Every ID of the port is back in its pool
+    output logic [CFG.num_ports-1:0] all_returned
 );
 
   // ===========================================================================
@@ -89,6 +92,7 @@ module jm_id_pool
     local_t                 recycled_local;
     logic   [  FRESH_W-1:0] fresh_q;
     logic                   fresh_left;
+    logic   [  FRESH_W-1:0] free_level;
 
     jm_fifo #(
         .T    (local_t),
@@ -141,7 +145,7 @@ module jm_id_pool
         .out_valid(recycled_valid),
         .out_ready(alloc_take[port] && !fresh_left),
         .out_data (recycled_local),
-        .level    ()
+        .level    (free_level)
     );
 
     // Never-used IDs first
@@ -155,7 +159,8 @@ module jm_id_pool
       end
     end
 
-    assign alloc_valid[port] = fresh_left || recycled_valid;
+    assign alloc_valid[port]  = fresh_left || recycled_valid;
+    assign all_returned[port] = (free_level == fresh_q);
     always_comb begin
       alloc_local[port]            = '0;
       alloc_local[port][ID_AW-1:0] = fresh_left ? fresh_q[ID_AW-1:0] : recycled_local;

@@ -49,7 +49,10 @@ module jm_ingress
     input  pkt_id_t [FREE_LANES-1:0] id_free,
 
     // Statistics
-    output port_stats_t [CFG.num_ports-1:0] stats
+    output port_stats_t [CFG.num_ports-1:0] stats,
+
+    // No packet ID is out, so no frame is received and no packet is held
+    output logic idle
 );
 
   // ===========================================================================
@@ -89,6 +92,7 @@ module jm_ingress
   logic  [        NP-1:0]                 return_id_valid;
   logic  [        NP-1:0]                 return_id_ready;
   logic  [        NP-1:0][LOCAL_ID_W-1:0] return_id;
+  logic  [        NP-1:0]                 all_returned;
 
   assign pool_free_valid = {return_cell_valid, cell_free_valid};
   assign pool_free_cell = {return_cell, cell_free};
@@ -112,18 +116,21 @@ module jm_ingress
   jm_id_pool #(
       .CFG(CFG)
   ) u_id_pool (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_valid(id_valid),
-      .alloc_local(id_local),
-      .alloc_take (id_take),
-      .free_valid (id_free_valid),
-      .free_ready (id_free_ready),
-      .free_id    (id_free),
-      .drop_valid (return_id_valid),
-      .drop_ready (return_id_ready),
-      .drop_local (return_id)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (id_valid),
+      .alloc_local (id_local),
+      .alloc_take  (id_take),
+      .free_valid  (id_free_valid),
+      .free_ready  (id_free_ready),
+      .free_id     (id_free),
+      .drop_valid  (return_id_valid),
+      .drop_ready  (return_id_ready),
+      .drop_local  (return_id),
+      .all_returned(all_returned)
   );
+
+  assign idle = &all_returned;
 
   // ===========================================================================
   // Ports

@@ -84,6 +84,8 @@ module tb_csr;
   logic                                   clear_done;
   logic                                   flush_busy;
   logic                                   flush_done;
+  logic                                   ingress_idle;
+  logic                                   flow_idle;
   ring_cfg_t     [                NR-1:0] ring_cfg;
   ring_status_t  [                NR-1:0] ring_status;
   logic          [                NR-1:0] ring_irq;
@@ -136,6 +138,8 @@ module tb_csr;
       .clear_done     (clear_done),
       .flush_busy     (flush_busy),
       .flush_done     (flush_done),
+      .ingress_idle   (ingress_idle),
+      .flow_idle      (flow_idle),
       .ring_cfg       (ring_cfg),
       .ring_status    (ring_status),
       .ring_irq       (ring_irq),
@@ -582,6 +586,54 @@ module tb_csr;
     write_expect(16'h0014, '0, OKAY, "IRQ_ENABLE off");
   endtask
 
+  // READY needs ENABLE at 0 and both units quiet. While it is 0 a table
+  // clear and a table change are refused.
+  task automatic test_ready();
+    int unsigned clears;
+    word_t       table_size;
+    logic  [1:0] response;
+    clears = table_clears;
+    axi_read(16'h0048, table_size, response);
+    for (int unsigned step = 0; step < 4; step++) begin
+      @(negedge clk);
+      ingress_idle = !step[0];
+      flow_idle    = !step[1];
+      repeat (4) @(posedge clk);
+      if (step == 0) begin
+        read_masked(16'h0008, 32'h0000_0001, 32'h1, "STATUS ready with the units quiet");
+        continue;
+      end
+      read_masked(16'h0008, 32'h0000_0000, 32'h1, $sformatf("STATUS busy units %0d", step));
+      write_expect(16'h000C, 32'h1, SLVERR, $sformatf("TABLE_CLEAR busy units %0d", step));
+      write_expect(16'h0048, 32'd20, SLVERR, $sformatf("TABLE_SIZE busy units %0d", step));
+      write_expect(16'h0040, 32'h2000_0000, SLVERR, $sformatf("TABLE_BASE_LO busy units %0d", step));
+      read_expect(16'h0048, table_size, OKAY, "TABLE_SIZE kept while busy");
+    end
+    @(negedge clk);
+    ingress_idle = 1'b1;
+    flow_idle    = 1'b1;
+    repeat (2) @(posedge clk);
+    read_masked(16'h0008, 32'h0000_0001, 32'h1, "STATUS ready again");
+    write_expect(16'h0048, 32'd20, OKAY, "TABLE_SIZE when ready");
+    write_expect(16'h0048, table_size, OKAY, "TABLE_SIZE restore");
+    write_expect(16'h000C, 32'h1, OKAY, "TABLE_CLEAR when ready");
+    @(posedge clk);
+    if (table_clears != clears + 1) fail("table clear pulses with READY changes");
+
+    // Quiet units with ENABLE at 1 are still not ready
+    write_expect(16'h0004, 32'h1, OKAY, "enable");
+    read_masked(16'h0008, 32'h0000_0000, 32'h1, "STATUS enabled with the units quiet");
+    @(negedge clk);
+    ingress_idle = 1'b0;
+    write_expect(16'h0004, 32'h0, OKAY, "disable");
+    repeat (4) @(posedge clk);
+    read_masked(16'h0008, 32'h0000_0000, 32'h1, "STATUS disabled with a packet held");
+    @(negedge clk);
+    ingress_idle = 1'b1;
+    repeat (2) @(posedge clk);
+    read_masked(16'h0008, 32'h0000_0001, 32'h1, "STATUS disabled and drained");
+  endtask
+
   task automatic test_entry_update();
     word_t               value    [4];
     word_t               mask     [4];
@@ -874,6 +926,8 @@ module tb_csr;
     clear_done     = 1'b0;
     flush_busy     = 1'b0;
     flush_done     = 1'b0;
+    ingress_idle   = 1'b1;
+    flow_idle      = 1'b1;
     flow_bus_error = 1'b0;
     host_bus_error = 1'b0;
     ring_irq       = '0;
@@ -930,6 +984,7 @@ module tb_csr;
     test_read_write();
     test_read_only_and_undefined();
     test_commands();
+    test_ready();
     test_entry_update();
     test_rings();
     test_counters();
