@@ -86,11 +86,6 @@ module jm_csr
   typedef logic [DATA_W-1:0] word_t;
 
   typedef struct packed {
-    word_t             data;
-    logic [STRB_W-1:0] strb;
-  } write_beat_t;
-
-  typedef struct packed {
     word_t mask;
     word_t ones;
   } write_bits_t;
@@ -147,8 +142,6 @@ module jm_csr
   localparam int unsigned ENTRY_STAGING_BYTES = 48;
   localparam int unsigned CLASS_INDEX_W = $clog2(2 * NC);
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Status, command and interrupt bits
   localparam int unsigned STATUS_READY = 0;
@@ -198,61 +191,45 @@ module jm_csr
   // AXI4-Lite channels
   // ===========================================================================
 
-  addr_t             aw_addr;
-  logic              aw_valid;
-  write_beat_t       w_beat;
-  logic              w_valid;
-  addr_t             ar_addr;
-  logic              ar_valid;
-  logic              write_fire;
-  logic              read_fire;
-  logic              b_valid_q;
-  logic        [1:0] b_resp_q;
-  logic              r_valid_q;
-  logic        [1:0] r_resp_q;
-  word_t             r_data_q;
+  addr_t              aw_addr;
+  word_t              w_data;
+  logic  [STRB_W-1:0] w_strb;
+  addr_t              ar_addr;
+  logic               write_fire;
+  logic               read_fire;
+  logic               write_error;
+  word_t              read_data;
+  logic               read_error;
 
-  // A write executes when both halves are in and the response slot is free
-  assign write_fire = aw_valid && w_valid && (!b_valid_q || s_csr_bready);
-  assign read_fire  = ar_valid && (!r_valid_q || s_csr_rready);
-
-  jm_reg_slice #(
-      .T(addr_t)
-  ) u_aw_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_csr_awvalid),
-      .in_ready (s_csr_awready),
-      .in_data  (s_csr_awaddr),
-      .out_valid(aw_valid),
-      .out_ready(write_fire),
-      .out_data (aw_addr)
-  );
-
-  jm_reg_slice #(
-      .T(write_beat_t)
-  ) u_w_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_csr_wvalid),
-      .in_ready (s_csr_wready),
-      .in_data  ('{data: s_csr_wdata, strb: s_csr_wstrb}),
-      .out_valid(w_valid),
-      .out_ready(write_fire),
-      .out_data (w_beat)
-  );
-
-  jm_reg_slice #(
-      .T(addr_t)
-  ) u_ar_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_csr_arvalid),
-      .in_ready (s_csr_arready),
-      .in_data  (s_csr_araddr),
-      .out_valid(ar_valid),
-      .out_ready(read_fire),
-      .out_data (ar_addr)
+  jm_csr_bus u_bus (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_csr_awaddr (s_csr_awaddr),
+      .s_csr_awvalid(s_csr_awvalid),
+      .s_csr_awready(s_csr_awready),
+      .s_csr_wdata  (s_csr_wdata),
+      .s_csr_wstrb  (s_csr_wstrb),
+      .s_csr_wvalid (s_csr_wvalid),
+      .s_csr_wready (s_csr_wready),
+      .s_csr_bresp  (s_csr_bresp),
+      .s_csr_bvalid (s_csr_bvalid),
+      .s_csr_bready (s_csr_bready),
+      .s_csr_araddr (s_csr_araddr),
+      .s_csr_arvalid(s_csr_arvalid),
+      .s_csr_arready(s_csr_arready),
+      .s_csr_rdata  (s_csr_rdata),
+      .s_csr_rresp  (s_csr_rresp),
+      .s_csr_rvalid (s_csr_rvalid),
+      .s_csr_rready (s_csr_rready),
+      .write_fire   (write_fire),
+      .write_addr   (aw_addr),
+      .write_data   (w_data),
+      .write_strb   (w_strb),
+      .write_error  (write_error),
+      .read_fire    (read_fire),
+      .read_addr    (ar_addr),
+      .read_data    (read_data),
+      .read_error   (read_error)
   );
 
   // ===========================================================================
@@ -296,7 +273,6 @@ module jm_csr
   word_t write_mask;
   word_t write_ones;
   word_t table_size_merged;
-  logic write_error;
   logic ring_write_hit;
   logic [RING_W-1:0] write_ring;
   logic [NR-1:0] ring_write_error;
@@ -323,10 +299,10 @@ module jm_csr
   word_t counter_data;
 
   for (genvar byte_index = 0; byte_index < STRB_W; byte_index++) begin : g_mask
-    assign write_mask[8*byte_index+:8] = {8{w_beat.strb[byte_index]}};
+    assign write_mask[8*byte_index+:8] = {8{w_strb[byte_index]}};
   end
 
-  assign write_ones = w_beat.data & write_mask;
+  assign write_ones = w_data & write_mask;
   assign write_bits = '{mask: write_mask, ones: write_ones};
   assign write_done = write_fire && !write_error;
 
@@ -600,7 +576,7 @@ module jm_csr
         .rst_n(rst_n),
         .write(write_fire && ring_write_hit && aligned_write && (write_ring == RING_W'(ring))),
         .write_word(aw_addr[5:2]),
-        .write_data(w_beat.data),
+        .write_data(w_data),
         .write_mask(write_mask),
         .write_error(ring_write_error[ring]),
         .read_word(ar_addr[5:2]),
@@ -641,8 +617,6 @@ module jm_csr
   // ===========================================================================
 
   logic [RING_W-1:0] read_ring;
-  word_t read_data;
-  logic read_error;
   word_t status_word;
 
   always_comb begin
@@ -727,40 +701,6 @@ module jm_csr
   end
 
   // ===========================================================================
-  // Responses
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_resp_q  <= RESP_OKAY;
-      r_valid_q <= 1'b0;
-      r_resp_q  <= RESP_OKAY;
-      r_data_q  <= '0;
-    end else begin
-      if (write_fire) begin
-        b_valid_q <= 1'b1;
-        b_resp_q  <= write_error ? RESP_SLVERR : RESP_OKAY;
-      end else if (s_csr_bready) begin
-        b_valid_q <= 1'b0;
-      end
-      if (read_fire) begin
-        r_valid_q <= 1'b1;
-        r_resp_q  <= read_error ? RESP_SLVERR : RESP_OKAY;
-        r_data_q  <= read_error ? '0 : read_data;
-      end else if (s_csr_rready) begin
-        r_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign s_csr_bvalid = b_valid_q;
-  assign s_csr_bresp = b_resp_q;
-  assign s_csr_rvalid = r_valid_q;
-  assign s_csr_rresp = r_resp_q;
-  assign s_csr_rdata = r_data_q;
-
-  // ===========================================================================
   // Outputs
   // ===========================================================================
 
@@ -798,24 +738,6 @@ module jm_csr
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(s_csr_awready || s_csr_wready || s_csr_arready))
-  else $error("%m: ready high in reset");
-
-  write_response_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_csr_bvalid && !s_csr_bready |=> s_csr_bvalid && $stable(
-      s_csr_bresp
-  ))
-  else $error("%m: write response changed before it was taken");
-
-  read_response_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_csr_rvalid && !s_csr_rready |=> s_csr_rvalid && $stable(
-      {s_csr_rresp, s_csr_rdata}
-  ))
-  else $error("%m: read response changed before it was taken");
-
   update_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid && !update_ready |=> update_valid && $stable(
