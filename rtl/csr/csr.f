@@ -2,4 +2,5 @@ rtl/csr/jm_csr_time.sv
 rtl/csr/jm_csr_counters.sv
 rtl/csr/jm_csr_ring.sv
 rtl/csr/jm_csr_bus.sv
+rtl/csr/jm_csr_command.sv
 rtl/csr/jm_csr.sv

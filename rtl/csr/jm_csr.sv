@@ -258,15 +258,10 @@ module jm_csr
   word_t [3:0] entry_mask_q;
   word_t [2:0] entry_action_q;
 
-  logic clear_done_q;
-  logic flush_done_q;
-  logic barrier_done_q;
-  logic entry_busy_q;
-  logic update_valid_q;
-  update_t update_q;
-  logic table_clear_q;
-  logic cache_flush_q;
-  logic barrier_request_q;
+  logic clear_done_flag;
+  logic flush_done_flag;
+  logic barrier_done_flag;
+  logic entry_busy;
   logic irq_block_q;
   logic [NR-1:0] ring_idle_q;
 
@@ -364,7 +359,7 @@ module jm_csr
         )) begin
       write_error = table_locked;
     end else if (same_word(aw_addr, ADDR_ENTRY_COMMAND)) begin
-      write_error = entry_command && (entry_busy_q
+      write_error = entry_command && (entry_busy
                   || (write_ones[ENTRY_WRITE_BIT] && write_ones[ENTRY_INVALIDATE_BIT])
                   || (entry_index_q >= CFG.tcam_entries));
     end else begin
@@ -487,49 +482,32 @@ module jm_csr
           action: {entry_action_q[2], entry_action_q[1], entry_action_q[0]}
       };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_clear_q     <= 1'b0;
-      cache_flush_q     <= 1'b0;
-      barrier_request_q <= 1'b0;
-      clear_done_q      <= 1'b0;
-      flush_done_q      <= 1'b0;
-      barrier_done_q    <= 1'b0;
-      entry_busy_q      <= 1'b0;
-      update_valid_q    <= 1'b0;
-    end else begin
-      table_clear_q <= write_done && same_word(aw_addr, ADDR_COMMAND) && write_ones[COMMAND_CLEAR];
-      cache_flush_q <= write_done && same_word(aw_addr, ADDR_COMMAND) && write_ones[COMMAND_FLUSH];
-      barrier_request_q <= write_done && same_word(
-          aw_addr, ADDR_COMMAND
-      ) && write_ones[COMMAND_BARRIER];
-
-      // Done flags clear when their command is issued again
-      if (clear_done) clear_done_q <= 1'b1;
-      else if (table_clear_q) clear_done_q <= 1'b0;
-      if (flush_done) flush_done_q <= 1'b1;
-      else if (cache_flush_q) flush_done_q <= 1'b0;
-      if (barrier_done) barrier_done_q <= 1'b1;
-      else if (barrier_request_q) barrier_done_q <= 1'b0;
-
-      if (update_valid_q && update_ready) begin
-        update_valid_q <= 1'b0;
-      end
-      if (update_done) begin
-        entry_busy_q <= 1'b0;
-      end
-      if (write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command) begin
-        update_valid_q <= 1'b1;
-        entry_busy_q   <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command) begin
-      update_q <= update_t'(staged_update);
-    end
-  end
+  jm_csr_command #(
+      .update_t(update_t)
+  ) u_command (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .command_write    (write_done && same_word(aw_addr, ADDR_COMMAND)),
+      .command_clear    (write_ones[COMMAND_CLEAR]),
+      .command_flush    (write_ones[COMMAND_FLUSH]),
+      .command_barrier  (write_ones[COMMAND_BARRIER]),
+      .entry_write      (write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command),
+      .staged_update    (staged_update),
+      .table_clear      (table_clear),
+      .cache_flush      (cache_flush),
+      .barrier_request  (barrier_request),
+      .clear_done       (clear_done),
+      .flush_done       (flush_done),
+      .barrier_done     (barrier_done),
+      .update_valid     (update_valid),
+      .update_ready     (update_ready),
+      .update           (update),
+      .update_done      (update_done),
+      .clear_done_flag  (clear_done_flag),
+      .flush_done_flag  (flush_done_flag),
+      .barrier_done_flag(barrier_done_flag),
+      .entry_busy       (entry_busy)
+  );
 
   // ===========================================================================
   // Interrupts
@@ -622,10 +600,10 @@ module jm_csr
   always_comb begin
     status_word                      = '0;
     status_word[STATUS_READY]        = block_ready;
-    status_word[STATUS_CLEAR_DONE]   = clear_done_q;
-    status_word[STATUS_FLUSH_DONE]   = flush_done_q;
-    status_word[STATUS_BARRIER_DONE] = barrier_done_q;
-    status_word[STATUS_ENTRY_BUSY]   = entry_busy_q;
+    status_word[STATUS_CLEAR_DONE]   = clear_done_flag;
+    status_word[STATUS_FLUSH_DONE]   = flush_done_flag;
+    status_word[STATUS_BARRIER_DONE] = barrier_done_flag;
+    status_word[STATUS_ENTRY_BUSY]   = entry_busy;
     status_word[STATUS_CLEAR_BUSY]   = clear_busy;
     status_word[STATUS_FLUSH_BUSY]   = flush_busy;
   end
@@ -724,31 +702,15 @@ module jm_csr
         };
   end
 
-  assign shared_globals  = global_q;
-  assign block_time      = time_now;
-  assign update_valid    = update_valid_q;
-  assign update          = update_q;
-  assign barrier_request = barrier_request_q;
-  assign table_clear     = table_clear_q;
-  assign cache_flush     = cache_flush_q;
-  assign irq_block       = irq_block_q;
+  assign shared_globals = global_q;
+  assign block_time     = time_now;
+  assign irq_block      = irq_block_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  update_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid && !update_ready |=> update_valid && $stable(
-      update
-  ))
-  else $error("%m: program store update changed before it was taken");
-
-  update_only_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> entry_busy_q)
-  else $error("%m: update offered without an entry command");
-
   table_size_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg.table_size_log2 inside {[TABLE_SIZE_MIN : TABLE_SIZE_MAX]})
