@@ -454,8 +454,10 @@ module jm_csr
   // Block time
   // ===========================================================================
 
-  // Bytes of TIME_HI that the write leaves out come from the running time
-  assign time_load = write_done && same_word(aw_addr, ADDR_TIME_HI);
+  // Bytes of TIME_HI that the write leaves out come from the running time.
+  // A TIME_HI write is never refused, so the load leaves the write checks off
+  // its path into the time counter.
+  assign time_load = write_fire && same_word(aw_addr, ADDR_TIME_HI);
 
   jm_csr_time u_time (
       .clk       (clk),
@@ -715,6 +717,10 @@ module jm_csr
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg.table_size_log2 inside {[TABLE_SIZE_MIN : TABLE_SIZE_MAX]})
   else $error("%m: table size out of range");
+
+  time_load_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) time_load |-> !write_error)
+  else $error("%m: time loaded by a refused write");
 
   clear_only_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) table_clear |-> !$past(cfg.enable))
