@@ -407,6 +407,12 @@ module jm_flowctx
                    scan_request_q |-> (scan_next_q < scan_buckets))
   else $error("%m: scanner bucket outside the table");
 
+  memory_answer_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(pending_q) + $countones(read_valid & read_ready) + $countones(write_valid & write_ready))
+      >= ($countones(fill_valid & fill_ready) + $countones(write_done_valid)))
+  else $error("%m: memory answer without a request");
+
   one_command_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) !(clear_busy && flush_busy_q))
   else $error("%m: table clear and cache flush run together");
