@@ -249,6 +249,7 @@ module jm_top
   logic         [NR-1:0]     ring_irq_clear;
   ring_stats_t  [NR-1:0]     ring_stats;
   logic                      host_bus_error;
+  stat_count_t               stat_ring_unknown;
   misc_stats_t               misc_stats;
 
   logic         [NR-1:0]     ring_irq_pending;
@@ -259,7 +260,7 @@ module jm_top
           host_bus_error: stat_count_t'(host_bus_error),
           fill_error_verdict: stat_fill_error,
           no_flow: stat_no_flow,
-          ring_unknown: '0
+          ring_unknown: stat_ring_unknown
       };
 
   // ===========================================================================
@@ -653,6 +654,7 @@ module jm_top
       .m_host_bvalid  (m_host_bvalid),
       .m_host_bready  (m_host_bready),
       .stats          (ring_stats),
+      .ring_unknown   (stat_ring_unknown),
       .bus_error      (host_bus_error)
   );
 
