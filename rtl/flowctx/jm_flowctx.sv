@@ -394,8 +394,10 @@ module jm_flowctx
     end
   end
 
+  // A visit that a slice holds before its fill is allocated, and the pass
+  // after its fill, are not seen here yet.
   assign idle = (pending_q == '0) && (read_valid == '0) && (write_valid == '0)
-      && !scan_request_q && !scan_visit_q && !clear_busy;
+      && !scan_request_q && !clear_busy;
 
   // ===========================================================================
   // Assertions
