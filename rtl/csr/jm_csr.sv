@@ -53,6 +53,10 @@ module jm_csr
     input  logic flush_busy,
     input  logic flush_done,
 
+    // Quiet units: no packet ID out, no scanner visit or memory request
+    input logic ingress_idle,
+    input logic flow_idle,
+
     // Capture rings
     output ring_cfg_t    [CFG.num_rings-1:0] ring_cfg,
     input  ring_status_t [CFG.num_rings-1:0] ring_status,
@@ -80,11 +84,6 @@ module jm_csr
 
   typedef logic [CSR_ADDR_W-1:0] addr_t;
   typedef logic [DATA_W-1:0] word_t;
-
-  typedef struct packed {
-    word_t             data;
-    logic [STRB_W-1:0] strb;
-  } write_beat_t;
 
   typedef struct packed {
     word_t mask;
@@ -143,8 +142,6 @@ module jm_csr
   localparam int unsigned ENTRY_STAGING_BYTES = 48;
   localparam int unsigned CLASS_INDEX_W = $clog2(2 * NC);
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Status, command and interrupt bits
   localparam int unsigned STATUS_READY = 0;
@@ -194,61 +191,45 @@ module jm_csr
   // AXI4-Lite channels
   // ===========================================================================
 
-  addr_t             aw_addr;
-  logic              aw_valid;
-  write_beat_t       w_beat;
-  logic              w_valid;
-  addr_t             ar_addr;
-  logic              ar_valid;
-  logic              write_fire;
-  logic              read_fire;
-  logic              b_valid_q;
-  logic        [1:0] b_resp_q;
-  logic              r_valid_q;
-  logic        [1:0] r_resp_q;
-  word_t             r_data_q;
+  addr_t              aw_addr;
+  word_t              w_data;
+  logic  [STRB_W-1:0] w_strb;
+  addr_t              ar_addr;
+  logic               write_fire;
+  logic               read_fire;
+  logic               write_error;
+  word_t              read_data;
+  logic               read_error;
 
-  // A write executes when both halves are in and the response slot is free
-  assign write_fire = aw_valid && w_valid && (!b_valid_q || s_csr_bready);
-  assign read_fire  = ar_valid && (!r_valid_q || s_csr_rready);
-
-  jm_reg_slice #(
-      .T(addr_t)
-  ) u_aw_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_csr_awvalid),
-      .in_ready (s_csr_awready),
-      .in_data  (s_csr_awaddr),
-      .out_valid(aw_valid),
-      .out_ready(write_fire),
-      .out_data (aw_addr)
-  );
-
-  jm_reg_slice #(
-      .T(write_beat_t)
-  ) u_w_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_csr_wvalid),
-      .in_ready (s_csr_wready),
-      .in_data  ('{data: s_csr_wdata, strb: s_csr_wstrb}),
-      .out_valid(w_valid),
-      .out_ready(write_fire),
-      .out_data (w_beat)
-  );
-
-  jm_reg_slice #(
-      .T(addr_t)
-  ) u_ar_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (s_csr_arvalid),
-      .in_ready (s_csr_arready),
-      .in_data  (s_csr_araddr),
-      .out_valid(ar_valid),
-      .out_ready(read_fire),
-      .out_data (ar_addr)
+  jm_csr_bus u_bus (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_csr_awaddr (s_csr_awaddr),
+      .s_csr_awvalid(s_csr_awvalid),
+      .s_csr_awready(s_csr_awready),
+      .s_csr_wdata  (s_csr_wdata),
+      .s_csr_wstrb  (s_csr_wstrb),
+      .s_csr_wvalid (s_csr_wvalid),
+      .s_csr_wready (s_csr_wready),
+      .s_csr_bresp  (s_csr_bresp),
+      .s_csr_bvalid (s_csr_bvalid),
+      .s_csr_bready (s_csr_bready),
+      .s_csr_araddr (s_csr_araddr),
+      .s_csr_arvalid(s_csr_arvalid),
+      .s_csr_arready(s_csr_arready),
+      .s_csr_rdata  (s_csr_rdata),
+      .s_csr_rresp  (s_csr_rresp),
+      .s_csr_rvalid (s_csr_rvalid),
+      .s_csr_rready (s_csr_rready),
+      .write_fire   (write_fire),
+      .write_addr   (aw_addr),
+      .write_data   (w_data),
+      .write_strb   (w_strb),
+      .write_error  (write_error),
+      .read_fire    (read_fire),
+      .read_addr    (ar_addr),
+      .read_data    (read_data),
+      .read_error   (read_error)
   );
 
   // ===========================================================================
@@ -277,22 +258,16 @@ module jm_csr
   word_t [3:0] entry_mask_q;
   word_t [2:0] entry_action_q;
 
-  logic clear_done_q;
-  logic flush_done_q;
-  logic barrier_done_q;
-  logic entry_busy_q;
-  logic update_valid_q;
-  update_t update_q;
-  logic table_clear_q;
-  logic cache_flush_q;
-  logic barrier_request_q;
+  logic clear_done_flag;
+  logic flush_done_flag;
+  logic barrier_done_flag;
+  logic entry_busy;
   logic irq_block_q;
   logic [NR-1:0] ring_idle_q;
 
   word_t write_mask;
   word_t write_ones;
   word_t table_size_merged;
-  logic write_error;
   logic ring_write_hit;
   logic [RING_W-1:0] write_ring;
   logic [NR-1:0] ring_write_error;
@@ -310,6 +285,8 @@ module jm_csr
   write_bits_t write_bits;
   logic read_only_write;
   logic block_ready;
+  logic [1:0] enable_history_q;
+  logic units_quiet_q;
   logic aligned_write;
   logic table_locked;
   word_t ctrl_merged;
@@ -317,10 +294,10 @@ module jm_csr
   word_t counter_data;
 
   for (genvar byte_index = 0; byte_index < STRB_W; byte_index++) begin : g_mask
-    assign write_mask[8*byte_index+:8] = {8{w_beat.strb[byte_index]}};
+    assign write_mask[8*byte_index+:8] = {8{w_strb[byte_index]}};
   end
 
-  assign write_ones = w_beat.data & write_mask;
+  assign write_ones = w_data & write_mask;
   assign write_bits = '{mask: write_mask, ones: write_ones};
   assign write_done = write_fire && !write_error;
 
@@ -332,9 +309,22 @@ module jm_csr
   assign entry_command = (write_ones[ENTRY_WRITE_BIT] || write_ones[ENTRY_INVALIDATE_BIT]);
 
   // Write decode
-  // READY also stands for the block being quiet, which the units report
-  // through clear_busy and flush_busy only.
-  assign block_ready = !ctrl_q[0] && !clear_busy && !flush_busy;
+  // The units report their quiet state a cycle late, and a frame or a
+  // scanner visit can start up to two cycles after ENABLE falls. READY
+  // therefore waits until ENABLE has been 0 for three cycles, so that no work
+  // can start that the quiet state does not show yet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_history_q <= '0;
+      units_quiet_q    <= 1'b1;
+    end else begin
+      enable_history_q <= {enable_history_q[0], ctrl_q[0]};
+      units_quiet_q    <= ingress_idle && flow_idle;
+    end
+  end
+
+  assign block_ready = !ctrl_q[0] && (enable_history_q == '0) && units_quiet_q && !clear_busy
+      && !flush_busy;
   assign ctrl_merged = merge(ctrl_q, CTRL_BITS, write_bits);
   assign read_only_write = (aw_addr == ADDR_ID) || (aw_addr == ADDR_STATUS) || counter_write_hit;
   assign table_locked = !block_ready || clear_busy || flush_busy;
@@ -369,7 +359,7 @@ module jm_csr
         )) begin
       write_error = table_locked;
     end else if (same_word(aw_addr, ADDR_ENTRY_COMMAND)) begin
-      write_error = entry_command && (entry_busy_q
+      write_error = entry_command && (entry_busy
                   || (write_ones[ENTRY_WRITE_BIT] && write_ones[ENTRY_INVALIDATE_BIT])
                   || (entry_index_q >= CFG.tcam_entries));
     end else begin
@@ -464,8 +454,10 @@ module jm_csr
   // Block time
   // ===========================================================================
 
-  // Bytes of TIME_HI that the write leaves out come from the running time
-  assign time_load = write_done && same_word(aw_addr, ADDR_TIME_HI);
+  // Bytes of TIME_HI that the write leaves out come from the running time.
+  // A TIME_HI write is never refused, so the load leaves the write checks off
+  // its path into the time counter.
+  assign time_load = write_fire && same_word(aw_addr, ADDR_TIME_HI);
 
   jm_csr_time u_time (
       .clk       (clk),
@@ -492,49 +484,32 @@ module jm_csr
           action: {entry_action_q[2], entry_action_q[1], entry_action_q[0]}
       };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_clear_q     <= 1'b0;
-      cache_flush_q     <= 1'b0;
-      barrier_request_q <= 1'b0;
-      clear_done_q      <= 1'b0;
-      flush_done_q      <= 1'b0;
-      barrier_done_q    <= 1'b0;
-      entry_busy_q      <= 1'b0;
-      update_valid_q    <= 1'b0;
-    end else begin
-      table_clear_q <= write_done && same_word(aw_addr, ADDR_COMMAND) && write_ones[COMMAND_CLEAR];
-      cache_flush_q <= write_done && same_word(aw_addr, ADDR_COMMAND) && write_ones[COMMAND_FLUSH];
-      barrier_request_q <= write_done && same_word(
-          aw_addr, ADDR_COMMAND
-      ) && write_ones[COMMAND_BARRIER];
-
-      // Done flags clear when their command is issued again
-      if (clear_done) clear_done_q <= 1'b1;
-      else if (table_clear_q) clear_done_q <= 1'b0;
-      if (flush_done) flush_done_q <= 1'b1;
-      else if (cache_flush_q) flush_done_q <= 1'b0;
-      if (barrier_done) barrier_done_q <= 1'b1;
-      else if (barrier_request_q) barrier_done_q <= 1'b0;
-
-      if (update_valid_q && update_ready) begin
-        update_valid_q <= 1'b0;
-      end
-      if (update_done) begin
-        entry_busy_q <= 1'b0;
-      end
-      if (write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command) begin
-        update_valid_q <= 1'b1;
-        entry_busy_q   <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command) begin
-      update_q <= update_t'(staged_update);
-    end
-  end
+  jm_csr_command #(
+      .update_t(update_t)
+  ) u_command (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .command_write    (write_done && same_word(aw_addr, ADDR_COMMAND)),
+      .command_clear    (write_ones[COMMAND_CLEAR]),
+      .command_flush    (write_ones[COMMAND_FLUSH]),
+      .command_barrier  (write_ones[COMMAND_BARRIER]),
+      .entry_write      (write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command),
+      .staged_update    (staged_update),
+      .table_clear      (table_clear),
+      .cache_flush      (cache_flush),
+      .barrier_request  (barrier_request),
+      .clear_done       (clear_done),
+      .flush_done       (flush_done),
+      .barrier_done     (barrier_done),
+      .update_valid     (update_valid),
+      .update_ready     (update_ready),
+      .update           (update),
+      .update_done      (update_done),
+      .clear_done_flag  (clear_done_flag),
+      .flush_done_flag  (flush_done_flag),
+      .barrier_done_flag(barrier_done_flag),
+      .entry_busy       (entry_busy)
+  );
 
   // ===========================================================================
   // Interrupts
@@ -581,7 +556,7 @@ module jm_csr
         .rst_n(rst_n),
         .write(write_fire && ring_write_hit && aligned_write && (write_ring == RING_W'(ring))),
         .write_word(aw_addr[5:2]),
-        .write_data(w_beat.data),
+        .write_data(w_data),
         .write_mask(write_mask),
         .write_error(ring_write_error[ring]),
         .read_word(ar_addr[5:2]),
@@ -622,17 +597,15 @@ module jm_csr
   // ===========================================================================
 
   logic [RING_W-1:0] read_ring;
-  word_t read_data;
-  logic read_error;
   word_t status_word;
 
   always_comb begin
     status_word                      = '0;
     status_word[STATUS_READY]        = block_ready;
-    status_word[STATUS_CLEAR_DONE]   = clear_done_q;
-    status_word[STATUS_FLUSH_DONE]   = flush_done_q;
-    status_word[STATUS_BARRIER_DONE] = barrier_done_q;
-    status_word[STATUS_ENTRY_BUSY]   = entry_busy_q;
+    status_word[STATUS_CLEAR_DONE]   = clear_done_flag;
+    status_word[STATUS_FLUSH_DONE]   = flush_done_flag;
+    status_word[STATUS_BARRIER_DONE] = barrier_done_flag;
+    status_word[STATUS_ENTRY_BUSY]   = entry_busy;
     status_word[STATUS_CLEAR_BUSY]   = clear_busy;
     status_word[STATUS_FLUSH_BUSY]   = flush_busy;
   end
@@ -708,40 +681,6 @@ module jm_csr
   end
 
   // ===========================================================================
-  // Responses
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_resp_q  <= RESP_OKAY;
-      r_valid_q <= 1'b0;
-      r_resp_q  <= RESP_OKAY;
-      r_data_q  <= '0;
-    end else begin
-      if (write_fire) begin
-        b_valid_q <= 1'b1;
-        b_resp_q  <= write_error ? RESP_SLVERR : RESP_OKAY;
-      end else if (s_csr_bready) begin
-        b_valid_q <= 1'b0;
-      end
-      if (read_fire) begin
-        r_valid_q <= 1'b1;
-        r_resp_q  <= read_error ? RESP_SLVERR : RESP_OKAY;
-        r_data_q  <= read_error ? '0 : read_data;
-      end else if (s_csr_rready) begin
-        r_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign s_csr_bvalid = b_valid_q;
-  assign s_csr_bresp = b_resp_q;
-  assign s_csr_rvalid = r_valid_q;
-  assign s_csr_rresp = r_resp_q;
-  assign s_csr_rdata = r_data_q;
-
-  // ===========================================================================
   // Outputs
   // ===========================================================================
 
@@ -765,53 +704,23 @@ module jm_csr
         };
   end
 
-  assign shared_globals  = global_q;
-  assign block_time      = time_now;
-  assign update_valid    = update_valid_q;
-  assign update          = update_q;
-  assign barrier_request = barrier_request_q;
-  assign table_clear     = table_clear_q;
-  assign cache_flush     = cache_flush_q;
-  assign irq_block       = irq_block_q;
+  assign shared_globals = global_q;
+  assign block_time     = time_now;
+  assign irq_block      = irq_block_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !(s_csr_awready || s_csr_wready || s_csr_arready))
-  else $error("%m: ready high in reset");
-
-  write_response_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_csr_bvalid && !s_csr_bready |=> s_csr_bvalid && $stable(
-      s_csr_bresp
-  ))
-  else $error("%m: write response changed before it was taken");
-
-  read_response_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_csr_rvalid && !s_csr_rready |=> s_csr_rvalid && $stable(
-      {s_csr_rresp, s_csr_rdata}
-  ))
-  else $error("%m: read response changed before it was taken");
-
-  update_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid && !update_ready |=> update_valid && $stable(
-      update
-  ))
-  else $error("%m: program store update changed before it was taken");
-
-  update_only_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> entry_busy_q)
-  else $error("%m: update offered without an entry command");
-
   table_size_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg.table_size_log2 inside {[TABLE_SIZE_MIN : TABLE_SIZE_MAX]})
   else $error("%m: table size out of range");
+
+  time_load_never_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) time_load |-> !write_error)
+  else $error("%m: time loaded by a refused write");
 
   clear_only_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) table_clear |-> !$past(cfg.enable))

@@ -91,7 +91,10 @@ module jm_flowctx
 
     // Statistics
     output slice_stats_t [CFG.num_slices-1:0] stats,
-    output stat_count_t                       bus_error
+    output stat_count_t                       bus_error,
+
+    // No scanner visit and no memory request outstanding
+    output logic idle
 );
 
   // ===========================================================================
@@ -371,6 +374,32 @@ module jm_flowctx
   );
 
   // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  // Memory requests taken from the slices and not yet answered by a fill or
+  // a write response
+  localparam int unsigned PENDING_W = $clog2(CFG.fill_entries + WRITES + 1);
+
+  logic [PENDING_W-1:0] pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + PENDING_W'($countones(read_valid & read_ready))
+          + PENDING_W'($countones(write_valid & write_ready))
+          - PENDING_W'($countones(fill_valid & fill_ready))
+          - PENDING_W'($countones(write_done_valid));
+    end
+  end
+
+  // A visit that a slice holds before its fill is allocated, and the pass
+  // after its fill, are not seen here yet.
+  assign idle = (pending_q == '0) && (read_valid == '0) && (write_valid == '0)
+      && !scan_request_q && !clear_busy;
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -379,6 +408,12 @@ module jm_flowctx
   assert property (@(posedge clk) disable iff (!rst_n)
                    scan_request_q |-> (scan_next_q < scan_buckets))
   else $error("%m: scanner bucket outside the table");
+
+  memory_answer_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (32'(pending_q) + $countones(read_valid & read_ready) + $countones(write_valid & write_ready))
+      >= ($countones(fill_valid & fill_ready) + $countones(write_done_valid)))
+  else $error("%m: memory answer without a request");
 
   one_command_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) !(clear_busy && flush_busy_q))
