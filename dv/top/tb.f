@@ -5,3 +5,4 @@ dv/model/jm_model_pkg.sv
 dv/top/jm_tb_if.sv
 dv/top/jm_tb_pkg.sv
 dv/top/tb_top.sv
+-f dv/formal/top/top.f

@@ -157,7 +157,9 @@ module jm_dispatch_shadow
     if (!rst_n) begin
       pending_q    <= '0;
       valid_q      <= '0;
-      refs_q       <= '0;
+      for (int unsigned line = 0; line < LINES; line++) begin
+        refs_q[line] <= '0;
+      end
       held_q       <= '0;
       flight_q     <= '0;
       waiting_q    <= '0;

@@ -87,6 +87,9 @@ module jm_verdict_shadow
         run = run && done_q[port][slot];
         retiring[port][slot] = run;
         retire_count[port] += (SLOT_W + 1)'(run);
+        if (!run) begin
+          break;
+        end
       end
       base_now[port] = base_q[port] + seq_t'(retire_count[port]);
     end
@@ -200,10 +203,12 @@ module jm_verdict_shadow
         end
       end
       for (int unsigned index = 0; index < OUTCOMES; index++) begin
-        for (int unsigned slot = 0; slot < IDS; slot++) begin
-          if (outcome_fire[index] && outcome_match[index][slot]) begin
-            delivered_q[outcome_port[index]][slot] <= 1'b0;
-            done_q[outcome_port[index]][slot]      <= 1'b1;
+        if (outcome_fire[index]) begin
+          for (int unsigned slot = 0; slot < IDS; slot++) begin
+            if (outcome_match[index][slot]) begin
+              delivered_q[outcome_port[index]][slot] <= 1'b0;
+              done_q[outcome_port[index]][slot]      <= 1'b1;
+            end
           end
         end
       end
@@ -236,11 +241,14 @@ module jm_verdict_shadow
     slot_t distance;
     distance     = watch_slot - base_now[watch_port][SLOT_W-1:0];
     older_all_in = 1'b1;
-    for (int unsigned step = 0; step < IDS; step++) begin
-      slot_t slot;
-      slot = base_now[watch_port][SLOT_W-1:0] + slot_t'(step);
-      if ((step < 32'(distance)) && !delivered_q[watch_port][slot] && !done_q[watch_port][slot]) begin
-        older_all_in = 1'b0;
+    if (delivered_q[watch_port][watch_slot]) begin
+      for (int unsigned step = 0; step < IDS; step++) begin
+        slot_t slot;
+        slot = base_now[watch_port][SLOT_W-1:0] + slot_t'(step);
+        if ((step < 32'(distance)) && !delivered_q[watch_port][slot]
+            && !done_q[watch_port][slot]) begin
+          older_all_in = 1'b0;
+        end
       end
     end
     watch_waiting = delivered_q[watch_port][watch_slot] && older_all_in;
