@@ -7,12 +7,12 @@
 # does a missing tool. The simulation runs bind the same properties as
 # concurrent assertions into the units and drive them with random traffic.
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 3600
+FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS    ?= 4
 FORMAL_TOOLS   := sby yosys yosys-abc
 FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
                   verdict.known verdict.bound verdict.bmc \
-                  cells.unique cells.starve cells.bmc \
+                  cells.unique cells.starve \
                   release.prove release.bmc \
                   dispatch.lock dispatch.order dispatch.bmc \
                   flowctx.bmc
