@@ -7,7 +7,7 @@ bmc
 unique: mode prove
 unique: depth 1
 starve: mode prove
-starve: depth 10
+starve: depth 6
 bmc: mode bmc
 bmc: depth 16
 
