@@ -123,8 +123,9 @@ module jm_cells_fv
 
   // Induction needs the pool's own bookkeeping: every cell is in exactly one
   // place, which is the fresh range, a user, a return lane, a free bank or a
-  // stash. These assertions are proved together with the properties, so the
-  // proof needs no unreachable state ruled out by hand.
+  // stash. The invariants are asserted, not assumed, so the proof covers
+  // them too. Bank count and FIFO depths repeat those of jm_cell_pool, and a
+  // change there fails the proof rather than passing it.
   localparam int unsigned CELLS = CFG.num_cells;
   localparam int unsigned CELL_AW = $clog2(CELLS);
   localparam int unsigned BANKS = 4;
