@@ -12,7 +12,7 @@ store entries and one cache slice of two sets of four lines. The whole top
 level at that size is too large for the engines, so each proof holds one
 unit, or one unit with its own sub-blocks, in a harness.
 
-A harness holds three parts:
+A harness holds these parts:
 
 - the unit, built from the shipped RTL with ``JM_CFG_PROOF``;
 - a shadow model of the unit's neighbours, written from the interface
@@ -20,14 +20,18 @@ A harness holds three parts:
   are in flight;
 - assumptions that keep the free inputs within those contracts, and the
   properties as immediate assertions inside clocked blocks, the form that the
-  formal flow of Yosys accepts.
+  formal flow of Yosys accepts;
+- where a proof is by induction, invariants of the unit's own state, written
+  as assertions on the present state and proved together with the
+  properties (section 4.1).
 
 The shadow models are separate modules. Each is also instantiated by a
 checker module that holds the same properties, and the assumptions, as
 concurrent assertions. A small testbench per harness binds that checker into
 the unit and drives it with random traffic that obeys the contracts, so
 every property also runs in the simulator. An assumption that the testbench
-breaks is reported there as an assertion failure.
+breaks is reported there as an assertion failure. Three of the checkers are
+also bound into the units of the top-level testbench (section 5.2).
 
 ``make formal`` runs every proof and every simulation (section 6). The
 proofs are built in ``$(BUILD)/formal``.
@@ -46,7 +50,7 @@ proof is named by its harness and its task, as ``make formal`` reports it.
      - Proofs
      - What is proved
    * - No cell is lost or allocated twice
-     - ``cells.unique``, ``cells.starve``, ``cells.bmc``, ``release.prove``,
+     - ``cells.unique``, ``cells.starve``, ``release.prove``,
        ``release.bmc``
      - The free-cell pool of ``jm_ingress`` (``jm_cell_pool``) never hands out
        a cell that a user holds, never hands one cell to both ports in one
@@ -158,41 +162,85 @@ follows a rule of the interface specification or of the unit port lists.
 4 Engines and results
 =====================
 
-Unbounded proofs use ``abc pdr``. Bounded proofs use ``abc bmc3`` and hold
-for every trace of the stated depth in cycles from reset. The ``bmc`` task
-of a harness checks its safety properties only, without the bounds of
-section 2, and so stands in for its unbounded tasks to that depth. A proof
-that ends neither proved nor failed is undecided, and an undecided proof is
-a failure of ``make formal``.
+4.1 Engines
+-----------
 
-The results below were measured by ``make formal`` with ``FORMAL_JOBS`` of
-22 and ``FORMAL_TIMEOUT`` of 3,000 s, on the shared eight-core machine with a
-load average between 30 and 38 from other jobs. The run times are
-wall-clock seconds and would be much shorter on an idle machine.
+Three engines are used. A proof by induction (``smtbmc yices``, mode
+``prove``) holds for every reachable state. Its depth is the induction
+length: the base case checks that many cycles from reset, and the step shows
+that the stated number of cycles in which every assertion holds is always
+followed by one more. Unbounded proofs by property-directed reachability use
+``abc pdr``. Bounded proofs use ``abc bmc3`` and hold for every trace of the
+stated depth in cycles from reset. The ``bmc`` task of a harness checks its
+safety properties only, without the bounds of section 2. A proof that ends
+neither proved nor failed is undecided, and an undecided proof is a failure
+of ``make formal``.
+
+The cell pool harness carries its own invariants, so that a one-step
+induction closes. Each of the pool's sixteen cells is held in exactly one
+place: the range the fresh counter has not yet handed out, a user (the
+shadow's held set), a slot of a return lane, a free bank or a stash. A FIFO
+slot counts only while it lies within the level from the read pointer, every
+FIFO keeps its write pointer at the read pointer plus its level and its
+ready flag at level below depth, and every cell in a used slot is below the
+cell count. Uniqueness also bounds every free bank to the four cells of its
+bank, so a bank is never pushed while full. The invariants are assertions on
+the present state (``always_comb``), not clocked ones, because a clocked
+assertion samples the cycle before and would need a two-step induction.
+
+The starvation bound (``cells.starve``) is proved by a six-step induction
+on top of the same invariants. From any state that meets them, the pool
+leaves both stashes empty for only a few cycles in a row: a stash is
+refilled at once while the fresh counter has cells, a free bank is read
+within three cycles as the port-to-bank map rotates, and every return lane
+with a cell pushes one into a bank each cycle. A wait above 8 cycles would
+need more starving cycles in a row than the six steps allow, so the step
+closes without an invariant on the wait counter.
+
+4.2 Results
+-----------
+
+The results below are of the proofs as they stand. The cell pool proofs were
+measured by ``make formal`` with ``FORMAL_JOBS`` of 2 and only these two
+proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
+average near 50 from other jobs, so the wall-clock times are several times
+those of an idle machine. The other proofs were not changed and were not
+run again. Their results are from the earlier ``make formal`` run with a
+time limit of 3,000 s at a load average between 30 and 38.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 10 40 20
+   :widths: 18 14 10 38 20
 
    * - Proof
      - Engine
      - Depth
      - Result
      - Run time
+   * - ``cells.unique``
+     - ``smtbmc yices``
+     - 1
+     - Proved, unbounded (induction)
+     - 250 s
+   * - ``cells.starve``
+     - ``smtbmc yices``
+     - 6
+     - Proved, unbounded (induction)
+     - 325 s
    * - ``parse.order``
      - ``abc pdr``
      - none
-     - Undecided at the time limit, no counterexample (PDR frame 12)
+     - Undecided at the limit (PDR frame 12)
      - 3,000 s (limit)
    * - ``parse.known``
      - ``abc pdr``
      - none
-     - Undecided at the time limit, no counterexample (PDR frame 13)
+     - Undecided at the limit (PDR frame 13)
      - 3,000 s (limit)
    * - ``parse.bound``
      - ``abc pdr``
      - none
-     - Undecided at the time limit, no counterexample (PDR frame 27)
+     - Undecided at the limit (PDR frame 27)
      - 3,000 s (limit)
    * - ``parse.bmc``
      - ``abc bmc3``
@@ -202,52 +250,37 @@ wall-clock seconds and would be much shorter on an idle machine.
    * - ``verdict.known``
      - ``abc pdr``
      - none
-     - Undecided at the time limit, no counterexample (PDR frame 8)
+     - Undecided at the limit (PDR frame 8)
      - 3,000 s (limit)
    * - ``verdict.bound``
      - ``abc pdr``
      - none
-     - Undecided at the time limit, no counterexample (PDR frame 12)
+     - Undecided at the limit (PDR frame 12)
      - 3,000 s (limit)
    * - ``verdict.bmc``
      - ``abc bmc3``
      - 16
-     - Undecided at the time limit, no counterexample in the first 11 cycles
-     - 3,000 s (limit)
-   * - ``cells.unique``
-     - ``abc pdr``
-     - none
-     - Undecided at the time limit, no counterexample (PDR frame 11)
-     - 3,000 s (limit)
-   * - ``cells.starve``
-     - ``abc pdr``
-     - none
-     - Undecided at the time limit, no counterexample (PDR frame 12)
-     - 3,000 s (limit)
-   * - ``cells.bmc``
-     - ``abc bmc3``
-     - 16
-     - Undecided at the time limit, no counterexample in the first 13 cycles
+     - Undecided at the limit, no counterexample in the first 11 cycles
      - 3,000 s (limit)
    * - ``release.prove``
      - ``abc pdr``
      - none
-     - Undecided at the time limit, no counterexample (PDR frame 25)
+     - Undecided at the limit (PDR frame 25)
      - 3,000 s (limit)
    * - ``release.bmc``
      - ``abc bmc3``
      - 16
-     - Undecided at the time limit, no counterexample in the first 13 cycles
+     - Undecided at the limit, no counterexample in the first 13 cycles
      - 3,000 s (limit)
    * - ``dispatch.lock``
      - ``abc pdr``
      - none
-     - Undecided at the time limit, no counterexample (PDR frame 9)
+     - Undecided at the limit (PDR frame 9)
      - 3,000 s (limit)
    * - ``dispatch.order``
      - ``abc pdr``
      - none
-     - Undecided at the time limit, no counterexample (PDR frame 17)
+     - Undecided at the limit (PDR frame 17)
      - 3,000 s (limit)
    * - ``dispatch.bmc``
      - ``abc bmc3``
@@ -262,18 +295,24 @@ wall-clock seconds and would be much shorter on an idle machine.
 
 No proof found a counterexample, so no fault of the RTL is known from these
 runs. A PDR frame number is the depth to which that run had excluded a
-counterexample, and is given for information only. The undecided proofs are
-listed as known issues in section 7. ``make formal`` therefore fails.
+counterexample, and is given for information only. The bounded depths of 16
+and 12 are short of the behaviour they stand for (a full turnover of the
+eight packet slots of a port takes more than 16 cycles), so they are listed
+as known issues in section 7 and not as accepted bounded proofs.
 
 5 Assertion checks in simulation
 ================================
+
+5.1 Unit checkers
+-----------------
 
 Each harness has a checker (``jm_<harness>_sva``) and a testbench
 (``tb_<harness>_sva``) in its folder under ``dv/formal``. The testbench runs
 20,000 cycles of random traffic with random back-pressure, drains the unit
 and fails unless every packet, cell or reference it started has left and
-both kinds of outcome were seen. The results below were measured by
-``make formal``.
+both kinds of outcome were seen. The traffic counts below were measured by
+an earlier ``make formal``. All six were run again by the ``make formal``
+of section 4.2 after their shadows changed, and passed.
 
 .. list-table::
    :header-rows: 1
@@ -301,12 +340,46 @@ both kinds of outcome were seen. The results below were measured by
      - 2,723 results, 1,122 fills
      - PASS, 4 s
 
+5.2 Top level
+-------------
+
+Three checkers are bound into every instance of their unit in the top-level
+testbench (``dv/formal/top/jm_top_bind.sv``, listed in ``dv/top/tb.f``), so
+that every top-level test runs them at full size in both simulators. They
+are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Checker
+     - Bound into
+     - Notes
+   * - ``jm_cells_sva``
+     - ``jm_cell_pool``
+     - Every assertion of the unit checker.
+   * - ``jm_dispatch_sva``
+     - ``jm_dispatch_slice``
+     - One checker per slice, on the slice's arrival, event, retirement,
+       context, hand-off and error ports.
+   * - ``jm_verdict_sva``
+     - ``jm_verdict``
+     - The release bound is watched on one packet slot per port
+       (``WATCHED_SLOTS``), because a shadow per slot of the 512 slots of a
+       port is too slow at full size.
+
+The parse, release and flow cache checkers are not bound at the top level.
+The parse and flow cache checkers take the lookups of one slice only, and
+the flow cache shadow keeps a table per bucket, which at full size holds a
+million buckets. The release checker takes the cell list as a fixed
+function of the packet, which the real cell list is not.
+
 6 Running
 =========
 
 ``make formal`` needs ``sby``, ``yosys`` with ``read_slang``, ``yosys-abc``
 and the simulator. It runs ``FORMAL_JOBS`` proofs at a time (4 by default)
-and stops each after ``FORMAL_TIMEOUT`` seconds (3,600 by default). A proof
+and stops each after ``FORMAL_TIMEOUT`` seconds (600 by default). A proof
 that fails, times out or ends undecided fails the target, and so does a
 missing tool or file. The summary is written to
 ``$(BUILD)/formal/results/summary.txt``, and each proof keeps its SymbiYosys
@@ -315,16 +388,20 @@ folder and log beside it, with the counterexample trace of a failed proof.
 7 Known issues and what is not proved
 =====================================
 
-The known issues are the proofs that ended undecided in section 4:
+The known issues are the proofs that have not completed:
 
-- No property is proved unbounded. Every ``abc pdr`` task ran to the time
-  limit without a result.
-- ``verdict.bmc``, ``cells.bmc`` and ``release.bmc`` did not reach their
-  depth of 16, so properties 1 and 5 have no bounded proof either. Only the
-  simulation checks cover them.
-- Properties 2 and 3 are proved to depth 16 on ``jm_dispatch`` and
-  ``jm_parse``, and property 4 to depth 12 on ``jm_flowctx``, without their
-  bounds of property 5.
+- Only the cell pool (``cells.unique`` and ``cells.starve``) is proved
+  unbounded. Every ``abc pdr`` task of the other harnesses ran to the time
+  limit without a result, so ``make formal`` fails.
+- ``verdict.bmc`` and ``release.bmc`` did not reach their depth of 16, so
+  property 5 and the release half of property 1 have no completed proof.
+  Only the simulation checks cover them.
+- Properties 2 and 3 are proved only to depth 16 on ``jm_dispatch`` and
+  ``jm_parse``, and property 4 only to depth 12 on ``jm_flowctx``, without
+  their bounds of property 5. These depths do not cover a full turnover of
+  the packet slots.
+- With ``FORMAL_TIMEOUT`` at 600 s and four jobs, the undecided tasks alone
+  keep ``make formal`` past its budget of about ten minutes.
 
 The proofs cover single units. The paths between them, the top level and
 the units not named in section 2 are not proved. In particular:
