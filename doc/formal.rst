@@ -368,6 +368,13 @@ are given in the following table.
        (``WATCHED_SLOTS``), because a shadow per slot of the 512 slots of a
        port is too slow at full size.
 
+With the checkers bound, the top-level tests ``smoke``, ``cellcount``,
+``pattern1``, ``insert_order`` and ``search_loop`` were run in the simulator
+and passed with no assertion failure. ``fill_reorder``, ``aging`` and
+``nonflow_mix`` failed there as they do without the checkers, on a packet
+buffer read-request assertion and on the testbench's own checks. The other
+top-level tests were not run with the checkers in this form.
+
 The parse, release and flow cache checkers are not bound at the top level.
 The parse and flow cache checkers take the lookups of one slice only, and
 the flow cache shadow keeps a table per bucket, which at full size holds a
