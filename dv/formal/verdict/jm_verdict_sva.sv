@@ -7,8 +7,8 @@
 module jm_verdict_sva
   import jm_pkg::*;
 #(
-    parameter jm_cfg_t     CFG   = JM_CFG_PROOF,
-    parameter int unsigned BOUND = 16,
+    parameter jm_cfg_t     CFG           = JM_CFG_PROOF,
+    parameter int unsigned BOUND         = 16,
     parameter int unsigned WATCHED_SLOTS = CFG.ids_per_port
 ) (
     input logic                               clk,
