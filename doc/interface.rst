@@ -1145,6 +1145,11 @@ clear. Reasons STACK and FILL always give drop with ``explicit_verdict``
 clear. A kept packet is captured with
 ``captured_length`` = min(snap length, ``length``).
 
+The thread holds its verdict and its retirement until every packet buffer
+read made for its windows has returned, so no read reaches a packet after
+its cells are released. Prefetches not yet issued when the packet ends are
+cancelled.
+
 6.9 Context write-back
 ----------------------
 
@@ -1390,8 +1395,13 @@ bucket as a fill does, under rules M1 to M3, and then acts as follows:
   deleted the same way, invalidated and reported.
 
 The scanner never ends a flow that a packet in flight would have continued.
-A visit that cannot issue its read waits, so the sweep time of section 12.4
-is a minimum.
+Visits of buckets in different cache sets can be outstanding at the same
+time, up to one per set and limited by the slice's fill entries. A visit to a
+bucket whose fill is outstanding, or to a set that has a visit outstanding,
+waits and is issued again once that fill has resolved, so no bucket is
+skipped. A visit that cannot issue its read waits, so the sweep time of
+section 12.4 is a minimum. Each visit reads four beats, so with one read data
+channel a sweep takes at least 4 x buckets cycles whatever the interval.
 
 7.8 Flow-end records
 --------------------
@@ -1667,6 +1677,10 @@ in the ring counter named with it.
 1. The ring's ``ENABLE`` is 0 (``disabled``).
 2. The data area or the descriptor area has no room (``ring_full``).
 3. The on-chip staging has no room (``overload``).
+
+A record that names a ring number the configuration does not have is dropped
+before these checks and counted in the block counter ``ring_unknown``. Only a
+configuration with fewer than 16 rings has such numbers.
 
 With data area size *S*, write pointer *W*, read pointer *R*, record length
 *n* and *o* = *W* mod *S*, the record needs a skip *k* = *S* - *o* when
@@ -2459,3 +2473,124 @@ with the terms below.
 
 With *B* = 0 a program can loop for ever and no bound holds. At the proof size
 the same formula applies with the figures of that configuration.
+
+12.6 Capture throughput
+-----------------------
+
+The host write bus carries one 64-byte beat per cycle, 245.8 Gb/s at
+480 MHz. A kept 1,500-byte frame makes a 1,536-byte record of 24 beats and at
+least a quarter of a descriptor beat, so 200 Gb/s of such frames on the wire
+takes 83.1% of the beats. The capture target is 200 Gb/s of kept 1,500-byte
+frames with no record dropped, and 90% of the cycles with a W beat accepted
+when more is offered than the bus carries, both with a 1 us write response.
+
+``make test`` (``unit/capdma``) measures both in a window of 30,000 cycles
+after a warm-up of 4,000, with ``wready`` held at 1 and every response 480
+cycles after its last beat. Each cycle of the window is put down to one cause
+in the table below. A cycle without a W beat goes to the first stage, from the
+host port back, that holds nothing for the next one. The copy engine is
+counted on its own as well, because its gaps reach the bus later through the
+staging buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18
+
+   * - Cycles of the window
+     - 200 Gb/s, one ring
+     - 400 Gb/s, four rings
+   * - W beat of record data
+     - 82.2%
+     - 98.5%
+   * - W beat of descriptors
+     - 1.7%
+     - 1.5%
+   * - No W beat, staging read of a burst already issued
+     - 2.6%
+     - 0
+   * - No W beat, no write ID or address slot
+     - 1.3%
+     - 0
+   * - No W beat, copy engine waits for packet data
+     - 1.6%
+     - 0
+   * - No W beat, block still filling
+     - 10.6%
+     - 0
+   * - No W beat, staging full, copy held, between records or no record
+     - 0
+     - 0
+   * - Copy engine writes two 32-byte units
+     - 82.2%
+     - 98.8%
+   * - Copy engine held by the descriptor or release queue
+     - 0
+     - 1.2%
+   * - Copy engine waits for packet data
+     - 17.8%
+     - 0
+
+At 200 Gb/s no record is dropped and 197.4 Gb/s of frame bytes reach the host
+in the window. At 400 Gb/s the W channel is busy in every cycle and 236.0 Gb/s
+of frame bytes reach the host, while the excess is dropped as ``overload``.
+The idle cycles at 200 Gb/s are those of a bus that is not saturated. The
+unit test's packet buffer model takes a read in every cycle of these phases,
+so the capture read port of the packet buffer, which needs two banks free of
+ingress writes in one cycle, is not part of these figures.
+
+12.7 Window read latency
+------------------------
+
+A window that lies outside the beats a thread holds is read from the packet
+buffer, one beat per read. The latency of such a read runs from the cycle the
+engine's read is taken to the cycle its beat is returned. For a read with no
+earlier read of the same engine outstanding it is made up of the parts in the
+table below, at full size.
+
+=====================  ========  ==========
+Part                   Cycles    Bound from
+=====================  ========  ==========
+Pipeline               5         Fixed
+Cell list lookup       0 to 18   Round robin over nine requesters
+Bank wait              0 to 24   Urgent reads
+Total                  5 to 47
+=====================  ========  ==========
+
+A read past the first cell looks up the packet's cell list, unless the read
+before it on the same port used the same cell. The list of a port is shared
+round robin by the four engines, the capture port and the four release lanes,
+and ingress takes it for one cycle at the start of each cell. Cells of one
+port start at most twice in two cycles and otherwise at least two cycles
+apart, because a frame holds at least two beats. In 18 cycles at most ten
+are therefore taken by ingress and eight by the other requesters, so the
+lookup is granted within 18 cycles.
+
+Ingress writes win every bank, because the MACs cannot be held. The capture
+port reads on banks free of writes, and engine reads share what is left. An
+engine read refused for four cycles becomes urgent. The capture port then
+leaves its bank alone and urgent reads are served first, round robin, so the
+read waits only for writes to its bank and for at most three urgent reads of
+other engines. The 24-cycle bank wait allows 17 cycles of writes to one bank
+within that time. A port writes one beat a cycle and the beats of a cell go
+to eight different banks, so a port returns to a bank only with a new cell.
+A longer run of writes needs cells chosen against the bank by the free list
+and is not excluded by the design. The block asserts the 24-cycle bank wait on
+every read.
+
+The unit test of the packet buffer
+(``make build/results/sim/unit/pktbuf.result``) checks the 47-cycle bound on
+every such read, and prints the longest bank wait and latency it saw with
+every port at line rate and the capture port reading at full rate.
+
+12.8 Flow packet rate of a cache slice
+--------------------------------------
+
+A slice starts one set-update operation per cycle. A packet with a flow
+context takes two of them, its lookup and its retirement. Its context read at
+hand-off uses a read port of the data RAM of its own. A slice therefore
+carries at most 0.5 flow packets per cycle, and the four slices of the full
+configuration at most 2 lookups per cycle, against the 1.24 lookups per cycle
+of 64-byte frames at line rate. The target is at least 0.45 flow packets per
+cycle per slice when every lookup hits. ``make test`` (unit/flowctx) measures
+0.500 flow packets per cycle in each slice of its configuration, under a load
+in which every line holds a flow that always has packets waiting.
