@@ -3,6 +3,7 @@
 # apply.py : find a mutant row's line and write the mutated copy
 # =============================================================================
 
+import subprocess
 import sys
 from pathlib import Path
 
@@ -25,6 +26,39 @@ def matches(path, old):
     return [n for n, text in enumerate(lines, 1) if text.rstrip("\r\n").strip() == old.strip()]
 
 
+def drawn_lines(file):
+    """The file's lines as the table was drawn from, or None without history."""
+    def git(*args):
+        done = subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True)
+        return done.stdout if done.returncode == 0 else None
+
+    commit = git("log", "--diff-filter=A", "--format=%H", "-1", "--", str(TABLE.relative_to(ROOT)))
+    if not commit or not commit.strip():
+        return None
+    text = git("show", f"{commit.strip()}:{file}")
+    return text.splitlines() if text is not None else None
+
+
+def closest(candidates, file, number, old):
+    """The one candidate whose neighbouring lines match the drawn file best."""
+    drawn = drawn_lines(file)
+    if drawn is None or not (0 < number <= len(drawn)) or drawn[number - 1] != old:
+        return None
+    scores = []
+    for path, line in candidates:
+        lines = path.read_text().splitlines()
+        score = 0
+        for offset in (-3, -2, -1, 1, 2, 3):
+            before, now = number - 1 + offset, line - 1 + offset
+            if 0 <= before < len(drawn) and 0 <= now < len(lines):
+                score += drawn[before].strip() == lines[now].strip()
+        scores.append(score)
+    best = max(scores)
+    if best == 0 or scores.count(best) != 1:
+        return None
+    return candidates[scores.index(best)]
+
+
 def locate(file, number, old):
     """Where the old text is now, as (path, line), or the reason it is not."""
     path = ROOT / file
@@ -36,6 +70,9 @@ def locate(file, number, old):
         if len(found) == 1:
             return path, found[0], None
         if len(found) > 1:
+            pick = closest([(path, line) for line in found], file, number, old)
+            if pick:
+                return pick[0], pick[1], None
             return None, None, f"ambiguous: old text on {len(found)} lines of {file}"
 
     # The file may have been split or renamed within its folder
@@ -47,6 +84,9 @@ def locate(file, number, old):
     if len(found) == 1:
         return found[0][0], found[0][1], None
     if len(found) > 1:
+        pick = closest(found, file, number, old)
+        if pick:
+            return pick[0], pick[1], None
         places = ", ".join(f"{p.relative_to(ROOT)}:{n}" for p, n in found)
         return None, None, f"ambiguous: old text at {places}"
     return None, None, f"gone: old text is nowhere in {folder.relative_to(ROOT)}"
