@@ -28,6 +28,7 @@ read_slang -D FORMAL \
   fakeregfile_32x46.sv \
   fakeregfile_64x64.sv \
   jm_pkg.sv \
+  jm_ram_pkg.sv \
   jm_fifo.sv \
   jm_ram_1r1w.sv \
   jm_rr_arb.sv \
@@ -52,6 +53,7 @@ rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/jm_pkg.sv
+rtl/common/jm_ram_pkg.sv
 rtl/common/jm_fifo.sv
 rtl/common/jm_ram_1r1w.sv
 rtl/common/jm_rr_arb.sv

@@ -26,10 +26,13 @@ read_slang -D FORMAL \
   fakeregfile_32x46.sv \
   fakeregfile_64x64.sv \
   jm_pkg.sv \
+  jm_ram_pkg.sv \
   jm_fifo.sv \
   jm_ram_1r1w.sv \
   jm_rr_arb.sv \
   jm_reg_slice.sv \
+  jm_dispatch_drain.sv \
+  jm_dispatch_stage.sv \
   jm_dispatch_slice.sv \
   jm_dispatch.sv \
   jm_dispatch_shadow.sv \
@@ -51,10 +54,13 @@ rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/jm_pkg.sv
+rtl/common/jm_ram_pkg.sv
 rtl/common/jm_fifo.sv
 rtl/common/jm_ram_1r1w.sv
 rtl/common/jm_rr_arb.sv
 rtl/common/jm_reg_slice.sv
+rtl/dispatch/jm_dispatch_drain.sv
+rtl/dispatch/jm_dispatch_stage.sv
 rtl/dispatch/jm_dispatch_slice.sv
 rtl/dispatch/jm_dispatch.sv
 dv/formal/dispatch/jm_dispatch_shadow.sv

@@ -32,6 +32,7 @@ read_slang -D FORMAL \
   fakeregfile_32x46.sv \
   fakeregfile_64x64.sv \
   jm_pkg.sv \
+  jm_ram_pkg.sv \
   jm_ram_sp.sv \
   jm_fifo.sv \
   jm_ram_1r1w.sv \
@@ -42,8 +43,10 @@ read_slang -D FORMAL \
   jm_flowctx_mem.sv \
   jm_flowctx_issue.sv \
   jm_flowctx_pick.sv \
+  jm_flowctx_sets.sv \
   jm_flowctx_decide.sv \
   jm_flowctx_data.sv \
+  jm_flowctx_context.sv \
   jm_flowctx_slice.sv \
   jm_flowctx.sv \
   jm_flowctx_shadow.sv \
@@ -72,6 +75,7 @@ rtl/common/macros/fakeregfile_128x64.sv
 rtl/common/macros/fakeregfile_32x46.sv
 rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/jm_pkg.sv
+rtl/common/jm_ram_pkg.sv
 rtl/common/jm_ram_sp.sv
 rtl/common/jm_fifo.sv
 rtl/common/jm_ram_1r1w.sv
@@ -82,8 +86,10 @@ rtl/flowctx/jm_flowctx_fill.sv
 rtl/flowctx/jm_flowctx_mem.sv
 rtl/flowctx/jm_flowctx_issue.sv
 rtl/flowctx/jm_flowctx_pick.sv
+rtl/flowctx/jm_flowctx_sets.sv
 rtl/flowctx/jm_flowctx_decide.sv
 rtl/flowctx/jm_flowctx_data.sv
+rtl/flowctx/jm_flowctx_context.sv
 rtl/flowctx/jm_flowctx_slice.sv
 rtl/flowctx/jm_flowctx.sv
 dv/formal/flowctx/jm_flowctx_shadow.sv
