@@ -203,10 +203,12 @@ closes without an invariant on the wait counter.
 The results below are of the proofs as they stand. The cell pool proofs were
 measured by ``make formal`` with ``FORMAL_JOBS`` of 2 and only these two
 proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
-average near 50 from other jobs, so the wall-clock times are several times
-those of an idle machine. The other proofs were not changed and were not
-run again. Their results are from the earlier ``make formal`` run with a
-time limit of 3,000 s at a load average between 30 and 38.
+average between 40 and 50 from other jobs, so the wall-clock times are
+several times those of an idle machine. That run took 192 s. The harnesses
+of the other proofs were not changed, and those proofs were not run again
+to their end. Their results are from the earlier ``make formal`` run with a
+time limit of 3,000 s at a load average between 30 and 38, on the RTL of
+that time.
 
 .. list-table::
    :header-rows: 1
@@ -221,12 +223,12 @@ time limit of 3,000 s at a load average between 30 and 38.
      - ``smtbmc yices``
      - 1
      - Proved, unbounded (induction)
-     - 250 s
+     - 154 s
    * - ``cells.starve``
      - ``smtbmc yices``
      - 6
      - Proved, unbounded (induction)
-     - 325 s
+     - 191 s
    * - ``parse.order``
      - ``abc pdr``
      - none
