@@ -403,10 +403,11 @@ The known issues are the proofs that have not completed:
   unbounded. Every ``abc pdr`` task of the other harnesses ran to the time
   limit without a result, so ``make formal`` fails.
 - An eight-step induction of ``parse.order`` and of ``dispatch.lock`` (the
-  latter also with only ``no_flow_held_twice`` kept) was tried and stopped
-  at a state that no run from reset reaches, not at a counterexample. Like
-  the cell pool, these harnesses need invariants that tie the unit's queues
-  and line state to the shadow before an induction can close.
+  latter also with only ``no_flow_held_twice`` kept) was tried. The base
+  case passed to depth 8, and the induction step failed from a state that
+  the step does not show to be reachable. Like the cell pool, these
+  harnesses need invariants that tie the unit's queues and line state to
+  the shadow before an induction can close.
 - ``verdict.bmc`` and ``release.bmc`` did not reach their depth of 16, so
   property 5 and the release half of property 1 have no completed proof.
   Only the simulation checks cover them.
