@@ -204,11 +204,11 @@ The results below are of the proofs as they stand. The cell pool proofs were
 measured by ``make formal`` with ``FORMAL_JOBS`` of 2 and only these two
 proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
 average between 40 and 50 from other jobs, so the wall-clock times are
-several times those of an idle machine. That run took 192 s. The harnesses
-of the other proofs were not changed, and those proofs were not run again
-to their end. Their results are from the earlier ``make formal`` run with a
-time limit of 3,000 s at a load average between 30 and 38, on the RTL of
-that time.
+several times those of an idle machine. That run took 192 s.
+``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
+present RTL, in a run of 272 s. The other proofs were not run again. Their
+results are from the earlier ``make formal`` run with a time limit of
+3,000 s at a load average between 30 and 38, on the RTL of that time.
 
 .. list-table::
    :header-rows: 1
@@ -248,7 +248,7 @@ that time.
      - ``abc bmc3``
      - 16
      - Proved to depth 16
-     - 495 s
+     - 272 s
    * - ``verdict.known``
      - ``abc pdr``
      - none
@@ -288,7 +288,7 @@ that time.
      - ``abc bmc3``
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
-     - 363 s
+     - 141 s
    * - ``flowctx.bmc``
      - ``abc bmc3``
      - 12
