@@ -6,3 +6,4 @@ dv/top/jm_tb_if.sv
 dv/top/jm_tb_pkg.sv
 dv/top/jm_tb_search_probe.sv
 dv/top/tb_top.sv
+-f dv/formal/top/top.f
