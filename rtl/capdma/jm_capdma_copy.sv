@@ -42,7 +42,6 @@ module jm_capdma_copy
     input  logic         burst_ready,
     output block_burst_t burst,
     output logic         desc_valid,
-    input  logic         desc_ready,
     output desc_entry_t  desc,
 
     // Copied packets
@@ -71,11 +70,8 @@ module jm_capdma_copy
   localparam int unsigned RESP_DEPTH = 16;
   localparam int unsigned RESP_LEVEL_W = $clog2(RESP_DEPTH + 1);
   localparam int unsigned ORDER_DEPTH = 4;
-  localparam int unsigned SB_W = (SB > 1) ? $clog2(SB) : 1;
-  localparam int unsigned SB_COUNT_W = $clog2(SB + 1);
   localparam int unsigned REGION_W = OFFSET32_W - 12;
   localparam int unsigned POS_W = OFFSET32_W - 5;
-  localparam int unsigned OUTSTANDING_W = 8;
   localparam int unsigned UNIT_W = UNIT_BYTES * 8;
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(UNITS_PER_BLOCK);
 
@@ -110,36 +106,50 @@ module jm_capdma_copy
   logic    [    2*BEAT_W-1:0] resp_data;
   logic                       resp_in_ready;
   logic    [FRAME_UNIT_W-1:0] head_pairs;
-  logic                       job_free;
+  logic                       head_job;
+  logic                       job_done;
+  logic                       next_valid_q;
+  pkt_id_t                    next_id_q;
+  cell_t                      next_first_cell_q;
+  logic    [  BEAT_IDX_W-2:0] next_last_pair_q;
 
-  // The next record is taken with the last read of the one before
+  // The next capture waits in a register and starts with the last read of
+  // the one before, so that records follow without a gap and the packet
+  // buffer's ready only reaches flop enables.
   assign read_valid = job_active_q && ((32'(reads_outstanding_q) + 32'(resp_level)) < RESP_DEPTH);
   assign read_fire  = read_valid && read_ready;
-  assign job_free   = !job_active_q || (read_fire && (job_pair_q == job_last_pair_q));
+  assign job_done   = !job_active_q || (read_fire && (job_pair_q == job_last_pair_q));
 
   assign head_valid = record_valid[take_q];
   assign head       = record[take_q];
-  assign head_pop   = head_valid && order_in_ready && job_free;
+  assign head_pop   = head_valid && order_in_ready && !next_valid_q;
+  assign head_job   = head_pop && (head.kind == KIND_CAPTURE) && (head.frame_units != '0);
   assign head_pairs = (head.frame_units + 1'b1) >> 1;
 
   always_comb begin
     record_ready         = '0;
-    record_ready[take_q] = order_in_ready && job_free;
+    record_ready[take_q] = order_in_ready && !next_valid_q;
   end
-  assign read_req   = '{id: job_id_q, first_cell: job_first_cell_q, pair: job_pair_q};
+  assign read_req = '{id: job_id_q, first_cell: job_first_cell_q, pair: job_pair_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_q              <= 1'b0;
+      next_valid_q        <= 1'b0;
       job_active_q        <= 1'b0;
       reads_outstanding_q <= '0;
     end else begin
       if (head_pop) begin
         take_q <= !take_q;
       end
-      if (head_pop && (head.kind == KIND_CAPTURE) && (head.frame_units != '0)) begin
+      if (head_job) begin
+        next_valid_q <= 1'b1;
+      end else if (job_done) begin
+        next_valid_q <= 1'b0;
+      end
+      if (next_valid_q && job_done) begin
         job_active_q <= 1'b1;
-      end else if (read_fire && (job_pair_q == job_last_pair_q)) begin
+      end else if (job_done) begin
         job_active_q <= 1'b0;
       end
       reads_outstanding_q <= reads_outstanding_q + RESP_LEVEL_W'(read_fire)
@@ -148,11 +158,16 @@ module jm_capdma_copy
   end
 
   always_ff @(posedge clk) begin
-    if (head_pop) begin
-      job_id_q         <= head.id;
-      job_first_cell_q <= head.first_cell;
+    if (head_job) begin
+      next_id_q         <= head.id;
+      next_first_cell_q <= head.first_cell;
+      next_last_pair_q  <= (BEAT_IDX_W - 1)'(head_pairs - 1'b1);
+    end
+    if (next_valid_q && job_done) begin
+      job_id_q         <= next_id_q;
+      job_first_cell_q <= next_first_cell_q;
       job_pair_q       <= '0;
-      job_last_pair_q  <= (BEAT_IDX_W - 1)'(head_pairs - 1'b1);
+      job_last_pair_q  <= next_last_pair_q;
     end else if (read_fire) begin
       job_pair_q <= job_pair_q + 1'b1;
     end
@@ -234,35 +249,9 @@ module jm_capdma_copy
   // Block allocation
   // ===========================================================================
 
-  logic      [SB_COUNT_W-1:0] fresh_q;
-  logic                       free_valid;
-  block_id_t                  free_head;
-  logic                       free_pop;
-  logic                       free_push;
-  block_id_t                  free_block;
-  logic                       free_in_ready;
-  logic                       alloc;
-  block_id_t                  alloc_block;
-  logic                       alloc_available;
-
-  assign alloc_available = (32'(fresh_q) < SB) || free_valid;
-  assign alloc_block     = (32'(fresh_q) < SB) ? block_id_t'(fresh_q) : free_head;
-  assign free_pop        = alloc && (32'(fresh_q) >= SB);
-
-  jm_fifo #(
-      .T    (block_id_t),
-      .DEPTH(SB)
-  ) u_free (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (free_push),
-      .in_ready (free_in_ready),
-      .in_data  (free_block),
-      .out_valid(free_valid),
-      .out_ready(free_pop),
-      .out_data (free_head),
-      .level    ()
-  );
+  logic                                        alloc;
+  logic                                        alloc_available;
+  block_id_t                                   alloc_block;
 
   // ===========================================================================
   // Writer
@@ -428,8 +417,7 @@ module jm_capdma_copy
 
   // Everything a step needs must be ready in the same cycle
   assign can_advance = (!need_burst || burst_ready) && (!need_alloc || alloc_available)
-      && (!finishing || (desc_ready
-      && (release_ready || (order_head.kind != KIND_CAPTURE))));
+      && (!finishing || release_ready || (order_head.kind != KIND_CAPTURE));
   assign advance = order_valid && (close_first || (unit_count != '0)) && can_advance;
 
   assign alloc = advance && need_alloc;
@@ -620,78 +608,30 @@ module jm_capdma_copy
   // Block lifetime
   // ===========================================================================
 
-  logic      [  SB-1:0]                    closed_q;
-  logic      [  SB-1:0][OUTSTANDING_W-1:0] outstanding_q;
-  logic                                    free_found;
-  logic      [SB_W-1:0]                    free_index;
-  block_id_t                               burst_block;
-
-  assign burst_block = burst.block;
-
-  // Bursts are counted a cycle after they are queued. Until then their block
-  // is kept from the free list.
-  logic [SB-1:0] burst_push_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      burst_push_q <= '0;
-    end else begin
-      for (int unsigned index = 0; index < SB; index++) begin
-        burst_push_q[index] <= burst_valid && burst_ready && (32'(burst_block) == index);
-      end
-    end
-  end
-
-  always_comb begin
-    free_found = 1'b0;
-    free_index = '0;
-    for (int unsigned index = 0; index < SB; index++) begin
-      if (!free_found && closed_q[index] && (outstanding_q[index] == '0)
-          && !burst_push_q[index]) begin
-        free_found = 1'b1;
-        free_index = SB_W'(index);
-      end
-    end
-  end
-
-  assign free_push   = free_found;
-  assign free_block  = block_id_t'(free_index);
-  assign block_freed = free_found;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_q       <= '0;
-      closed_q      <= '0;
-      outstanding_q <= '0;
-    end else begin
-      if (alloc && (32'(fresh_q) < SB)) begin
-        fresh_q <= fresh_q + 1'b1;
-      end
-      if (free_found) begin
-        closed_q[free_index] <= 1'b0;
-      end
-      for (int unsigned index = 0; index < SB; index++) begin
-        if ((advance && writer_close && (32'(writer_close_block) == index))
-            || (flush_fire && flush_close && (32'(open_block_q[flush_index]) == index))) begin
-          closed_q[index] <= 1'b1;
-        end
-        outstanding_q[index] <= outstanding_q[index]
-                        + OUTSTANDING_W'(burst_push_q[index])
-            - OUTSTANDING_W'(block_retire_valid && (32'(block_retire) == index));
-      end
-    end
-  end
+  jm_capdma_blocks #(
+      .CFG(CFG)
+  ) u_blocks (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc             (alloc),
+      .alloc_available   (alloc_available),
+      .alloc_block       (alloc_block),
+      .close_valid       (advance && writer_close),
+      .close_block       (writer_close_block),
+      .flush_close_valid (flush_fire && flush_close),
+      .flush_close_block (open_block_q[flush_index]),
+      .burst_push        (burst_valid && burst_ready),
+      .burst_block       (burst.block),
+      .block_retire_valid(block_retire_valid),
+      .block_retire      (block_retire),
+      .block_freed       (block_freed)
+  );
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (SB <= (1 << BLOCK_ID_W))
-    else $fatal(1, "%m: %0d staging blocks exceed the block ID", SB);
-  end
-
   response_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) read_data_valid |-> resp_in_ready)
   else $error("%m: read response without room");
@@ -710,15 +650,6 @@ module jm_capdma_copy
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !alloc_mid_region)
   else $error("%m: block opened in mid-region");
 
-  free_push_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> free_in_ready)
-  else $error("%m: free list overflow");
-
-  closed_block_not_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      advance && writer_close |-> !closed_q[writer_close_block[SB_W-1:0]])
-  else $error("%m: block closed twice");
-
   // An open block is never full, so its fill fits below the region bits
   open_block_not_full :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -729,11 +660,6 @@ module jm_capdma_copy
   assert property (@(posedge clk) disable iff (!rst_n)
       burst_valid |-> (FILL_W'(burst.first_unit) < burst.end_unit))
   else $error("%m: empty block burst");
-
-  retire_of_busy_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      block_retire_valid |-> (outstanding_q[SB_W'(block_retire)] != '0))
-  else $error("%m: retire of a block without bursts");
 `endif
 
 endmodule

@@ -25,7 +25,6 @@ module jm_capdma_host
     output logic         burst_ready,
     input  block_burst_t burst,
     input  logic         desc_valid,
-    output logic         desc_ready,
     input  desc_entry_t  desc,
 
     // Staging reads
@@ -34,15 +33,15 @@ module jm_capdma_host
     input  logic [AXI_DATA_W-1:0] staging_rdata,
 
     // Completion
-    output logic                     block_retire_valid,
-    output block_id_t                block_retire,
-    output logic                     desc_retire_valid,
-    output ring_t                    desc_retire_ring,
-    output logic      [   2:0]       desc_retire_count,
-    output logic      [NR-1:0]       ring_bursts_busy,
-    output logic      [NR-1:0]       ring_irq,
-    input  logic      [NR-1:0]       ring_irq_clear,
-    output logic                     bus_error,
+    output logic               block_retire_valid,
+    output block_id_t          block_retire,
+    output logic               desc_retire_valid,
+    output ring_t              desc_retire_ring,
+    output logic      [   2:0] desc_retire_count,
+    output logic      [NR-1:0] ring_bursts_busy,
+    output logic      [NR-1:0] ring_irq,
+    input  logic      [NR-1:0] ring_irq_clear,
+    output logic               bus_error,
 
     // Host AXI4 master, writes only
     output logic [   HOST_ID_W-1:0] m_host_awid,
@@ -163,8 +162,6 @@ module jm_capdma_host
   logic         [NR-1:0] dq_ready;
   ring_offset_t [NR-1:0] durable_q;
   ring_offset_t [NR-1:0] desc_pos_q;
-
-  assign desc_ready = dq_in_ready[desc.ring[RING_IW-1:0]];
 
   for (genvar index = 0; index < NR; index++) begin : g_desc_queue
     jm_fifo #(
@@ -723,6 +720,11 @@ module jm_capdma_host
   wdata_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) wstage_valid_q |-> wout_in_ready)
   else $error("%m: write data queue overflow");
+
+  desc_queue_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid |-> dq_in_ready[desc.ring[RING_IW-1:0]])
+  else $error("%m: descriptor queue of ring %0d full", desc.ring);
 
   desc_not_before_data :
   assert property (@(posedge clk) disable iff (!rst_n) gather_pop |-> ($signed(

@@ -27,20 +27,16 @@ package jm_capdma_pkg;
     return 4 * max_bursts;
   endfunction
 
+  // Admission lanes and record sources: the two capture lanes, then the
+  // flow-end and event records
+  localparam int unsigned ADMIT_LANES = 2;
+  localparam int unsigned SOURCE_W = 2;
+  localparam logic [SOURCE_W-1:0] SOURCE_FLOW_END = SOURCE_W'(CAPTURE_LANES);
+  localparam logic [SOURCE_W-1:0] SOURCE_EVENT = SOURCE_W'(CAPTURE_LANES + 1);
+  localparam int unsigned ROOM_W = OFFSET32_W + 3;
+
   typedef logic [BLOCK_ID_W-1:0] block_id_t;
   typedef logic [OFFSET32_W-1:0] ring_offset_t;
-
-  // Pointer difference as two 16-bit halves, the upper one computed for both
-  // borrows, so that a 32-bit subtraction fits behind a select in one cycle
-  function automatic ring_offset_t difference(ring_offset_t a, ring_offset_t b);
-    logic [16:0] low;
-    logic [15:0] high_plain;
-    logic [15:0] high_borrow;
-    low         = {1'b0, a[15:0]} - {1'b0, b[15:0]};
-    high_plain  = a[31:16] - b[31:16];
-    high_borrow = a[31:16] - b[31:16] - 16'd1;
-    return {low[16] ? high_borrow : high_plain, low[15:0]};
-  endfunction
 
   // ===========================================================================
   // Admitted record
@@ -60,6 +56,13 @@ package jm_capdma_pkg;
     logic [CELL_IDX_W-1:0]     cell_count;
     logic [2*UNIT_BYTES*8-1:0] payload;
   } record_t;
+
+  // Record length against the area of its ring
+  typedef struct packed {
+    logic [ROOM_W-1:0] size_over;
+    ring_offset_t      skip_to_end;
+    ring_offset_t      skip_step;
+  } length_prep_t;
 
   // ===========================================================================
   // Block burst and descriptor requests

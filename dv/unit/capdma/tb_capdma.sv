@@ -185,6 +185,7 @@ module tb_capdma;
     int unsigned  generation;
     int unsigned  captured_length;
     int unsigned  size;
+    int unsigned  taken;
     logic [511:0] payload;
   } expect_t;
 
@@ -200,7 +201,8 @@ module tb_capdma;
   int unsigned     unknown_sent = 0;
   int unsigned     unknown_counted = 0;
   longint unsigned record_end          [ NR];
-  int unsigned     last_capture_serial [ NR];
+  int unsigned     last_capture_taken  [ NR];
+  int unsigned     taken_next = 1;
   int unsigned     last_misc_serial    [ NR];
   int unsigned     irq_seen            [ NR];
   int unsigned     generation          [IDS];
@@ -385,8 +387,9 @@ module tb_capdma;
                  ));
         end
         if (item.kind == KIND_CAPTURE) begin
-          if (serial <= last_capture_serial[ring]) fail("capture records out of order");
-          last_capture_serial[ring] = serial;
+          if (item.taken <= last_capture_taken[ring])
+            fail($sformatf("ring %0d: capture record %0d out of the order taken", ring, serial));
+          last_capture_taken[ring] = item.taken;
         end
         if (64'(descriptor.data_offset) < (record_end[ring] & (data_size - 1))) begin
           record_end[ring] = (record_end[ring] | (data_size - 1)) + 1;
@@ -580,7 +583,8 @@ module tb_capdma;
       end
       return (dut.u_copy.unit_count == 2) ? COPY_TWO_UNITS : COPY_ONE_UNIT;
     end
-    if ((dut.record_out_valid != '0) || dut.u_copy.job_active_q || dut.u_copy.order_queue_valid)
+    if ((dut.record_valid != '0) || dut.u_copy.job_active_q || dut.u_copy.next_valid_q
+        || dut.u_copy.order_queue_valid)
       return COPY_BETWEEN_RECORDS;
     return COPY_NO_RECORD;
   endfunction
@@ -684,6 +688,8 @@ module tb_capdma;
   int unsigned free_cursor = 0;
   real         rate_credit = 0.0;
   int unsigned rate_lane = 0;
+  int unsigned burst_left = 0;
+  int unsigned burst_ring = 0;
   int unsigned rate_ring = 0;
   int unsigned rate_id = 0;
 
@@ -764,6 +770,23 @@ module tb_capdma;
           rate_lane = 1 - rate_lane;
           rate_ring = (rate_ring + 1) % rate_rings;
           if (rate_measure) rate_offered++;
+        end
+      end
+
+      // Directed bursts of short frames into one ring, on both lanes
+      for (int lane = 0; lane < CAPTURE_LANES; lane++) begin
+        if ((burst_left != 0) && !capture_stalled[lane]) begin
+          bit found;
+          int unsigned length;
+          found = 1'b0;
+          for (int step = 0; step < IDS && !found; step++) begin
+            rate_id = (rate_id + 1) % IDS;
+            if (!id_busy[rate_id]) found = 1'b1;
+          end
+          if (!found) fail("burst: no free packet ID");
+          length = 64 + 40 * (burst_left % 9);
+          offer_capture(lane, rate_id, length, length, burst_ring);
+          burst_left--;
         end
       end
 
@@ -874,6 +897,17 @@ module tb_capdma;
         if (ring_irq[ring] && !ring_irq_clear[ring]) irq_seen[ring]++;
       end
       if (!capture_ready[0]) capture_pauses++;
+
+      // Captures of one ring are taken in cycle order, the lower lane first. A
+      // lane held by a pause keeps its older capture while the other lane may
+      // take a newer one, so the order is recorded here and not from serials.
+      for (int lane = 0; lane < CAPTURE_LANES; lane++) begin
+        if (capture_valid[lane] && capture_ready[lane]
+            && expected.exists(capture[lane].trailer.globals[3])) begin
+          expected[capture[lane].trailer.globals[3]].taken = taken_next;
+          taken_next++;
+        end
+      end
       unknown_counted += ring_unknown;
     end
   end
@@ -931,7 +965,7 @@ module tb_capdma;
     next_desc_pos[ring]       = 0;
     record_end[ring]          = 0;
     consume_rate[ring]        = $urandom_range(2, 40);
-    last_capture_serial[ring] = 0;
+    last_capture_taken[ring]  = 0;
   endtask
 
   // A drained ring's write pointers stand after its last admitted record
@@ -1003,6 +1037,78 @@ module tb_capdma;
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog: cycle limit reached");
   end
+
+  // Ring disabled and enabled again under a burst: every record of each
+  // part is delivered or counted as a drop, and the write pointers stand
+  // after the last admitted record
+  task automatic check_ring_part(int ring, int unsigned submitted_from, int unsigned counted_from[4],
+                                 int unsigned delivered_from, string part);
+    int unsigned total;
+    total = 0;
+    for (int index = 0; index < 4; index++) total += counted[ring][index] - counted_from[index];
+    if (total != submitted[ring] - submitted_from)
+      fail($sformatf("reconfiguration, %s: %0d records submitted, %0d counted", part,
+                     submitted[ring] - submitted_from, total));
+    if (counted[ring][0] - counted_from[0] != delivered[ring] - delivered_from)
+      fail($sformatf("reconfiguration, %s: %0d admitted, %0d delivered", part,
+                     counted[ring][0] - counted_from[0], delivered[ring] - delivered_from));
+    check_write_pointers(ring);
+    $display("capdma reconfiguration, %s: %0d records, %0d admitted, %0d full, %0d overload, %0d disabled",
+             part, submitted[ring] - submitted_from, counted[ring][0] - counted_from[0],
+             counted[ring][1] - counted_from[1], counted[ring][2] - counted_from[2],
+             counted[ring][3] - counted_from[3]);
+  endtask
+
+  task automatic wait_ring_idle(int ring);
+    for (int step = 0; step < 50000; step++) begin
+      @(posedge clk);
+      if (ring_status[ring].idle && (burst_left == 0) && (waiting.size() == 0) && !bvalid) break;
+    end
+    if (!ring_status[ring].idle) fail($sformatf("ring %0d never reported idle", ring));
+  endtask
+
+  task automatic run_reconfig_case(int ring);
+    int unsigned submitted_from;
+    int unsigned counted_from[4];
+    int unsigned delivered_from;
+    draining[ring] = 1'b0;
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    configure_ring(ring);
+    consume_rate[ring] = 100;
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (4) @(posedge clk);
+    submitted_from = submitted[ring];
+    counted_from = counted[ring];
+    delivered_from = delivered[ring];
+    burst_ring = ring;
+    burst_left = 80;
+    wait (burst_left <= 40);
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    repeat (10) @(posedge clk);
+    check_ring_part(ring, submitted_from, counted_from, delivered_from, "disabled under traffic");
+
+    configure_ring(ring, 1'b1);
+    consume_rate[ring] = 100;
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (4) @(posedge clk);
+    submitted_from = submitted[ring];
+    counted_from = counted[ring];
+    delivered_from = delivered[ring];
+    burst_left = 60;
+    wait (burst_left == 0);
+    repeat (2000) @(posedge clk);
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    repeat (10) @(posedge clk);
+    check_ring_part(ring, submitted_from, counted_from, delivered_from, "enabled again");
+    configure_ring(ring);
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+  endtask
 
   // Throughput: large rings, prompt host, kept 1,500-byte frames at the
   // given wire rate, utilization and delivery over a window after warm-up
@@ -1136,6 +1242,7 @@ module tb_capdma;
     for (int ring = 0; ring < NR; ring++) consume_rate[ring] = 100;
     repeat (20000) @(posedge clk);
 
+    run_reconfig_case(NR - 1);
     run_rate_phase(RATE_LOSSLESS_GBPS, 1, 1'b1);
     run_rate_phase(RATE_SATURATED_GBPS, RATE_SATURATED_RINGS, 1'b0);
     for (int ring = 0; ring < NR; ring++) host_enable[ring] <= 1'b0;
