@@ -2512,18 +2512,20 @@ staging buffer.
      - 0
    * - Copy engine writes two 32-byte units
      - 82.2%
-     - 98.8%
-   * - Copy engine held by the descriptor or release queue
+     - 98.9%
+   * - Copy engine held by the burst or release queue
      - 0
-     - 1.2%
+     - 1.1%
    * - Copy engine waits for packet data
      - 17.8%
      - 0
 
 At 200 Gb/s no record is dropped and 197.4 Gb/s of frame bytes reach the host
-in the window. At 400 Gb/s the W channel is busy in every cycle and 236.0 Gb/s
+in the window. At 400 Gb/s the W channel is busy in every cycle and 236.9 Gb/s
 of frame bytes reach the host, while the excess is dropped as ``overload``.
 The idle cycles at 200 Gb/s are those of a bus that is not saturated. The
+packet buffer model draws its read latency at random, so the two simulators
+differ by up to 0.1% in that column. The
 unit test's packet buffer model takes a read in every cycle of these phases,
 so the capture read port of the packet buffer, which needs two banks free of
 ingress writes in one cycle, is not part of these figures.

@@ -551,7 +551,7 @@ module tb_capdma;
       "copy at a block boundary",
       "copy waits for packet data",
       "staging full",
-      "copy held by descriptor or release queue",
+      "copy held by the burst or release queue",
       "block still filling",
       "copy between records",
       "no admitted record"
@@ -563,7 +563,7 @@ module tb_capdma;
       "block boundary",
       "waits for packet data",
       "staging full",
-      "held by descriptor or release queue",
+      "held by the burst or release queue",
       "between records",
       "no admitted record"
   };
