@@ -301,6 +301,29 @@ module tb_capdma;
     return 8'hxx;
   endfunction
 
+  // Records written but not yet taken by the host, in descriptor order, with
+  // a hash of their bytes. The host checks the hash again when it takes one,
+  // so a record overwritten before then is found.
+  typedef struct {
+    longint unsigned offset;
+    int unsigned     length;
+    int unsigned     hash;
+  } held_t;
+
+  held_t held[NR][$];
+
+  function automatic int unsigned record_hash(int ring, longint unsigned offset,
+                                              int unsigned length);
+    int unsigned hash;
+    hash = 32'h811C_9DC5;
+    for (int index = 0; index < length; index++) begin
+      logic [7:0] value;
+      value = read_byte(ring_cfg[ring].data_base + offset + index);
+      hash  = (hash ^ ($isunknown(value) ? 32'h100 : 32'(value))) * 32'h0100_0193;
+    end
+    return hash;
+  endfunction
+
   // Expected record bytes
   function automatic logic [7:0] record_byte(expect_t item, int unsigned index);
     int unsigned frame_bytes;
@@ -391,6 +414,11 @@ module tb_capdma;
             fail($sformatf("ring %0d: capture record %0d out of the order taken", ring, serial));
           last_capture_taken[ring] = item.taken;
         end
+        held[ring].push_back('{
+            offset: 64'(descriptor.data_offset),
+            length: descriptor.record_length,
+            hash: record_hash(ring, 64'(descriptor.data_offset), descriptor.record_length)
+        });
         if (64'(descriptor.data_offset) < (record_end[ring] & (data_size - 1))) begin
           record_end[ring] = (record_end[ring] | (data_size - 1)) + 1;
         end
@@ -690,6 +718,7 @@ module tb_capdma;
   int unsigned rate_lane = 0;
   int unsigned burst_left = 0;
   int unsigned burst_ring = 0;
+  int unsigned burst_length = 0;
   int unsigned rate_ring = 0;
   int unsigned rate_id = 0;
 
@@ -784,7 +813,7 @@ module tb_capdma;
             if (!id_busy[rate_id]) found = 1'b1;
           end
           if (!found) fail("burst: no free packet ID");
-          length = 64 + 40 * (burst_left % 9);
+          length = (burst_length != 0) ? burst_length : 64 + 40 * (burst_left % 9);
           offer_capture(lane, rate_id, length, length, burst_ring);
           burst_left--;
         end
@@ -964,6 +993,7 @@ module tb_capdma;
     host_desc_read[ring]      = 0;
     next_desc_pos[ring]       = 0;
     record_end[ring]          = 0;
+    held[ring].delete();
     consume_rate[ring]        = $urandom_range(2, 40);
     last_capture_taken[ring]  = 0;
   endtask
@@ -993,8 +1023,18 @@ module tb_capdma;
     end
     phase = !host_desc_read[ring][host_desc_log2[ring]];
     if ($isunknown(descriptor) || descriptor.phase != phase) return;
-    if (host_desc_read[ring] >= next_desc_pos[ring])
+    if (host_desc_read[ring] >= next_desc_pos[ring] || held[ring].size() == 0)
       fail($sformatf("ring %0d: host took a descriptor that was never written", ring));
+    begin
+      held_t record;
+      record = held[ring].pop_front();
+      if (record.offset != 64'(descriptor.data_offset)
+          || record.length != 32'(descriptor.record_length))
+        fail($sformatf("ring %0d: descriptor changed before the host took it", ring));
+      if (record.hash != record_hash(ring, record.offset, record.length))
+        fail($sformatf("ring %0d: record at %0d overwritten before the host took it", ring,
+                       record.offset));
+    end
     if (64'(descriptor.data_offset) < (host_data_read[ring] & (data_size - 1))) begin
       host_data_read[ring] = (host_data_read[ring] | (data_size - 1)) + 1;
     end
@@ -1105,6 +1145,48 @@ module tb_capdma;
     wait_ring_idle(ring);
     repeat (10) @(posedge clk);
     check_ring_part(ring, submitted_from, counted_from, delivered_from, "enabled again");
+    configure_ring(ring);
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+  endtask
+
+  // Exact fill: with the read pointer still, a 4 KB data area takes sixteen
+  // 256-byte records back to back and refuses the rest as full
+  task automatic run_fill_case(int ring);
+    int unsigned counted_from[4];
+    int unsigned delivered_from;
+    draining[ring] = 1'b0;
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    configure_ring(ring);
+    host_data_size[ring] <= 5'd12;
+    host_desc_size[ring] <= 5'd12;
+    host_data_log2[ring] = 12;
+    host_desc_log2[ring] = 12;
+    for (longint unsigned addr = 0; addr < 4096; addr++) memory.delete(host_desc_base[ring] + addr);
+    consume_rate[ring] = 0;
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (4) @(posedge clk);
+    counted_from = counted[ring];
+    delivered_from = delivered[ring];
+    burst_ring = ring;
+    burst_length = 200;
+    burst_left = 24;
+    wait (burst_left == 0);
+    repeat (20) @(posedge clk);
+    if ((counted[ring][0] - counted_from[0] != 16) || (counted[ring][1] - counted_from[1] != 8)
+        || (counted[ring][2] != counted_from[2]))
+      fail($sformatf("exact fill: %0d admitted, %0d full, %0d overload, expected 16, 8 and 0",
+                     counted[ring][0] - counted_from[0], counted[ring][1] - counted_from[1],
+                     counted[ring][2] - counted_from[2]));
+    burst_length = 0;
+    consume_rate[ring] = 100;
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    repeat (10) @(posedge clk);
+    if (delivered[ring] - delivered_from != 16)
+      fail($sformatf("exact fill: %0d records delivered", delivered[ring] - delivered_from));
     configure_ring(ring);
     @(posedge clk);
     host_enable[ring] <= 1'b1;
@@ -1243,6 +1325,7 @@ module tb_capdma;
     repeat (20000) @(posedge clk);
 
     run_reconfig_case(NR - 1);
+    run_fill_case(NR - 2);
     run_rate_phase(RATE_LOSSLESS_GBPS, 1, 1'b1);
     run_rate_phase(RATE_SATURATED_GBPS, RATE_SATURATED_RINGS, 1'b0);
     for (int ring = 0; ring < NR; ring++) host_enable[ring] <= 1'b0;
