@@ -812,10 +812,12 @@ module tb_capdma;
             rate_id = (rate_id + 1) % IDS;
             if (!id_busy[rate_id]) found = 1'b1;
           end
-          if (!found) fail("burst: no free packet ID");
-          length = (burst_length != 0) ? burst_length : 64 + 40 * (burst_left % 9);
-          offer_capture(lane, rate_id, length, length, burst_ring);
-          burst_left--;
+          // Below the full size the packet IDs can run out, and the burst waits
+          if (found) begin
+            length = (burst_length != 0) ? burst_length : 64 + 40 * (burst_left % 9);
+            offer_capture(lane, rate_id, length, length, burst_ring);
+            burst_left--;
+          end
         end
       end
 
@@ -1148,6 +1150,7 @@ module tb_capdma;
     configure_ring(ring);
     @(posedge clk);
     host_enable[ring] <= 1'b1;
+    repeat (10) @(posedge clk);
   endtask
 
   // Exact fill: with the read pointer still, a 4 KB data area takes sixteen
@@ -1190,6 +1193,7 @@ module tb_capdma;
     configure_ring(ring);
     @(posedge clk);
     host_enable[ring] <= 1'b1;
+    repeat (10) @(posedge clk);
   endtask
 
   // Throughput: large rings, prompt host, kept 1,500-byte frames at the
@@ -1326,8 +1330,12 @@ module tb_capdma;
 
     run_reconfig_case(NR - 1);
     run_fill_case(NR - 2);
-    run_rate_phase(RATE_LOSSLESS_GBPS, 1, 1'b1);
-    run_rate_phase(RATE_SATURATED_GBPS, RATE_SATURATED_RINGS, 1'b0);
+    if (NR >= RATE_SATURATED_RINGS) begin
+      run_rate_phase(RATE_LOSSLESS_GBPS, 1, 1'b1);
+      run_rate_phase(RATE_SATURATED_GBPS, RATE_SATURATED_RINGS, 1'b0);
+    end else begin
+      $display("capdma rate: not run, the phases need %0d rings", RATE_SATURATED_RINGS);
+    end
     for (int ring = 0; ring < NR; ring++) host_enable[ring] <= 1'b0;
     for (int ring = 0; ring < NR; ring++) draining[ring] = 1'b0;
     wait (ring_status[0].idle);
@@ -1380,9 +1388,9 @@ module tb_capdma;
       if (irqs == 0) fail("no ring interrupt");
       if (capture_pauses == 0) fail("capture inputs never paused for a pair on one ring");
       $display(
-          "capdma: %0d records delivered, %0d captures, %0d full, %0d overload, %0d disabled, %0d reconfigurations, %0d error responses, %0d capture pauses",
-          delivered_total, captures_sent, full, overload, disabled, reconfigs, errors_injected,
-          capture_pauses);
+          "capdma: %0d records delivered, %0d captures, %0d full, %0d overload, %0d disabled, %0d for unknown rings, %0d reconfigurations, %0d error responses, %0d capture pauses",
+          delivered_total, captures_sent, full, overload, disabled, unknown_counted, reconfigs,
+          errors_injected, capture_pauses);
     end
     $display("PASS");
     $finish;
