@@ -2525,7 +2525,6 @@ in the window. At 400 Gb/s the W channel is busy in every cycle and 236.9 Gb/s
 of frame bytes reach the host, while the excess is dropped as ``overload``.
 The idle cycles at 200 Gb/s are those of a bus that is not saturated. The
 packet buffer model draws its read latency at random, so the two simulators
-differ by up to 0.1% in that column. The
-unit test's packet buffer model takes a read in every cycle of these phases,
-so the capture read port of the packet buffer, which needs two banks free of
-ingress writes in one cycle, is not part of these figures.
+differ by up to 0.1% in that column. The model takes a read in every cycle of
+these phases, so the capture read port of the packet buffer, which needs two
+banks free of ingress writes in one cycle, is not part of these figures.
