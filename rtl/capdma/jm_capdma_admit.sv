@@ -92,15 +92,13 @@ module jm_capdma_admit
                                               ring_offset_t skip_step, logic fit);
     ring_place_t next;
     if (fit) begin
-      next.position = place.position + size;
-      next.pass_end = (size == place.to_end) ? place.pass_end + area : place.pass_end;
-      next.to_end   = (size == place.to_end) ? area : place.to_end - size;
+      next.position = offset_add(place.position, size);
+      next.pass_end = (size == place.to_end) ? offset_add(place.pass_end, area) : place.pass_end;
+      next.to_end   = (size == place.to_end) ? area : offset_sub(place.to_end, size);
     end else begin
-      next.position = {
-        place.pass_end[OFFSET32_W-1:12] + (OFFSET32_W - 12)'(size[15:12]), size[11:0]
-      };
-      next.pass_end = place.pass_end + skip_step;
-      next.to_end = skip_to_end;
+      next.position = offset_add({place.pass_end[OFFSET32_W-1:12], 12'h000}, size);
+      next.pass_end = offset_add(place.pass_end, skip_step);
+      next.to_end   = skip_to_end;
     end
     return next;
   endfunction
@@ -128,9 +126,7 @@ module jm_capdma_admit
   // when the rest is within the limit. The operands cannot make it wrap.
   function automatic logic fits_in(ring_offset_t a, ring_offset_t b, ring_offset_t c,
                                    logic [ROOM_W-1:0] rest);
-    logic [ROOM_W-1:0] total;
-    total = ROOM_W'(a) + ROOM_W'(b) + ROOM_W'(c) + rest;
-    return total[ROOM_W-1];
+    return prefix_sign(ROOM_W'(a), ROOM_W'(b), ROOM_W'(c), rest);
   endfunction
 
   // ===========================================================================
@@ -326,6 +322,7 @@ module jm_capdma_admit
       logic                        desc_room;
       logic                        credit_room;
       logic                        queue_room;
+      logic                        descriptors_full;
 
       view = lane_view[index];
       forward = lane_forward_q[index];
@@ -344,27 +341,35 @@ module jm_capdma_admit
       used_last = forward ? lane_forward_size_q[index] : '0;
       pass_settle = view.settle ? view.settle_step : '0;
       pass_last = forward ? lane_forward_step_q[index] : '0;
-      desc_total = view.desc_used + DESC_BYTES + (view.settle ? DESC_BYTES : 0)
-          + (forward ? DESC_BYTES : 0);
-      fit_forward = size <= place_forward.to_end;
-      fit_ahead = size <= lane_place[index].to_end;
+      desc_total = offset_add(view.desc_used, ring_offset_t'(DESC_BYTES)
+          * (ring_offset_t'(1) + ring_offset_t'(view.settle) + ring_offset_t'(forward)));
+      fit_forward = offset_at_most(size, place_forward.to_end);
+      fit_ahead = offset_at_most(size, lane_place[index].to_end);
       fit = forward ? fit_forward : fit_ahead;
       sane = fits_in(used, used_settle, used_last, ~ROOM_W'(area));
       data_room = sane && (size <= area) &&
           (fit ? fits_in(used, used_settle, used_last, view.size_over) :
            fits_in(view.used_pass, pass_settle, pass_last, view.size_over));
-      desc_room = desc_total <= view.desc_area;
+      desc_room = offset_at_most(desc_total, view.desc_area);
 
       // Staging blocks for every 4 KB region the record reaches past an open one
       open = fit && (place.position[11:0] != '0);
       start_low = fit ? {1'b0, place.position[11:0]} : '0;
-      regions = 4'((16'(start_low) + lane[index].size - 1'b1) >> 12);
+      regions = 4'(offset_add(ring_offset_t'(start_low), offset_sub(size, 1)) >> 12);
       needed = CREDIT_W'(32'(regions) + 32'(!open));
       lane_blocks[index] = needed;
       credit_room = (index == 0) ? (credit_free >= needed)
           : (32'(credit_free) >= 32'(needed) + (lane_valid[0] ? 32'(lane_blocks[0]) : 0));
       queue_room  = (index == 0) ? record_room[parity_q]
           : (lane_valid[0] ? (&record_room) : record_room[parity_q]);
+
+      // Descriptor count against the depth less the records still settling,
+      // as constant compares
+      case ({view.settle, forward})
+        2'b00:   descriptors_full = 32'(view.pending) >= DESC_DEPTH;
+        2'b11:   descriptors_full = 32'(view.pending) >= DESC_DEPTH - 2;
+        default: descriptors_full = 32'(view.pending) >= DESC_DEPTH - 1;
+      endcase
 
       // Write side after the record, placed here and at the next pass. Both
       // are registered and selected from the register, which keeps the fit
@@ -393,7 +398,7 @@ module jm_capdma_admit
         end else if (!data_room || !desc_room) begin
           refuse_full[index] = 1'b1;
         end else if (!credit_room
-                     || (32'(view.pending) + 32'(view.settle) + 32'(forward) >= DESC_DEPTH)
+                     || descriptors_full
                      || !queue_room) begin
           refuse_overload[index] = 1'b1;
         end else begin
@@ -611,21 +616,21 @@ module jm_capdma_admit
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < NR; index++) begin
       ring_offset_t desc_used;
-      base_used_q[index]      <= admit_pos_q[index] - data_read[index];
-      base_used_pass_q[index] <= pass_end_q[index] - data_read[index];
-      desc_used = admit_desc_q[index] - desc_read[index];
+      base_used_q[index]      <= offset_sub(admit_pos_q[index], data_read[index]);
+      base_used_pass_q[index] <= offset_sub(pass_end_q[index], data_read[index]);
+      desc_used = offset_sub(admit_desc_q[index], desc_read[index]);
       for (int unsigned lane_index = 0; lane_index < LANES; lane_index++) begin
         if (settle_q[lane_index][index]) begin
-          desc_used = admit_desc_q[index] - desc_read[index] + DESC_BYTES;
+          desc_used = offset_add(desc_used, ring_offset_t'(DESC_BYTES));
         end
       end
       desc_used_q[index] <= desc_used;
     end
     for (int unsigned index = 0; index < LANES; index++) begin
-      fit_used_q[index]       <= last_fit_place_q[index].position - last_read_q[index];
-      skip_used_q[index]      <= last_skip_place_q[index].position - last_read_q[index];
-      fit_used_pass_q[index]  <= last_fit_place_q[index].pass_end - last_read_q[index];
-      skip_used_pass_q[index] <= last_skip_place_q[index].pass_end - last_read_q[index];
+      fit_used_q[index]       <= offset_sub(last_fit_place_q[index].position, last_read_q[index]);
+      skip_used_q[index]      <= offset_sub(last_skip_place_q[index].position, last_read_q[index]);
+      fit_used_pass_q[index]  <= offset_sub(last_fit_place_q[index].pass_end, last_read_q[index]);
+      skip_used_pass_q[index] <= offset_sub(last_skip_place_q[index].pass_end, last_read_q[index]);
     end
     late_skip_q <= last_skip_q;
   end

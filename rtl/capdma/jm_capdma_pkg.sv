@@ -39,6 +39,64 @@ package jm_capdma_pkg;
   typedef logic [OFFSET32_W-1:0] ring_offset_t;
 
   // ===========================================================================
+  // Prefix sums
+  // ===========================================================================
+
+  // Sums on the admission path use a Kogge-Stone carry tree written out by
+  // hand, because synthesis maps the sum operator to a ripple adder that
+  // takes most of a cycle at this width.
+  function automatic logic [ROOM_W-1:0] prefix_sum(logic [ROOM_W-1:0] a, logic [ROOM_W-1:0] b,
+                                                   logic carry_in);
+    logic [ROOM_W-1:0] half;
+    logic [ROOM_W-1:0] carry_generate;
+    logic [ROOM_W-1:0] carry_propagate;
+    half = a ^ b;
+    carry_generate = a & b;
+    carry_propagate = half;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+    for (int span = 1; span < ROOM_W; span = span * 2) begin
+      for (int bit_index = ROOM_W - 1; bit_index >= span; bit_index--) begin
+        carry_generate[bit_index] = carry_generate[bit_index]
+            | (carry_propagate[bit_index] & carry_generate[bit_index-span]);
+        carry_propagate[bit_index] = carry_propagate[bit_index]
+            & carry_propagate[bit_index-span];
+      end
+    end
+    return half ^ {carry_generate[ROOM_W-2:0], carry_in};
+  endfunction
+
+  // Sign of a four-operand sum, reduced by two carry-save rows
+  function automatic logic prefix_sign(logic [ROOM_W-1:0] a, logic [ROOM_W-1:0] b,
+                                       logic [ROOM_W-1:0] c, logic [ROOM_W-1:0] d);
+    logic [ROOM_W-1:0] first_sum;
+    logic [ROOM_W-1:0] first_carry;
+    logic [ROOM_W-1:0] second_sum;
+    logic [ROOM_W-1:0] second_carry;
+    logic [ROOM_W-1:0] total;
+    first_sum = a ^ b ^ c;
+    first_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    second_sum = first_sum ^ first_carry ^ d;
+    second_carry = ((first_sum & first_carry) | (first_sum & d) | (first_carry & d)) << 1;
+    total = prefix_sum(second_sum, second_carry, 1'b0);
+    return total[ROOM_W-1];
+  endfunction
+
+  // Offset sums and comparisons through the carry tree
+  function automatic ring_offset_t offset_add(ring_offset_t a, ring_offset_t b);
+    return OFFSET32_W'(prefix_sum(ROOM_W'(a), ROOM_W'(b), 1'b0));
+  endfunction
+
+  function automatic ring_offset_t offset_sub(ring_offset_t a, ring_offset_t b);
+    return OFFSET32_W'(prefix_sum(ROOM_W'(a), ROOM_W'(~b), 1'b1));
+  endfunction
+
+  function automatic logic offset_at_most(ring_offset_t a, ring_offset_t b);
+    logic [ROOM_W-1:0] total;
+    total = prefix_sum(ROOM_W'(a), ~ROOM_W'(b), 1'b0);
+    return total[ROOM_W-1];
+  endfunction
+
+  // ===========================================================================
   // Admitted record
   // ===========================================================================
 

@@ -247,8 +247,9 @@ module jm_capdma_source
       ring_offset_t ring_area;
       size = ring_offset_t'(candidate[index].size);
       ring_area = area[candidate[index].ring[RING_IW-1:0]];
-      candidate_prep[index].size_over = ROOM_W'(size) + ~ROOM_W'(ring_area);
-      candidate_prep[index].skip_to_end = (size == ring_area) ? ring_area : ring_area - size;
+      candidate_prep[index].size_over = prefix_sum(ROOM_W'(size), ~ROOM_W'(ring_area), 1'b0);
+      candidate_prep[index].skip_to_end = (size == ring_area) ? ring_area
+          : offset_sub(ring_area, size);
       candidate_prep[index].skip_step = (size == ring_area) ? ring_area << 1 : ring_area;
     end
   end
