@@ -263,6 +263,9 @@ module jm_capdma_admit
   logic    [   LANES-1:0]                     refuse_disabled;
   logic    [   LANES-1:0]                     lane_queue;
   logic    [   LANES-1:0][      CREDIT_W-1:0] lane_blocks;
+  logic    [   LANES-1:0][      CREDIT_W-1:0] lane_blocks_here;
+  logic    [   LANES-1:0][      CREDIT_W-1:0] lane_blocks_skip;
+  logic                                       first_fit;
   record_t [   LANES-1:0]                     admitted;
   logic    [         1:0]                     record_room;
   logic    [         1:0]                     record_push;
@@ -311,12 +314,13 @@ module jm_capdma_admit
       ring_offset_t                used;
 
       ring_offset_t                desc_total;
-      logic         [        12:0] start_low;
-      logic         [         3:0] regions;
-      logic         [CREDIT_W-1:0] needed;
+      ring_offset_t                size_less;
+      logic         [         3:0] regions_here;
+      logic         [         3:0] regions_skip;
+      logic         [         3:0] credit_fits;
       logic                        fit;
       logic                        exact_fill;
-      logic                        open;
+      logic                        open_here;
       logic                        sane;
       logic                        data_room;
       logic                        desc_room;
@@ -343,7 +347,9 @@ module jm_capdma_admit
       pass_last = forward ? lane_forward_step_q[index] : '0;
       desc_total = offset_add(view.desc_used, ring_offset_t'(DESC_BYTES)
           * (ring_offset_t'(1) + ring_offset_t'(view.settle) + ring_offset_t'(forward)));
-      fit_forward = offset_at_most(size, place_forward.to_end);
+      fit_forward = lane_forward_skip_q[index]
+          ? offset_at_most(size, lane_forward_skip_place_q[index].to_end)
+          : offset_at_most(size, lane_forward_fit_place_q[index].to_end);
       fit_ahead = offset_at_most(size, lane_place[index].to_end);
       fit = forward ? fit_forward : fit_ahead;
       sane = fits_in(used, used_settle, used_last, ~ROOM_W'(area));
@@ -352,14 +358,28 @@ module jm_capdma_admit
            fits_in(view.used_pass, pass_settle, pass_last, view.size_over));
       desc_room = offset_at_most(desc_total, view.desc_area);
 
-      // Staging blocks for every 4 KB region the record reaches past an open one
-      open = fit && (place.position[11:0] != '0);
-      start_low = fit ? {1'b0, place.position[11:0]} : '0;
-      regions = 4'(offset_add(ring_offset_t'(start_low), offset_sub(size, 1)) >> 12);
-      needed = CREDIT_W'(32'(regions) + 32'(!open));
-      lane_blocks[index] = needed;
-      credit_room = (index == 0) ? (credit_free >= needed)
-          : (32'(credit_free) >= 32'(needed) + (lane_valid[0] ? 32'(lane_blocks[0]) : 0));
+      // Staging blocks for every 4 KB region the record reaches past an open
+      // one. Both placements are counted and checked against the credit, and
+      // the fit decision selects late.
+      size_less = offset_sub(size, 1);
+      open_here = place.position[11:0] != '0;
+      regions_here = 4'(offset_add(ring_offset_t'(place.position[11:0]), size_less) >> 12);
+      regions_skip = 4'(size_less >> 12);
+      lane_blocks_here[index] = CREDIT_W'(32'(regions_here) + 32'(!open_here));
+      lane_blocks_skip[index] = CREDIT_W'(32'(regions_skip) + 1);
+      if (index == 0) begin
+        first_fit = fit;
+      end
+      lane_blocks[index] = fit ? lane_blocks_here[index] : lane_blocks_skip[index];
+      for (int unsigned choice = 0; choice < 4; choice++) begin
+        logic [CREDIT_W-1:0] own;
+        logic [CREDIT_W-1:0] first;
+        own = choice[0] ? lane_blocks_here[index] : lane_blocks_skip[index];
+        first = choice[1] ? lane_blocks_here[0] : lane_blocks_skip[0];
+        credit_fits[choice] = (index == 0) ? (credit_free >= own)
+            : (32'(credit_free) >= 32'(own) + (lane_valid[0] ? 32'(first) : 0));
+      end
+      credit_room = credit_fits[{first_fit, fit}];
       queue_room  = (index == 0) ? record_room[parity_q]
           : (lane_valid[0] ? (&record_room) : record_room[parity_q]);
 

@@ -180,9 +180,8 @@ module jm_capdma_host
     );
 
     // A descriptor waits for every block up to its record's end
-    assign dq_ready[index] = dq_valid[index] && ($signed(
-        durable_q[index] - dq_head[index].end_offset
-    ) >= 0);
+    assign dq_ready[index] = dq_valid[index]
+        && offset_reached(durable_q[index], dq_head[index].end_offset);
   end
 
   // ===========================================================================

@@ -90,6 +90,13 @@ package jm_capdma_pkg;
     return OFFSET32_W'(prefix_sum(ROOM_W'(a), ROOM_W'(~b), 1'b1));
   endfunction
 
+  // Set when a is not behind b, in the order of offsets that wrap
+  function automatic logic offset_reached(ring_offset_t a, ring_offset_t b);
+    ring_offset_t difference;
+    difference = offset_sub(a, b);
+    return !difference[OFFSET32_W-1];
+  endfunction
+
   function automatic logic offset_at_most(ring_offset_t a, ring_offset_t b);
     logic [ROOM_W-1:0] total;
     total = prefix_sum(ROOM_W'(a), ~ROOM_W'(b), 1'b0);
