@@ -79,6 +79,10 @@ module jm_capdma_blocks
 
   logic [  SB-1:0]                    closed_q;
   logic [  SB-1:0][OUTSTANDING_W-1:0] outstanding_q;
+  logic [  SB-1:0]                    idle_q;
+  logic [  SB-1:0]                    free_candidate;
+  logic [  SB-1:0]                    free_below;
+  logic [  SB-1:0]                    free_first;
   logic                               free_found;
   logic [SB_W-1:0]                    free_index;
 
@@ -96,15 +100,18 @@ module jm_capdma_blocks
     end
   end
 
+  // Lowest free block, by a prefix OR and a one-hot encode
   always_comb begin
-    free_found = 1'b0;
+    free_candidate = closed_q & idle_q & ~burst_push_q;
+    free_below = free_candidate << 1;
+    for (int unsigned span = 1; span < SB; span = span * 2) begin
+      free_below = free_below | (free_below << span);
+    end
+    free_first = free_candidate & ~free_below;
+    free_found = |free_candidate;
     free_index = '0;
     for (int unsigned index = 0; index < SB; index++) begin
-      if (!free_found && closed_q[index] && (outstanding_q[index] == '0)
-          && !burst_push_q[index]) begin
-        free_found = 1'b1;
-        free_index = SB_W'(index);
-      end
+      free_index |= free_first[index] ? SB_W'(index) : '0;
     end
   end
 
@@ -113,10 +120,12 @@ module jm_capdma_blocks
   assign block_freed = free_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
+    logic [OUTSTANDING_W-1:0] outstanding;
     if (!rst_n) begin
       fresh_q       <= '0;
       closed_q      <= '0;
       outstanding_q <= '0;
+      idle_q        <= '1;
     end else begin
       if (alloc && (32'(fresh_q) < SB)) begin
         fresh_q <= fresh_q + 1'b1;
@@ -129,9 +138,10 @@ module jm_capdma_blocks
             || (flush_close_valid && (32'(flush_close_block) == index))) begin
           closed_q[index] <= 1'b1;
         end
-        outstanding_q[index] <= outstanding_q[index]
-                        + OUTSTANDING_W'(burst_push_q[index])
+        outstanding = outstanding_q[index] + OUTSTANDING_W'(burst_push_q[index])
             - OUTSTANDING_W'(block_retire_valid && (32'(block_retire) == index));
+        outstanding_q[index] <= outstanding;
+        idle_q[index]        <= outstanding == '0;
       end
     end
   end
@@ -159,6 +169,13 @@ module jm_capdma_blocks
   assert property (@(posedge clk) disable iff (!rst_n)
       block_retire_valid |-> (32'(block_retire) < SB) && (outstanding_q[SB_W'(block_retire)] != '0))
   else $error("%m: retire of a block without bursts");
+
+  for (genvar index = 0; index < SB; index++) begin : g_idle_checks
+    idle_matches_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        idle_q[index] == (outstanding_q[index] == '0))
+    else $error("%m: block %0d idle flag out of step with its bursts", index);
+  end
 `endif
 
 endmodule
