@@ -27,19 +27,80 @@ package jm_capdma_pkg;
     return 4 * max_bursts;
   endfunction
 
+  // Admission lanes and record sources: the two capture lanes, then the
+  // flow-end and event records
+  localparam int unsigned ADMIT_LANES = 2;
+  localparam int unsigned SOURCE_W = 2;
+  localparam logic [SOURCE_W-1:0] SOURCE_FLOW_END = SOURCE_W'(CAPTURE_LANES);
+  localparam logic [SOURCE_W-1:0] SOURCE_EVENT = SOURCE_W'(CAPTURE_LANES + 1);
+  localparam int unsigned ROOM_W = OFFSET32_W + 3;
+
   typedef logic [BLOCK_ID_W-1:0] block_id_t;
   typedef logic [OFFSET32_W-1:0] ring_offset_t;
 
-  // Pointer difference as two 16-bit halves, the upper one computed for both
-  // borrows, so that a 32-bit subtraction fits behind a select in one cycle
-  function automatic ring_offset_t difference(ring_offset_t a, ring_offset_t b);
-    logic [16:0] low;
-    logic [15:0] high_plain;
-    logic [15:0] high_borrow;
-    low         = {1'b0, a[15:0]} - {1'b0, b[15:0]};
-    high_plain  = a[31:16] - b[31:16];
-    high_borrow = a[31:16] - b[31:16] - 16'd1;
-    return {low[16] ? high_borrow : high_plain, low[15:0]};
+  // ===========================================================================
+  // Prefix sums
+  // ===========================================================================
+
+  // Sums on the admission path use a Kogge-Stone carry tree written out by
+  // hand, because synthesis maps the sum operator to a ripple adder that
+  // takes most of a cycle at this width.
+  function automatic logic [ROOM_W-1:0] prefix_sum(logic [ROOM_W-1:0] a, logic [ROOM_W-1:0] b,
+                                                   logic carry_in);
+    logic [ROOM_W-1:0] half;
+    logic [ROOM_W-1:0] carry_generate;
+    logic [ROOM_W-1:0] carry_propagate;
+    half = a ^ b;
+    carry_generate = a & b;
+    carry_propagate = half;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+    for (int span = 1; span < ROOM_W; span = span * 2) begin
+      for (int bit_index = ROOM_W - 1; bit_index >= span; bit_index--) begin
+        carry_generate[bit_index] = carry_generate[bit_index]
+            | (carry_propagate[bit_index] & carry_generate[bit_index-span]);
+        carry_propagate[bit_index] = carry_propagate[bit_index]
+            & carry_propagate[bit_index-span];
+      end
+    end
+    return half ^ {carry_generate[ROOM_W-2:0], carry_in};
+  endfunction
+
+  // Sign of a four-operand sum, reduced by two carry-save rows
+  function automatic logic prefix_sign(logic [ROOM_W-1:0] a, logic [ROOM_W-1:0] b,
+                                       logic [ROOM_W-1:0] c, logic [ROOM_W-1:0] d);
+    logic [ROOM_W-1:0] first_sum;
+    logic [ROOM_W-1:0] first_carry;
+    logic [ROOM_W-1:0] second_sum;
+    logic [ROOM_W-1:0] second_carry;
+    logic [ROOM_W-1:0] total;
+    first_sum = a ^ b ^ c;
+    first_carry = ((a & b) | (a & c) | (b & c)) << 1;
+    second_sum = first_sum ^ first_carry ^ d;
+    second_carry = ((first_sum & first_carry) | (first_sum & d) | (first_carry & d)) << 1;
+    total = prefix_sum(second_sum, second_carry, 1'b0);
+    return total[ROOM_W-1];
+  endfunction
+
+  // Offset sums and comparisons through the carry tree
+  function automatic ring_offset_t offset_add(ring_offset_t a, ring_offset_t b);
+    return OFFSET32_W'(prefix_sum(ROOM_W'(a), ROOM_W'(b), 1'b0));
+  endfunction
+
+  function automatic ring_offset_t offset_sub(ring_offset_t a, ring_offset_t b);
+    return OFFSET32_W'(prefix_sum(ROOM_W'(a), ROOM_W'(~b), 1'b1));
+  endfunction
+
+  // Set when a is not behind b, in the order of offsets that wrap
+  function automatic logic offset_reached(ring_offset_t a, ring_offset_t b);
+    ring_offset_t difference;
+    difference = offset_sub(a, b);
+    return !difference[OFFSET32_W-1];
+  endfunction
+
+  function automatic logic offset_at_most(ring_offset_t a, ring_offset_t b);
+    logic [ROOM_W-1:0] total;
+    total = prefix_sum(ROOM_W'(a), ~ROOM_W'(b), 1'b0);
+    return total[ROOM_W-1];
   endfunction
 
   // ===========================================================================
@@ -60,6 +121,13 @@ package jm_capdma_pkg;
     logic [CELL_IDX_W-1:0]     cell_count;
     logic [2*UNIT_BYTES*8-1:0] payload;
   } record_t;
+
+  // Record length against the area of its ring
+  typedef struct packed {
+    logic [ROOM_W-1:0] size_over;
+    ring_offset_t      skip_to_end;
+    ring_offset_t      skip_step;
+  } length_prep_t;
 
   // ===========================================================================
   // Block burst and descriptor requests
