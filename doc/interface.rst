@@ -2489,11 +2489,11 @@ lookup is granted within 18 cycles.
 
 Ingress writes win every bank, because the MACs cannot be held. The capture
 port reads on banks free of writes, and engine reads share what is left. An
-engine read refused for four cycles becomes urgent. The capture port then
-leaves its bank alone and urgent reads are served first, round robin, so the
-read waits only for writes to its bank and for at most three urgent reads of
-other engines. The 24-cycle bank wait allows 17 cycles of writes to one bank
-within that time. A port writes one beat a cycle and the beats of a cell go
+engine read refused for four cycles becomes urgent. From the next cycle the
+capture port leaves its bank alone and urgent reads are served first, round
+robin, so the read waits only for writes to its bank and for at most three
+urgent reads of other engines. The 24-cycle bank wait allows 16 cycles of
+writes to one bank within that time. A port writes one beat a cycle and the beats of a cell go
 to eight different banks, so a port returns to a bank only with a new cell.
 A longer run of writes needs cells chosen against the bank by the free list
 and is not excluded by the design. The block asserts the 24-cycle bank wait on

@@ -32,8 +32,7 @@ module jm_cell_list
   // Sizes
   // ===========================================================================
 
-  // Each port owns one table pair, so the ingress writes never collide. A
-  // list's first LOW_CELLS entries are in the low table, the rest high.
+  // Each port owns a low and a high table, so ingress writes never collide
   localparam int unsigned NP = CFG.num_ports;
   localparam int unsigned IDS = CFG.ids_per_port;
   localparam int unsigned ID_AW = $clog2(IDS);
@@ -51,15 +50,15 @@ module jm_cell_list
   logic  [NP-1:0]                 read;
   cell_t [NP-1:0]                 list_rdata;
   logic  [NP-1:0][CELL_IDX_W-1:0] count_rdata;
+  logic  [NP-1:0]                 write_valid_q;
+  list_t [NP-1:0]                 write_q;
 
   for (genvar port = 0; port < NP; port++) begin : g_table
 
-    logic [ID_AW-1:0] read_local;
-
-    // The single-port table gives every cycle with an ingress write to it
+    // The single-port tables give every cycle with an ingress write to them
     always_comb begin
       for (int unsigned index = 0; index < REQUESTERS; index++) begin
-        request[port][index] = lookup_valid[index] && !write_valid[port]
+        request[port][index] = lookup_valid[index] && !write_valid_q[port]
             && (lookup_id[index][PKT_ID_W-1-:PORT_W] == PORT_W'(port));
       end
     end
@@ -76,6 +75,7 @@ module jm_cell_list
         .grant_index()
     );
 
+    logic [     ID_AW-1:0] read_local;
     logic [CELL_IDX_W-1:0] read_index;
 
     // One-hot select of the granted lookup
@@ -88,7 +88,22 @@ module jm_cell_list
       end
     end
 
-    // Low and high tables
+    // Writes are registered, so the table inputs start at flops. A list's
+    // first LOW_CELLS entries are in the low table, the rest in the high one.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_valid_q[port] <= 1'b0;
+      end else begin
+        write_valid_q[port] <= write_valid[port];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write_valid[port]) begin
+        write_q[port] <= write[port];
+      end
+    end
+
     logic                                write_high;
     logic                                read_high;
     logic                                read_high_q;
@@ -96,22 +111,27 @@ module jm_cell_list
     logic [ID_AW+HIGH_W-1:0]             high_address;
     logic [             1:0][CELL_W-1:0] half_rdata;
 
-    assign write_high = (32'(write[port].index) >= LOW_CELLS);
-    assign read_high = (32'(read_index) >= LOW_CELLS);
-    assign low_address  = write_valid[port] ? {write[port].id[ID_AW-1:0], write[port].index[LOW_W-1:0]}
-                                           : {read_local, read_index[LOW_W-1:0]};
-    assign high_address = write_valid[port] ? {write[port].id[ID_AW-1:0], write[port].index[HIGH_W-1:0]}
-                                           : {read_local, read_index[HIGH_W-1:0]};
+    assign write_high = (32'(write_q[port].index) >= LOW_CELLS);
+    assign read_high  = (32'(read_index) >= LOW_CELLS);
+
+    always_comb begin
+      low_address  = {read_local, read_index[LOW_W-1:0]};
+      high_address = {read_local, read_index[HIGH_W-1:0]};
+      if (write_valid_q[port]) begin
+        low_address  = {write_q[port].id[ID_AW-1:0], write_q[port].index[LOW_W-1:0]};
+        high_address = {write_q[port].id[ID_AW-1:0], write_q[port].index[HIGH_W-1:0]};
+      end
+    end
 
     jm_ram_sp #(
         .DEPTH(IDS << LOW_W),
         .WIDTH(CELL_W)
     ) u_list_low (
         .clk  (clk),
-        .req  (write_valid[port] ? !write_high : (read[port] && !read_high)),
-        .we   (write_valid[port]),
+        .req  (write_valid_q[port] ? !write_high : (read[port] && !read_high)),
+        .we   (write_valid_q[port]),
         .addr (low_address),
-        .wdata(write[port].cell_id),
+        .wdata(write_q[port].cell_id),
         .rdata(half_rdata[0])
     );
 
@@ -120,10 +140,10 @@ module jm_cell_list
         .WIDTH(CELL_W)
     ) u_list_high (
         .clk  (clk),
-        .req  (write_valid[port] ? write_high : (read[port] && read_high)),
-        .we   (write_valid[port]),
+        .req  (write_valid_q[port] ? write_high : (read[port] && read_high)),
+        .we   (write_valid_q[port]),
         .addr (high_address),
-        .wdata(write[port].cell_id),
+        .wdata(write_q[port].cell_id),
         .rdata(half_rdata[1])
     );
 
@@ -142,9 +162,9 @@ module jm_cell_list
         .WIDTH(CELL_IDX_W)
     ) u_count (
         .clk  (clk),
-        .we   (write_valid[port]),
-        .waddr(write[port].id[ID_AW-1:0]),
-        .wdata(write[port].index + 1'b1),
+        .we   (write_valid_q[port]),
+        .waddr(write_q[port].id[ID_AW-1:0]),
+        .wdata(write_q[port].index + 1'b1),
         .re   (read[port]),
         .raddr(read_local),
         .rdata(count_rdata[port])

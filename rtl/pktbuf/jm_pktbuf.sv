@@ -115,7 +115,7 @@ module jm_pktbuf
   logic    [   1:0][ ROW_W-1:0] capture_row;
   logic    [NB-1:0]             capture_blocked;
   logic    [NB-1:0][BEAT_W-1:0] bank_rdata;
-  logic    [NB-1:0]             write_busy;
+  logic    [NB-1:0]             write_busy_q;
   pkt_id_t [NP-1:0]             list_id;
 
   always_comb begin
@@ -216,11 +216,14 @@ module jm_pktbuf
   // Bank arbitration
   // ===========================================================================
 
-  // Ingress writes win every bank, because the MACs cannot be held. Capture
-  // beats take banks free of writes, and engine reads share what is left
-  // round robin. An engine read refused for URGENT_WAIT cycles is urgent: the
-  // capture port leaves its bank alone and urgent reads go first, so it
-  // waits only for writes and for the urgent reads of other engines.
+  // Ingress writes win every bank, because the MACs cannot be held. Writes
+  // pass two registers here before they reach the banks, so the capture port
+  // picks its beats for the next cycle from the banks held in the first.
+  // Capture beats take banks free of writes, and engine reads share what is
+  // left round robin. An engine read refused for URGENT_WAIT cycles is
+  // urgent: from the next cycle the capture port leaves its bank alone and
+  // urgent reads go first, so it waits only for writes and for the urgent
+  // reads of other engines.
   localparam int unsigned URGENT_WAIT = 4;
   localparam int unsigned READ_WAIT_LIMIT = 24;
 
@@ -228,6 +231,14 @@ module jm_pktbuf
   logic [NP-1:0][ ROW_W-1:0] write_row;
   logic [NB-1:0][    NP-1:0] write_request;
   logic [NB-1:0][    NP-1:0] write_grant;
+  logic [NB-1:0]             write_next;
+  logic [NB-1:0]             write_early_q;
+  logic [NB-1:0][    NP-1:0] write_early_grant_q;
+  logic [NP-1:0][ ROW_W-1:0] write_early_row_q;
+  logic [NP-1:0][BEAT_W-1:0] write_early_word_q;
+  logic [NB-1:0][    NP-1:0] write_grant_q;
+  logic [NP-1:0][ ROW_W-1:0] write_row_q;
+  logic [NP-1:0][BEAT_W-1:0] write_word_q;
   logic [NE-1:0]             engine_urgent;
   logic [NB-1:0]             urgent_bank;
   logic [NB-1:0][       1:0] capture_bank_take;
@@ -260,7 +271,7 @@ module jm_pktbuf
       for (int unsigned engine = 0; engine < NE; engine++) begin
         urgent_bank[bank] |= engine_urgent[engine] && (engine_bank[engine] == BANK_W'(bank));
       end
-      capture_blocked[bank] = write_busy[bank] || urgent_bank[bank];
+      capture_blocked[bank] = write_early_q[bank] || urgent_bank[bank];
     end
   end
 
@@ -272,7 +283,7 @@ module jm_pktbuf
       capture_busy[bank] = capture_bank_take[bank] != '0;
       for (int unsigned engine = 0; engine < NE; engine++) begin
         engine_request[bank][engine] = engine_bank_valid[engine]
-            && (engine_bank[engine] == BANK_W'(bank)) && !write_busy[bank] && !capture_busy[bank];
+            && (engine_bank[engine] == BANK_W'(bank)) && !write_busy_q[bank] && !capture_busy[bank];
         engine_urgent_request[bank][engine] = engine_request[bank][engine] && engine_urgent[engine];
       end
     end
@@ -291,7 +302,7 @@ module jm_pktbuf
         .request    (write_request[bank]),
         .advance    (1'b1),
         .grant      (write_grant[bank]),
-        .grant_valid(write_busy[bank]),
+        .grant_valid(write_next[bank]),
         .grant_index()
     );
 
@@ -320,13 +331,13 @@ module jm_pktbuf
       write_word     = '0;
       engine_address = '0;
       for (int unsigned port = 0; port < NP; port++) begin
-        write_address |= write_grant[bank][port] ? write_row[port] : '0;
-        write_word |= write_grant[bank][port] ? write_data[port].data : '0;
+        write_address |= write_grant_q[bank][port] ? write_row_q[port] : '0;
+        write_word |= write_grant_q[bank][port] ? write_word_q[port] : '0;
       end
       for (int unsigned engine = 0; engine < NE; engine++) begin
         engine_address |= engine_bank_grant[bank][engine] ? engine_row[engine] : '0;
       end
-      if (write_busy[bank]) begin
+      if (write_busy_q[bank]) begin
         address = write_address;
       end else if (capture_busy[bank]) begin
         address = capture_bank_take[bank][0] ? capture_row[0] : capture_row[1];
@@ -340,13 +351,38 @@ module jm_pktbuf
         .WIDTH(BEAT_W)
     ) u_bank (
         .clk  (clk),
-        .req  (write_busy[bank] || capture_busy[bank] || engine_take[bank]),
-        .we   (write_busy[bank]),
+        .req  (write_busy_q[bank] || capture_busy[bank] || engine_take[bank]),
+        .we   (write_busy_q[bank]),
         .addr (address),
         .wdata(write_word),
         .rdata(bank_rdata[bank])
     );
 
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_early_q       <= '0;
+      write_early_grant_q <= '0;
+      write_busy_q        <= '0;
+      write_grant_q       <= '0;
+    end else begin
+      write_early_q       <= write_next;
+      write_early_grant_q <= write_grant;
+      write_busy_q        <= write_early_q;
+      write_grant_q       <= write_early_grant_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (write_valid[port]) begin
+        write_early_row_q[port]  <= write_row[port];
+        write_early_word_q[port] <= write_data[port].data;
+      end
+    end
+    write_row_q  <= write_early_row_q;
+    write_word_q <= write_early_word_q;
   end
 
   always_comb begin
@@ -375,13 +411,13 @@ module jm_pktbuf
   for (genvar bank = 0; bank < NB; bank++) begin : g_checks
     one_bank_user :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {write_busy[bank], capture_bank_take[bank], engine_take[bank]}
+        {write_busy_q[bank], capture_bank_take[bank], engine_take[bank]}
     ))
     else $error("%m: bank %0d given to two users", bank);
 
     write_wins :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (write_request[bank] != '0) |-> write_busy[bank] && $onehot(
+        (write_request[bank] != '0) |-> write_next[bank] && $onehot(
         write_grant[bank]
     ))
     else $error("%m: bank %0d write request not served", bank);

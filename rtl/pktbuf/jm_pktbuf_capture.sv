@@ -114,6 +114,10 @@ module jm_pktbuf_capture
   logic [        1:0]                              pick;
   logic [        1:0][BEAT_SLOT_W-1:0]             pick_slot;
   logic [        1:0][     BANK_W-1:0]             pick_bank;
+  logic [        1:0]                              issue_q;
+  logic [        1:0][BEAT_SLOT_W-1:0]             issue_slot_q;
+  logic [        1:0][     BANK_W-1:0]             issue_bank_q;
+  logic [        1:0][      ROW_W-1:0]             issue_row;
   logic [        1:0]                              read_q;
   logic [        1:0][BEAT_SLOT_W-1:0]             read_slot_q;
   logic [        1:0][     BANK_W-1:0]             read_bank_q;
@@ -154,14 +158,28 @@ module jm_pktbuf_capture
     end
   end
 
-  // Beats of one pair share a cell, so the high beat's row is the next one
-  always_comb begin
+  // Picks are registered and read the banks in the next cycle. A pair starts
+  // at an even beat of its cell, so the high beat's row differs in bit 0.
+  always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      bank_take[lane]  = pick[lane];
-      bank_index[lane] = pick_bank[lane];
-      bank_row[lane]   = entry_row_q[pick_slot[lane][BEAT_SLOT_W-1:1]] + ROW_W'(pick_slot[lane][0]);
+      if (pick[lane]) begin
+        issue_slot_q[lane] <= pick_slot[lane];
+        issue_bank_q[lane] <= pick_bank[lane];
+      end
     end
   end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      issue_row[lane] = {
+        entry_row_q[issue_slot_q[lane][BEAT_SLOT_W-1:1]][ROW_W-1:1], issue_slot_q[lane][0]
+      };
+    end
+  end
+
+  assign bank_take  = issue_q;
+  assign bank_index = issue_bank_q;
+  assign bank_row   = issue_row;
 
   // The oldest pair leaves as soon as both beats are in, from the banks
   // directly for a beat read in the cycle before
@@ -188,10 +206,12 @@ module jm_pktbuf_capture
       used_q   <= '0;
       issued_q <= '0;
       filled_q <= '0;
+      issue_q  <= '0;
       read_q   <= '0;
     end else begin
-      read_q <= pick;
-      used_q <= used_q + COUNT_W'(resolved_valid) - COUNT_W'(leave);
+      issue_q <= pick;
+      read_q  <= issue_q;
+      used_q  <= used_q + COUNT_W'(resolved_valid) - COUNT_W'(leave);
       if (leave) begin
         first_q           <= first_q + 1'b1;
         issued_q[first_q] <= '0;
@@ -215,9 +235,9 @@ module jm_pktbuf_capture
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (pick[lane]) begin
-        read_slot_q[lane] <= pick_slot[lane];
-        read_bank_q[lane] <= pick_bank[lane];
+      if (issue_q[lane]) begin
+        read_slot_q[lane] <= issue_slot_q[lane];
+        read_bank_q[lane] <= issue_bank_q[lane];
       end
       if (read_q[lane]) begin
         entry_data_q[read_slot_q[lane][BEAT_SLOT_W-1:1]][read_slot_q[lane][0]] <= read_rdata[lane];
@@ -280,6 +300,11 @@ module jm_pktbuf_capture
     assert property (@(posedge clk) disable iff (!rst_n) pick[lane] |-> !blocked[pick_bank[lane]])
     else $error("%m: beat read on a closed bank");
 
+    issue_after_pick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_q[lane] |-> issued_q[issue_slot_q[lane][BEAT_SLOT_W-1:1]][issue_slot_q[lane][0]])
+    else $error("%m: beat issued without a pick");
+
     fill_after_issue :
     assert property (@(posedge clk) disable iff (!rst_n)
         read_q[lane] |-> issued_q[read_slot_q[lane][BEAT_SLOT_W-1:1]][read_slot_q[lane][0]]
@@ -288,10 +313,20 @@ module jm_pktbuf_capture
     else $error("%m: beat data for a slot not waiting for it");
   end
 
+  issues_on_two_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_q[1] |-> issue_q[0] && (issue_bank_q[0] != issue_bank_q[1]))
+  else $error("%m: two beat reads issued on one bank");
+
   picks_on_two_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick[1] |-> pick[0] && (pick_bank[0] != pick_bank[1]))
   else $error("%m: two beat reads on one bank");
+
+  pair_starts_even :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolved_valid && resolved_in_range |-> !resolved_row[0])
+  else $error("%m: capture pair starts at an odd beat");
 
   pair_within_cell :
   assert property (@(posedge clk) disable iff (!rst_n)
