@@ -142,6 +142,10 @@ package jm_pkg;
   localparam int unsigned RELEASE_PORTS = 4;
   localparam int unsigned FREE_LANES = 4;
   localparam int unsigned CAPTURE_LANES = 2;
+
+  // Ingress write queue per port. With a write window of one beat per port,
+  // it sets the cycles from a frame's last beat to its frame end.
+  localparam int unsigned INGRESS_WRITE_DEPTH = 4;
   localparam int unsigned NUM_SHARED_GLOBALS = NUM_GLOBALS - NUM_PACKET_GLOBALS;
 
   localparam logic [CHANNEL_W-1:0] FLOW_CHANNEL = '1;
@@ -716,5 +720,13 @@ package jm_pkg;
     stat_count_t no_flow;
     stat_count_t ring_unknown;
   } misc_stats_t;
+
+  // ===========================================================================
+  // Derived figures
+  // ===========================================================================
+
+  function automatic int unsigned frame_end_delay(input int unsigned num_ports);
+    return num_ports * (INGRESS_WRITE_DEPTH + num_ports) + 4;
+  endfunction
 
 endpackage

@@ -63,9 +63,9 @@ module jm_ingress
   // beat waits at most NP cycles. A last beat has at most WRITE_DEPTH +
   // WINDOW - 1 beats ahead of it, reaches the window two cycles after it is
   // taken and is written from the output register a cycle after it leaves.
-  localparam int unsigned WRITE_DEPTH = 4;
+  localparam int unsigned WRITE_DEPTH = INGRESS_WRITE_DEPTH;
   localparam int unsigned WINDOW = NP;
-  localparam int unsigned FRAME_END_DELAY = NP * (WRITE_DEPTH + WINDOW) + 4;
+  localparam int unsigned FRAME_END_DELAY = frame_end_delay(NP);
   localparam int unsigned NB = CFG.num_banks;
   localparam int unsigned BANK_W = $clog2(NB);
   localparam int unsigned PORT_IW = (NP > 1) ? $clog2(NP) : 1;
@@ -276,6 +276,8 @@ module jm_ingress
 
 `ifndef SYNTHESIS
   initial begin
+    assert (FRAME_END_DELAY == NP * (WRITE_DEPTH + WINDOW) + 4)
+    else $fatal(1, "%m: frame end delay %0d does not match the write path", FRAME_END_DELAY);
     assert (NP == (1 << PORT_IW) && NB == (1 << BANK_W))
     else $fatal(1, "%m: port count %0d and bank count %0d must be powers of two", NP, NB);
   end

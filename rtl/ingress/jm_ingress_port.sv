@@ -93,14 +93,6 @@ module jm_ingress_port
     REASON_RESYNC
   } reason_e;
 
-  // Frame closed in ingress, waiting to give back its cells if dropped
-  typedef struct packed {
-    logic [CELL_IDX_W-1:0] count;
-    logic                  dropped;
-    logic [LOCAL_ID_W-1:0] id;
-    logic [MARK_W-1:0]     mark;
-  } close_t;
-
   // Beat with its place in the port's write stream
   typedef struct packed {
     logic [MARK_W-1:0] order;
@@ -566,59 +558,36 @@ module jm_ingress_port
   // Cells owned by frames not yet closed
   // ===========================================================================
 
-  // Every cell taken is queued here in order. When a frame closes, its cells
-  // are skipped if it was accepted and given back if it was dropped. A
-  // dropped frame waits until its beats have been written, so a stale
-  // write can never land in a cell that has been handed out again.
-  logic owned_valid;
-  logic owned_pop;
-  cell_t owned_head;
-  close_t close_in;
-  logic close_valid;
-  logic close_pop;
-  close_t close_head;
-  logic [CELL_IDX_W-1:0] closed_q;
-  logic drained;
-
-  jm_fifo #(
-      .T    (cell_t),
-      .DEPTH(OWNED_DEPTH)
+  jm_ingress_owned #(
+      .OWNED_DEPTH(OWNED_DEPTH),
+      .CLOSE_DEPTH(END_DEPTH),
+      .MARK_W     (MARK_W)
   ) u_owned (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (alloc),
-      .in_ready (owned_room),
-      .in_data  (stash_cell),
-      .out_valid(owned_valid),
-      .out_ready(owned_pop),
-      .out_data (owned_head),
-      .level    ()
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc            (alloc),
+      .alloc_cell       (stash_cell),
+      .owned_room       (owned_room),
+      .close            (close),
+      .close_count      (cells_after),
+      .close_dropped    (!accepted),
+      .close_id         (id_q),
+      .close_mark       (mark),
+      .close_room       (close_room),
+      .oldest           (oldest),
+      .return_cell_valid(return_cell_valid),
+      .return_cell_ready(return_cell_ready),
+      .return_cell      (return_cell),
+      .return_id_valid  (return_id_valid),
+      .return_id_ready  (return_id_ready),
+      .return_id        (return_id)
   );
 
-  always_comb begin
-    close_in         = '0;
-    close_in.count   = cells_after;
-    close_in.dropped = !accepted;
-    close_in.id      = id_q;
-    close_in.mark    = mark;
-  end
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
 
-  jm_fifo #(
-      .T    (close_t),
-      .DEPTH(END_DEPTH)
-  ) u_close (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (close),
-      .in_ready (close_room),
-      .in_data  (close_in),
-      .out_valid(close_valid),
-      .out_ready(close_pop),
-      .out_data (close_head),
-      .level    ()
-  );
-
-  // A beat before the mark is still waiting to be written
+`ifndef SYNTHESIS
   function automatic logic still_queued(logic [MARK_W-1:0] first_waiting,
                                         logic [MARK_W-1:0] target);
     logic [MARK_W-1:0] distance;
@@ -626,47 +595,6 @@ module jm_ingress_port
     return distance[MARK_W-1];
   endfunction
 
-  assign drained = !still_queued(oldest, close_head.mark);
-
-  always_comb begin
-    owned_pop         = 1'b0;
-    close_pop         = 1'b0;
-    return_cell_valid = 1'b0;
-    return_id_valid   = 1'b0;
-    if (close_valid) begin
-      if (!close_head.dropped) begin
-        owned_pop = 1'b1;
-        close_pop = (closed_q + 1'b1 == close_head.count);
-      end else if (drained) begin
-        if (closed_q != close_head.count) begin
-          return_cell_valid = owned_valid;
-          owned_pop         = owned_valid && return_cell_ready;
-        end else begin
-          return_id_valid = 1'b1;
-          close_pop       = return_id_ready;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      closed_q <= '0;
-    end else if (close_pop) begin
-      closed_q <= '0;
-    end else if (owned_pop) begin
-      closed_q <= closed_q + 1'b1;
-    end
-  end
-
-  assign return_cell = owned_head;
-  assign return_id   = close_head.id;
-
-  // ===========================================================================
-  // Assertions
-  // ===========================================================================
-
-`ifndef SYNTHESIS
   initial begin
     assert (FRAME_END_DELAY >= 3 && FRAME_END_DELAY < (1 << (NOW_W - 1)))
     else $fatal(1, "%m: frame end delay %0d out of range", FRAME_END_DELAY);
@@ -693,10 +621,6 @@ module jm_ingress_port
   id_available :
   assert property (@(posedge clk) disable iff (!rst_n) id_take |-> id_valid)
   else $error("%m: packet ID taken from an empty pool");
-
-  owned_covers_close :
-  assert property (@(posedge clk) disable iff (!rst_n) owned_pop |-> owned_valid)
-  else $error("%m: closed frame has fewer owned cells than its count");
 
   cell_count_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
