@@ -2481,11 +2481,10 @@ Total                  5 to 47
 A read past the first cell looks up the packet's cell list, unless the read
 before it on the same port used the same cell. The list of a port is shared
 round robin by the four engines, the capture port and the four release lanes,
-and ingress takes it for one cycle at the start of each cell. Cells of one
-port start at most twice in two cycles and otherwise at least two cycles
-apart, because a frame holds at least two beats. In 18 cycles at most ten
-are therefore taken by ingress and eight by the other requesters, so the
-lookup is granted within 18 cycles.
+and ingress takes it for one cycle at the start of each cell. A frame holds at
+least two beats, so in any *n* cycles a port starts at most *n* / 2 + 1
+cells. In 18 cycles at most ten are therefore taken by ingress and eight by
+the other requesters, and the lookup is granted within 18 cycles.
 
 Ingress writes win every bank, because the MACs cannot be held. The capture
 port reads on banks free of writes, and engine reads share what is left. An
@@ -2493,11 +2492,11 @@ engine read refused for four cycles becomes urgent. From the next cycle the
 capture port leaves its bank alone and urgent reads are served first, round
 robin, so the read waits only for writes to its bank and for at most three
 urgent reads of other engines. The 24-cycle bank wait allows 16 cycles of
-writes to one bank within that time. A port writes one beat a cycle and the beats of a cell go
-to eight different banks, so a port returns to a bank only with a new cell.
-A longer run of writes needs cells chosen against the bank by the free list
-and is not excluded by the design. The block asserts the 24-cycle bank wait on
-every read.
+writes to one bank within that time. A port writes one beat a cycle and the
+eight beats of a cell go to eight different banks, so a port returns to a
+bank only with a new cell. A longer run of writes to one bank needs the free
+list to hand out cells that all start near that bank, and the design does not
+exclude it. The block asserts the 24-cycle bank wait on every read.
 
 The unit test of the packet buffer
 (``make build/results/sim/unit/pktbuf.result``) checks the 47-cycle bound on
