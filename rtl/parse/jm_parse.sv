@@ -49,6 +49,7 @@ module jm_parse
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned QUEUE_LEVEL_W = $clog2(IDS + 1);
+  localparam int unsigned PORT_COUNT_W = $clog2(NP + 1);
   localparam int unsigned REQUESTERS = NS + 1;
   localparam int unsigned REQ_IW = (REQUESTERS > 1) ? $clog2(REQUESTERS) : 1;
   localparam int unsigned DESC_W = $bits(lookup_req_t);
@@ -96,25 +97,35 @@ module jm_parse
   // Arrival stamps
   // ===========================================================================
 
-  stamp_t          stamp_q;
-  stamp_t [NP-1:0] port_stamp;
-  logic   [NP-1:0] accepted_end;
+  stamp_t                                      stamp_q;
+  logic   [PORT_COUNT_W-1:0]                   ended_q;
+  stamp_t                                      stamp_base;
+  logic   [          NP-1:0][PORT_COUNT_W-1:0] stamp_rank;
+  logic   [          NP-1:0]                   accepted_end;
+  logic   [PORT_COUNT_W-1:0]                   ended;
+
+  // A frame's stamp is the count of frames ended before its cycle plus its
+  // rank among the ports ending a frame in the same cycle. The ports add the
+  // two a cycle later, and the count takes this cycle's frames in the next,
+  // so the frame end inputs only reach small counts.
+  assign stamp_base = stamp_q + stamp_t'(ended_q);
 
   always_comb begin
-    stamp_t next;
-    next = stamp_q;
+    ended = '0;
     for (int unsigned port = 0; port < NP; port++) begin
       accepted_end[port] = frame_end_valid[port] && frame_end[port].accepted;
-      port_stamp[port]   = next;
-      next               = next + stamp_t'(accepted_end[port]);
+      stamp_rank[port]   = ended;
+      ended              = ended + PORT_COUNT_W'(accepted_end[port]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stamp_q <= '0;
+      ended_q <= '0;
     end else begin
-      stamp_q <= port_stamp[NP-1] + stamp_t'(accepted_end[NP-1]);
+      stamp_q <= stamp_base;
+      ended_q <= ended;
     end
   end
 
@@ -160,8 +171,10 @@ module jm_parse
     logic                    grant_valid;
 
     jm_parse_port #(
-        .end_t  (end_t),
-        .STAMP_W(STAMP_W)
+        .end_t          (end_t),
+        .STAMP_W        (STAMP_W),
+        .FRAME_END_DELAY(frame_end_delay(CFG.num_ports)),
+        .RANK_W         (PORT_COUNT_W)
     ) u_parser (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -169,7 +182,8 @@ module jm_parse
         .header         (header[port]),
         .frame_end_valid(frame_end_valid[port]),
         .frame_end      (frame_end[port]),
-        .stamp          (port_stamp[port]),
+        .stamp_base     (stamp_base),
+        .stamp_rank     (stamp_rank[port]),
         .desc_valid     (desc_valid[port]),
         .desc           (desc[port]),
         .desc_stamp     (desc_stamp[port]),
@@ -189,6 +203,10 @@ module jm_parse
     // Every queue holds a whole ID pool, so the parser never waits
     for (genvar index = 0; index < NS; index++) begin : g_slice_queue
       logic [QUEUE_LEVEL_W-1:0] level;
+      logic                     push;
+      logic [QUEUE_LEVEL_W-1:0] occupancy_q;
+
+      assign push = desc_valid[port] && desc[port].packet.parse.flow_valid && (32'(slice) == index);
 
       jm_fifo #(
           .T    (entry_t),
@@ -196,8 +214,7 @@ module jm_parse
       ) u_queue (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid (desc_valid[port] && desc[port].packet.parse.flow_valid
-                     && (32'(slice) == index)),
+          .in_valid(push),
           .in_ready(queue_in_ready[port][index]),
           .in_data(entry),
           .out_valid(queue_valid[port][index]),
@@ -206,8 +223,23 @@ module jm_parse
           .level(level)
       );
 
-      // The head of a RAM queue can be in flight for a cycle
-      assign queue_hidden[port][index] = (level != '0) && !queue_valid[port][index];
+      // The head of a RAM queue can be in flight for a cycle. The occupancy is
+      // kept here as well, because the queue's level comes through an adder.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          occupancy_q <= '0;
+        end else if (push != queue_pop[port][index]) begin
+          occupancy_q <= push ? occupancy_q + 1'b1 : occupancy_q - 1'b1;
+        end
+      end
+
+      assign queue_hidden[port][index] = (occupancy_q != '0) && !queue_valid[port][index];
+
+`ifndef SYNTHESIS
+      occupancy_matches_level :
+      assert property (@(posedge clk) disable iff (!rst_n) occupancy_q == level)
+      else $error("%m: queue occupancy %0d, level %0d", occupancy_q, level);
+`endif
     end
 
     jm_fifo #(

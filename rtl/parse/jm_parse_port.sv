@@ -5,8 +5,10 @@
 module jm_parse_port
   import jm_pkg::*;
 #(
-    parameter type         end_t   = frame_end_t,
-    parameter int unsigned STAMP_W = 16
+    parameter type         end_t           = frame_end_t,
+    parameter int unsigned STAMP_W         = 16,
+    parameter int unsigned FRAME_END_DELAY = frame_end_delay(MAX_PORTS),
+    parameter int unsigned RANK_W          = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +18,8 @@ module jm_parse_port
     input header_beat_t               header,
     input logic                       frame_end_valid,
     input end_t                       frame_end,
-    input logic         [STAMP_W-1:0] stamp,
+    input logic         [STAMP_W-1:0] stamp_base,
+    input logic         [ RANK_W-1:0] stamp_rank,
 
     // Descriptor, six cycles after the frame end
     output logic                      desc_valid,
@@ -34,10 +37,9 @@ module jm_parse_port
   // Sizes
   // ===========================================================================
 
-  // A frame end trails the frame's first beat by the ingress frame-end delay
-  // (36 cycles at full size), so up to 19 back-to-back short frames of one
-  // port are open at once.
-  localparam int unsigned SLOTS = 32;
+  // A frame end trails a two-beat frame's first beat by the frame end delay
+  // and one cycle, and frames start at most every other cycle.
+  localparam int unsigned SLOTS = 1 << $clog2(FRAME_END_DELAY / 2 + 1);
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned HEADER_BYTES = 3 * BEAT_BYTES;
   localparam int unsigned L3_BYTES = 40;
@@ -59,12 +61,11 @@ module jm_parse_port
 
   // A frame's beats land in the slot opened by its beat 0. Frame ends come
   // back in frame order a few cycles later, so they take slots in order.
-  header_bytes_t              slot_q         [SLOTS];
-  logic          [SLOT_W-1:0] write_slot_q;
-  logic          [SLOT_W-1:0] current_slot_q;
-  logic          [SLOT_W-1:0] read_slot_q;
-  logic          [  SLOT_W:0] open_q;
-  logic          [SLOT_W-1:0] beat_slot;
+  logic [SLOT_W-1:0] write_slot_q;
+  logic [SLOT_W-1:0] current_slot_q;
+  logic [SLOT_W-1:0] read_slot_q;
+  logic [  SLOT_W:0] open_q;
+  logic [SLOT_W-1:0] beat_slot;
 
   assign beat_slot = (header.index == 2'd0) ? write_slot_q : current_slot_q;
 
@@ -87,24 +88,33 @@ module jm_parse_port
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (header_valid) begin
-      for (int unsigned beat = 0; beat < 3; beat++) begin
-        if (32'(header.index) == beat) begin
-          slot_q[beat_slot][beat*BEAT_BYTES+:BEAT_BYTES] <= header.data;
-        end
-      end
-    end
+  // One slot RAM per header beat, read whole at the frame end into stage 1
+  header_bytes_t s1_header_q;
+
+  for (genvar beat = 0; beat < 3; beat++) begin : g_slot
+    jm_ram_1r1w #(
+        .DEPTH(SLOTS),
+        .WIDTH(BEAT_W)
+    ) u_slots (
+        .clk  (clk),
+        .we   (header_valid && (32'(header.index) == beat)),
+        .waddr(beat_slot),
+        .wdata(header.data),
+        .re   (frame_end_valid),
+        .raddr(read_slot_q),
+        .rdata(s1_header_q[beat*BEAT_BYTES+:BEAT_BYTES])
+    );
   end
 
   // ===========================================================================
   // Stage 1: frame end
   // ===========================================================================
 
-  logic                        s1_valid_q;
-  pkt_t                        s1_packet_q;
-  logic          [STAMP_W-1:0] s1_stamp_q;
-  header_bytes_t               s1_header_q;
+  logic               s1_valid_q;
+  pkt_t               s1_packet_q;
+  logic [STAMP_W-1:0] s1_stamp_base_q;
+  logic [ RANK_W-1:0] s1_stamp_rank_q;
+  logic [STAMP_W-1:0] s1_stamp;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,9 +126,13 @@ module jm_parse_port
 
   always_ff @(posedge clk) begin
     s1_packet_q <= frame_end.packet;
-    s1_stamp_q  <= stamp;
-    s1_header_q <= slot_q[read_slot_q];
+    s1_stamp_base_q <= stamp_base;
+    s1_stamp_rank_q <= stamp_rank;
   end
+
+  // The stamp is the base plus the frame's rank among the ports ending a
+  // frame in the same cycle, added here to keep the add off the input path
+  assign s1_stamp = s1_stamp_base_q + STAMP_W'(s1_stamp_rank_q);
 
   // ===========================================================================
   // Stage 2: VLAN tags and L3 window
@@ -155,7 +169,7 @@ module jm_parse_port
 
   always_ff @(posedge clk) begin
     s2_packet_q    <= s1_packet_q;
-    s2_stamp_q     <= s1_stamp_q;
+    s2_stamp_q     <= s1_stamp;
     s2_header_q    <= s1_header_q;
     s2_l2_q        <= l2_type_e'(tags);
     s2_ethertype_q <= {s1_header_q[12+4*tags], s1_header_q[13+4*tags]};
@@ -474,7 +488,7 @@ module jm_parse_port
 
   always_comb begin
     busy       = 1'b0;
-    busy_stamp = s1_stamp_q;
+    busy_stamp = s1_stamp;
     busy_time  = s1_packet_q.arrival_time;
     if (s6_valid_q) begin
       busy       = 1'b1;
