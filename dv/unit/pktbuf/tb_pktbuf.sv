@@ -1083,10 +1083,11 @@ module tb_pktbuf;
     fixed_length      = CAPTURE_FRAME_BYTES;
     capture_hold      = 1'b1;
     traffic_on        = 1'b1;
-    phase_latency_max = 0;
     wait (capture_queue.size() >= CAPTURE_BACKLOG);
     @(negedge clk);
-    capture_hold = 1'b0;
+    capture_hold      = 1'b0;
+    read_wait_max     = 0;
+    phase_latency_max = 0;
     begin
       int unsigned start_count;
       real         capture_rate;
@@ -1197,7 +1198,7 @@ module tb_pktbuf;
     block_time <= block_time + 64'd3;
   end
 
-  // Longest bank wait of an engine read, for the report
+  // Longest bank wait of an engine read in the capture rate window
   always @(posedge clk) begin
     for (int unsigned engine = 0; engine < NE; engine++) begin
       if (rst_n && int'(u_pktbuf.engine_wait[engine]) > read_wait_max) begin
