@@ -126,7 +126,8 @@ module jm_pktbuf
 
   for (genvar engine = 0; engine < NE; engine++) begin : g_reader
     jm_pktbuf_reader #(
-        .CFG(CFG)
+        .CFG   (CFG),
+        .WAIT_W(WAIT_W)
     ) u_reader (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -406,6 +407,8 @@ module jm_pktbuf
     else $fatal(1, "%m: cell count %0d is not a power of two", CFG.num_cells);
     assert (RELEASE_PORTS == FREE_LANES)
     else $fatal(1, "%m: release lanes and free lanes differ");
+    assert (READ_WAIT_LIMIT < (1 << WAIT_W) - 1 && URGENT_WAIT < READ_WAIT_LIMIT)
+    else $fatal(1, "%m: wait count of %0d bits cannot hold the wait limit", WAIT_W);
   end
 
   for (genvar bank = 0; bank < NB; bank++) begin : g_checks

@@ -9,10 +9,10 @@ module jm_pktbuf_reader
   import jm_pkg::*;
 #(
     parameter  jm_cfg_t     CFG    = JM_CFG_FULL,
+    parameter  int unsigned WAIT_W = 6,
     localparam int unsigned NB     = CFG.num_banks,
     localparam int unsigned BANK_W = $clog2(CFG.num_banks),
-    localparam int unsigned ROW_W  = $clog2(CFG.num_cells) - BANK_W + 3,
-    localparam int unsigned WAIT_W = 6
+    localparam int unsigned ROW_W  = $clog2(CFG.num_cells) - BANK_W + 3
 ) (
     input logic clk,
     input logic rst_n,
