@@ -40,13 +40,13 @@ module jm_flowctx_issue
     output time_t       reference_time,
     output logic        lookup_stall,
 
-    // Context reads and writes
-    input  logic           context_req_valid,
-    output logic           context_req_ready,
-    input  context_req_t   context_req,
-    input  logic           context_write_valid,
-    output logic           context_write_ready,
-    input  context_write_t context_write,
+    // Context writes, and slots of contexts that expired at hand-off
+    input  logic                                    context_write_valid,
+    output logic                                    context_write_ready,
+    input  context_write_t                          context_write,
+    input  logic                                    end_valid,
+    output logic                                    end_ready,
+    input  logic           [SET_BITS+LINE_BITS-1:0] end_slot,
 
     // Returned bucket at the head of its queue
     input logic                head_valid,
@@ -86,6 +86,8 @@ module jm_flowctx_issue
     input logic lookup_commit,
     input logic lookup_fail,
     input logic release_seen,
+    input logic scan_taken,
+    input logic scan_retry,
     input logic flush_report,
     input logic flush_line_done,
 
@@ -288,6 +290,44 @@ module jm_flowctx_issue
   end
 
   // ===========================================================================
+  // Scanner visit
+  // ===========================================================================
+
+  // A visit is held here until its fill is allocated. One that finds a fill
+  // of its bucket outstanding, or another visit on its set, is issued again,
+  // so that a busy bucket is revisited and never skipped.
+  logic    visit_valid_q;
+  logic    visit_issued_q;
+  bucket_t visit_bucket_q;
+  logic    visit_issue;
+
+  assign scan_ready = scan_valid && !visit_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      visit_valid_q  <= 1'b0;
+      visit_issued_q <= 1'b0;
+    end else begin
+      if (scan_ready) begin
+        visit_valid_q <= 1'b1;
+      end else if (scan_taken) begin
+        visit_valid_q <= 1'b0;
+      end
+      if (visit_issue) begin
+        visit_issued_q <= 1'b1;
+      end else if (scan_taken || scan_retry) begin
+        visit_issued_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_ready) begin
+      visit_bucket_q <= scan_bucket & bucket_mask;
+    end
+  end
+
+  // ===========================================================================
   // Flush walk
   // ===========================================================================
 
@@ -372,7 +412,7 @@ module jm_flowctx_issue
   endfunction
 
   function automatic logic takes_end(op_kind_e kind);
-    return (kind == OP_READ) || (kind == OP_PASS) || (kind == OP_AGE);
+    return (kind == OP_END) || (kind == OP_PASS) || (kind == OP_AGE);
   endfunction
 
   logic [2:0] early_out;
@@ -408,7 +448,7 @@ module jm_flowctx_issue
   logic       want_pass;
   logic       want_age;
   logic       want_write;
-  logic       want_read;
+  logic       want_end;
   logic       want_lookup;
   logic       want_scan;
   logic       want_flush;
@@ -423,14 +463,16 @@ module jm_flowctx_issue
   // stage B. Stage A does not look at the replay itself, which would put the
   // whole decide stage in front of the issue choice and the tag RAM address.
   // A way pass waits until the age op of the pass before it has issued.
+  // Retirements wait behind a flow-end op, which must read the expired
+  // context before the retirement of its packet overwrites it.
   assign want_pass   = head_valid && !pass_busy_q && !age_valid_q && pass_clear && out_room
                      && end_room && write_room;
   assign want_age = age_valid_q && end_room && write_room;
-  assign want_write = context_write_valid;
-  assign want_read = context_req_valid && end_room;
+  assign want_write = context_write_valid && !end_valid;
+  assign want_end = end_valid && end_room;
   assign want_lookup = (lookup_count_q != lookup_issued_q) && !wait_release_q && !flushing
                      && out_room && fill_room && write_room;
-  assign want_scan = scan_valid && !flushing && fill_room && write_room;
+  assign want_scan = visit_valid_q && !visit_issued_q && !flushing && fill_room && write_room;
   assign want_flush = (flush_state_q == FLUSH_SWEEP) && write_room;
 
   always_comb begin
@@ -438,10 +480,10 @@ module jm_flowctx_issue
     a_kind  = OP_LOOKUP;
     if (want_pass) begin
       a_kind = OP_PASS;
+    end else if (want_end) begin
+      a_kind = OP_END;
     end else if (want_write) begin
       a_kind = OP_WRITE;
-    end else if (want_read) begin
-      a_kind = OP_READ;
     end else if (want_age) begin
       a_kind = OP_AGE;
     end else if (want_lookup) begin
@@ -456,9 +498,9 @@ module jm_flowctx_issue
   end
 
   assign context_write_ready = a_valid && (a_kind == OP_WRITE);
-  assign context_req_ready   = a_valid && (a_kind == OP_READ);
+  assign end_ready           = a_valid && (a_kind == OP_END);
   assign lookup_issue        = a_valid && (a_kind == OP_LOOKUP);
-  assign scan_ready          = a_valid && (a_kind == OP_SCAN);
+  assign visit_issue         = a_valid && (a_kind == OP_SCAN);
   assign flush_issue         = a_valid && (a_kind == OP_FLUSH);
 
   always_comb begin
@@ -466,7 +508,6 @@ module jm_flowctx_issue
     a_op.kind      = a_kind;
     a_op.lookup    = lookup_next;
     a_op.write     = context_write;
-    a_op.read      = context_req;
     a_op.fill      = head_id;
     a_op.scan_fill = head_scan;
     a_op.phase     = pass_phase_q;
@@ -479,9 +520,9 @@ module jm_flowctx_issue
         a_op.set  = line_set(context_write.line);
         a_op.line = line_way(context_write.line);
       end
-      OP_READ: begin
-        a_op.set  = line_set(context_req.line);
-        a_op.line = line_way(context_req.line);
+      OP_END: begin
+        a_op.set  = end_slot[LINE_BITS+:SET_BITS];
+        a_op.line = end_slot[LINE_BITS-1:0];
       end
       OP_PASS: begin
         a_op.bucket = head_bucket;
@@ -492,8 +533,8 @@ module jm_flowctx_issue
         a_op.line = age_slot_q[LINE_BITS-1:0];
       end
       OP_SCAN: begin
-        a_op.bucket = scan_bucket & bucket_mask;
-        a_op.set    = bucket_set(scan_bucket);
+        a_op.bucket = visit_bucket_q;
+        a_op.set    = bucket_set(visit_bucket_q);
       end
       default: begin
         a_op.set  = flush_slot_q[LINE_BITS+:SET_BITS];
@@ -510,6 +551,11 @@ module jm_flowctx_issue
   one_age_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) age_request |-> !age_valid_q)
   else $error("%m: second line aging request while one waits");
+
+  visit_outcome_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (scan_taken || scan_retry) |-> visit_valid_q && visit_issued_q && !visit_issue)
+  else $error("%m: scanner visit outcome without a visit in the pipeline");
 
   lookup_buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
