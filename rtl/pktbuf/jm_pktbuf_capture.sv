@@ -268,9 +268,7 @@ module jm_pktbuf_capture
   end
 
   always_ff @(posedge clk) begin
-    if (leave) begin
-      data_q <= {arriving_data[1], arriving_data[0]};
-    end
+    data_q <= leave ? {arriving_data[1], arriving_data[0]} : data_q;
   end
 
   assign data_valid = data_valid_q;
