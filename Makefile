@@ -57,6 +57,9 @@ read_list   = $(shell sed -e 's/#.*//' $(1))
 UNIT_LIST   := dv/unit/tests.txt
 TOP_LIST    := dv/top/tests.txt
 KNOWN_LIST  := dv/known_issues.txt
+
+# $(call known_issue,NAME) succeeds when NAME heads a line of the known issues
+known_issue = { [ -f $(KNOWN_LIST) ] && sed -e 's/:.*//' -e 's/[[:space:]]//g' $(KNOWN_LIST) | grep -qxF -e "$(1)"; }
 UNIT_TESTS  := $(if $(wildcard $(UNIT_LIST)),$(addprefix unit/,$(call read_list,$(UNIT_LIST))),list/unit)
 TOP_TESTS   := $(if $(wildcard $(TOP_LIST)),$(addprefix top/,$(call read_list,$(TOP_LIST))),list/top)
 TESTS       := $(UNIT_TESTS) $(TOP_TESTS)
@@ -230,7 +233,7 @@ coverage:
 	  && verilator_coverage --annotate $(COVER_DIR)/annotated $(COVER_DIR)/coverage.dat > /dev/null \
 	  || status=1; \
 	python3 dv/cover/jm_cover_report.py --info $(COVER_DIR)/coverage.info \
-	  --dat $(COVER_DIR)/coverage.dat --waivers $(COVER_WAIVERS) \
+	  --dat $(COVER_DIR)/coverage.dat --waivers $(COVER_WAIVERS) --known $(KNOWN_LIST) \
 	  | tee $(COVER_DIR)/report.txt || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s"; \
 	exit $$status

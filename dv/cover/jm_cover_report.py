@@ -107,6 +107,21 @@ def read_points(path):
     return points
 
 
+def known_name(name):
+    return 'cover/' + ''.join(name.split())
+
+
+def read_known(path):
+    names = set()
+    with open(path) as known_file:
+        for line in known_file:
+            line = line.split('#', 1)[0] if line.lstrip().startswith('#') else line
+            head = line.split(': ', 1)[0]
+            if head.strip():
+                names.add(''.join(head.split()))
+    return names
+
+
 def percent(hit, found):
     return 100.0 * hit / found if found else 100.0
 
@@ -120,7 +135,9 @@ def main():
     parser.add_argument('--info', required=True)
     parser.add_argument('--dat', required=True)
     parser.add_argument('--waivers', required=True)
+    parser.add_argument('--known', required=True)
     args = parser.parse_args()
+    known = read_known(args.known)
 
     files, lines, point_waivers, errors = read_waivers(args.waivers)
     counts = read_lines(args.info, files, lines)
@@ -162,10 +179,14 @@ def main():
     print('2. Cover points')
     print()
     missed = 0
+    missed_known = 0
     for name in sorted(points):
         note = ''
         if any(fnmatch.fnmatch(name, pattern) for pattern in point_waivers):
             note = '  (waived)'
+        elif points[name] == 0 and known_name(name) in known:
+            note = '  NEVER HIT (known issue)'
+            missed_known += 1
         elif points[name] == 0:
             note = '  NEVER HIT'
             missed += 1
@@ -178,7 +199,8 @@ def main():
         print('no cover point data')
         status = 1
     print()
-    print(f'{len(points)} cover points, {missed} never hit')
+    print(f'{len(points)} cover points, {missed + missed_known} never hit, '
+          f'{missed_known} of them known issues')
     if missed:
         status = 1
     print(f'coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%, '

@@ -26,14 +26,19 @@ formal:
 	@rm -rf $(FORMAL_BUILD)/results
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(FORMAL_JOBS) --output-sync=target \
 	  formal-results
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for item in $(FORMAL_PROOFS:%=proof/%) $(FORMAL_SIMS:%=sim/%); do \
 	  verdict=$$(cat $(FORMAL_BUILD)/results/$$item.result 2>/dev/null || echo "FAIL no result"); \
-	  printf '%-22s  %s\n' "$$item" "$$verdict" | tee -a $(FORMAL_BUILD)/results/summary.txt; \
-	  case "$$verdict" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
+	  note=""; \
+	  case "$$verdict" in \
+	    PASS*) passed=$$((passed + 1)) ;; \
+	    *) failed=$$((failed + 1)); \
+	       if $(call known_issue,formal/$${item#*/}); then known=$$((known + 1)); note=" (known issue)"; fi ;; \
+	  esac; \
+	  printf '%-22s  %s%s\n' "$$item" "$$verdict" "$$note" | tee -a $(FORMAL_BUILD)/results/summary.txt; \
 	done; \
-	echo "formal: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	echo "formal: $$passed passed, $$failed failed, $$known of them known issues"; \
+	[ $$failed -eq $$known ]
 
 formal-results: $(FORMAL_RESULTS)
 

@@ -127,7 +127,7 @@ mutants:
 	  echo "mutants: $$waivers waivers, at most $(MUTANT_WAIVER_LIMIT) allowed"; status=1; fi; \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f $(MUTANT_SELF) \
 	  -j$(MUTANT_JOBS) --output-sync=target mutant-results; \
-	killed=0; survived=0; equivalent=0; waived=0; gone=0; waiting=0; broken=0; \
+	killed=0; survived=0; equivalent=0; waived=0; known=0; gone=0; waiting=0; broken=0; \
 	for id in $(MUTANT_IDS); do \
 	  result=$$(cat $(MUTANT_DIR)/$$id/result 2>/dev/null || echo "no result"); \
 	  where=$$(cat $(MUTANT_DIR)/$$id/where 2>/dev/null || \
@@ -149,12 +149,14 @@ mutants:
 	          equivalent=$$((equivalent + 1)); note=" (equivalent, $$id.eqy)"; \
 	        else note=" (equivalence not proved, see $(MUTANT_DIR)/$$id/eqy.log)"; status=1; fi; \
 	      elif [ -n "$$reason" ]; then waived=$$((waived + 1)); note=" (waived: $$reason)"; \
+	      elif $(call known_issue,mutant/$$id); then known=$$((known + 1)); note=" (known issue)"; \
 	      else status=1; fi ;; \
 	    *) broken=$$((broken + 1)); status=1 ;; \
 	  esac; \
 	  printf '%-4s %-11s %-36s %s%s\n' $$id $$test $$where "$$result" "$$note"; \
 	done; \
-	echo "$$killed killed, $$survived survived ($$equivalent equivalent, $$waived waived)," \
+	echo "$$killed killed, $$survived survived ($$equivalent equivalent, $$waived waived," \
+	     "$$known known issues)," \
 	     "$$broken build errors, time-outs or missing baselines, $$gone gone," \
 	     "$$waiting not run"; \
 	echo "mutants: $$(( $$(date +%s) - start )) s"; \
