@@ -7,7 +7,7 @@ localparam longint unsigned HOST_DATA_BASE = 64'h0000_0020_0000_0000;
 localparam longint unsigned HOST_DESC_BASE = 64'h0000_0030_0000_0000;
 localparam longint unsigned HOST_RING_STRIDE = 64'h0000_0000_1000_0000;
 
-// Expected range of one counter, with the reason for a range
+// Expected range of one counter
 typedef struct {
   string           name;
   logic [15:0]     address;
