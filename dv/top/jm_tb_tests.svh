@@ -901,12 +901,13 @@ class jm_tests;
     env.wait_drained();
     env.memory.read_latency = 192;
 
-    // Scanner: a full sweep ends every remaining flow
+    // Scanner: a full sweep ends every remaining flow. The model's records
+    // are expected before the scanner starts, because they arrive during it.
     env.advance_time(timeout * 3);
+    env.model.sweep(env.block_time);
     env.csr.write_ok(CSR_SCAN_INTERVAL, 1);
     repeat ((1 << (env.table_log2 - 1)) + 2000) @(env.ctrl.monitor);
     env.csr.write_ok(CSR_SCAN_INTERVAL, 0);
-    env.model.sweep(env.block_time);
     env.wait_drained();
     env.set_enable(0);
     env.flush_and_check_table();
