@@ -91,8 +91,9 @@ module jm_dispatch_shadow
   logic   [   LINES-1:0]            held_q;
   logic   [FLIGHT_W-1:0]            flight_q;
 
-  // Packets waiting for a thread, by packet index
+  // Packets waiting for a thread or for a fill-error verdict, by packet index
   logic   [ PACKETS-1:0]            waiting_q;
+  logic   [ PACKETS-1:0]            failed_q;
   slot_t  [ PACKETS-1:0]            line_q;
   stamp_t [ PACKETS-1:0]            stamp_q;
   stamp_t                           next_stamp_q;
@@ -137,12 +138,15 @@ module jm_dispatch_shadow
 
     handoff_line_free = line_in_range(handoff.line) && !held_q[handoff_slot];
     handoff_of_waiting_packet = id_in_range(handoff.packet.id) && waiting_q[handoff_index] &&
-        (line_q[handoff_index] == handoff_slot);
-    // The packet scan runs only on a hand-off, to keep large builds fast
+        !failed_q[handoff_index] && (line_q[handoff_index] == handoff_slot);
+    // Packets of a failed fill are left out of the order. Their references
+    // can be released before their verdicts are taken, so the line may hold
+    // a new flow by then.
+    // The packet scan runs only on a hand-off, to keep large builds fast.
     handoff_in_line_order = 1'b1;
     if (handoff_valid) begin
       for (int unsigned index = 0; index < PACKETS; index++) begin
-        if (waiting_q[index] && (line_q[index] == handoff_slot) && older(
+        if (waiting_q[index] && !failed_q[index] && (line_q[index] == handoff_slot) && older(
                 stamp_q[index], stamp_q[handoff_index]
             )) begin
           handoff_in_line_order = 1'b0;
@@ -150,7 +154,7 @@ module jm_dispatch_shadow
       end
     end
     error_of_waiting_packet = id_in_range(error.packet.id) && waiting_q[error_index] &&
-        !held_q[line_q[error_index]] && !valid_q[line_q[error_index]];
+        failed_q[error_index];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,6 +167,7 @@ module jm_dispatch_shadow
       held_q       <= '0;
       flight_q     <= '0;
       waiting_q    <= '0;
+      failed_q     <= '0;
       next_stamp_q <= '0;
     end else begin
       flight_q <= flight_q + FLIGHT_W'(context_req_valid && context_req_ready)
@@ -181,6 +186,7 @@ module jm_dispatch_shadow
       end
       if (lookup_fire) begin
         waiting_q[lookup_index] <= 1'b1;
+        failed_q[lookup_index]  <= 1'b0;
         next_stamp_q            <= next_stamp_q + 1'b1;
         if (!lookup.line_valid && !pending_q[lookup_slot]) begin
           pending_q[lookup_slot] <= 1'b1;
@@ -190,6 +196,13 @@ module jm_dispatch_shadow
       if (event_fire) begin
         pending_q[event_slot] <= 1'b0;
         valid_q[event_slot]   <= (line_event.kind == LINE_FILL_DONE);
+      end
+      if (event_fire && (line_event.kind != LINE_FILL_DONE)) begin
+        for (int unsigned index = 0; index < PACKETS; index++) begin
+          if (waiting_q[index] && (line_q[index] == event_slot)) begin
+            failed_q[index] <= 1'b1;
+          end
+        end
       end
       if (retire_fire && retire.has_flow) begin
         held_q[retire_slot] <= 1'b0;

@@ -7,7 +7,8 @@
 module jm_dispatch_sva
   import jm_pkg::*;
 #(
-    parameter jm_cfg_t CFG = JM_CFG_PROOF
+    parameter jm_cfg_t     CFG     = JM_CFG_PROOF,
+    parameter int unsigned STAMP_W = 32
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -45,8 +46,12 @@ module jm_dispatch_sva
   logic error_fire;
   logic error_of_waiting_packet;
 
+  // Arrival stamps are compared modulo their width, so two packets waiting on
+  // one line together must be fewer than 2**(STAMP_W-1) lookups apart. The
+  // proof's six bits suffice for its depth only, not for a simulation.
   jm_dispatch_shadow #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .STAMP_W(STAMP_W)
   ) u_shadow (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -117,12 +122,13 @@ module jm_dispatch_sva
   ))
   else $error("%m: line event changed before it was taken");
 
+  // Only the offer is held here. With several engines the round-robin
+  // arbiter ahead of the slice may switch to a newly retiring engine, and the
+  // slice takes whichever retirement it is shown in the same cycle.
   retire_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire_valid && !retire_ready |=> retire_valid && $stable(
-      retire
-  ))
-  else $error("%m: retirement changed before it was taken");
+      retire_valid && !retire_ready |=> retire_valid)
+  else $error("%m: retirement withdrawn before it was taken");
 
   // ===========================================================================
   // Properties
