@@ -231,6 +231,7 @@ module jm_flowctx_decide
   logic       holder_ages;
   logic       age_busy;
   logic       age_still;
+  logic       victim_taken;
 
   assign op_line = c_op.line;
 
@@ -308,6 +309,7 @@ module jm_flowctx_decide
     stat_miss          = 1'b0;
     stat_insert_fail   = 1'b0;
     stat_fill_error    = 1'b0;
+    victim_taken       = 1'b0;
 
     c_late             = '0;
     c_late.kind        = c_op.kind;
@@ -322,7 +324,9 @@ module jm_flowctx_decide
     if (c_valid_q) begin
       case (c_op.kind)
 
-        // Lookup: hit, or a victim made pending with a new or shared fill
+        // Lookup: the flow's line, or a victim made pending with a new or
+        // shared fill. A lookup that joins the pending line of its own flow
+        // finds no valid line, so it counts as a miss.
         OP_LOOKUP: begin
           out_item.result.packet = c_op.lookup.packet;
           if (hit_pick[LINE_BITS]) begin
@@ -332,8 +336,10 @@ module jm_flowctx_decide
             out_item.result.line = global_line(c_op.set, hit_pick[LINE_BITS-1:0]);
             out_item.result.line_valid = cur[hit_pick[LINE_BITS-1:0]].valid;
             lookup_commit = 1'b1;
-            stat_hit = 1'b1;
+            stat_hit = cur[hit_pick[LINE_BITS-1:0]].valid;
+            stat_miss = !cur[hit_pick[LINE_BITS-1:0]].valid;
           end else if (victim_found && !scan_blocks) begin
+            victim_taken        = 1'b1;
             nxt[victim]         = '0;
             nxt[victim].pending = 1'b1;
             nxt[victim].refs    = REF_W'(1);
@@ -536,7 +542,7 @@ module jm_flowctx_decide
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_start_q <= '0;
-    end else if (stat_miss) begin
+    end else if (victim_taken) begin
       victim_start_q <= victim_start_q + 1'b1;
     end
   end
@@ -575,6 +581,13 @@ module jm_flowctx_decide
                    c_valid_q && (c_op.kind == OP_LOOKUP) && hit_pick[LINE_BITS]
                    |-> (cur[hit_pick[LINE_BITS-1:0]].refs != '1))
   else $error("%m: reference count overflow");
+
+  lookup_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_q && (c_op.kind == OP_LOOKUP) && lookup_commit
+                   |-> (stat_hit == out_item.result.line_valid)
+                       && (stat_miss == !out_item.result.line_valid))
+  else $error("%m: lookup counted against the state of its line");
 
   victim_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

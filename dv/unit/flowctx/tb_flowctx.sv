@@ -1367,6 +1367,7 @@ module tb_flowctx;
       "T9 scanner kept",
       "T9 scanner ended",
       "T10",
+      "pending join",
       "line aging",
       "insert order",
       "scanner jump",
@@ -1388,6 +1389,7 @@ module tb_flowctx;
       "T9 scanner kept",
       "T9 scanner ended",
       "T10",
+      "pending join",
       "line aging",
       "insert order",
       "scanner jump",
@@ -1561,6 +1563,59 @@ module tb_flowctx;
       fail("T10: the next packets did not see the contexts from before the error");
     end else begin
       hit("T10");
+    end
+  endtask
+
+  // Two packets of one flow meet on its pending line. Neither finds a valid
+  // line, so both count as misses, whether the fill fails (first round) or
+  // returns (second round). A third packet then hits the filled line.
+  task automatic case_pending_join(int unsigned first_number);
+    int          flow;
+    int unsigned bucket;
+    int unsigned hits_before;
+    int unsigned misses_before;
+    int unsigned verdicts_before;
+    logic        counted;
+    bucket  = bucket_in(1600, 0, 1);
+    flow    = directed_flow(first_number, bucket);
+    counted = 1'b1;
+
+    // Both packets wait on one fill
+    for (int round = 0; round < 2; round++) begin
+      hits_before       = stat_hits;
+      misses_before     = stat_misses;
+      verdicts_before   = fill_error_verdicts;
+      fail_read_address = bucket_address(bucket);
+      fail_read_armed   = (round == 0);
+      hold_one_address  = bucket_address(bucket);
+      hold_one_armed    = 1'b1;
+      new_packet(flow);
+      wait_cycles(4);
+      new_packet(flow);
+      wait_cycles(60);
+      hold_one_armed = 1'b0;
+      wait_idle();
+      if (stat_hits != hits_before || stat_misses != misses_before + 2) begin
+        fail($sformatf("pending join: round %0d counted %0d hits and %0d misses, expected 0 and 2",
+                       round, stat_hits - hits_before, stat_misses - misses_before));
+        counted = 1'b0;
+      end
+      if ((round == 0) && (fill_error_verdicts != verdicts_before + 2 || fail_read_armed)) begin
+        fail("pending join: the packets of the failed fill did not end with the fill error");
+        counted = 1'b0;
+      end
+    end
+
+    // The line is now valid
+    hits_before   = stat_hits;
+    misses_before = stat_misses;
+    new_packet(flow);
+    wait_idle();
+    if (stat_hits != hits_before + 1 || stat_misses != misses_before) begin
+      fail($sformatf("pending join: a packet on the filled line counted %0d hits and %0d misses",
+                     stat_hits - hits_before, stat_misses - misses_before));
+    end else if (counted) begin
+      hit("pending join");
     end
   endtask
 
@@ -2367,6 +2422,7 @@ module tb_flowctx;
     last_progress = cycle;
     case_reclaim_race();
     case_fill_error();
+    case_pending_join(40);
     case_set_full(1'b0, 5, 0);
     case_set_full(1'b1, 10, 1);
     case_stall_until_release();
