@@ -870,6 +870,10 @@ class jm_tests;
     jm_program       prog;
     bytes_t          flows[4];
     longint unsigned timeout = 10_000;
+    int unsigned     scan_interval = 1;
+    int unsigned     sweep_margin = 20_000;
+    int unsigned     buckets;
+    int unsigned     sweep_cycles;
     bring_up(1);
     load_program_named("counter", prog);
     configure_all_rings();
@@ -903,10 +907,15 @@ class jm_tests;
 
     // Scanner: a full sweep ends every remaining flow. The model's records
     // are expected before the scanner starts, because they arrive during it.
+    // A sweep takes buckets x SCAN_INTERVAL cycles, and never less than the
+    // four read beats of every bucket on the one read data channel. The
+    // margin covers the reads and zero writes still out when it ends.
+    buckets      = 1 << (env.table_log2 - 1);
+    sweep_cycles = buckets * ((scan_interval > 4) ? scan_interval : 4) + sweep_margin;
     env.advance_time(timeout * 3);
     env.model.sweep(env.block_time);
-    env.csr.write_ok(CSR_SCAN_INTERVAL, 1);
-    repeat ((1 << (env.table_log2 - 1)) + 2000) @(env.ctrl.monitor);
+    env.csr.write_ok(CSR_SCAN_INTERVAL, scan_interval);
+    repeat (sweep_cycles) @(env.ctrl.monitor);
     env.csr.write_ok(CSR_SCAN_INTERVAL, 0);
     env.wait_drained();
     env.set_enable(0);
