@@ -74,7 +74,7 @@ bind jm_flowctx_decide jm_cover_flowctx_decide u_cover_decide (
     .stat_hit        (stat_hit),
     .stat_miss       (stat_miss),
     .stat_insert_fail(stat_insert_fail),
-    .hit_pending     (!out_item.result.line_valid),
+    .hit_pending     (hit_pick[LINE_BITS] && !out_item.result.line_valid),
     .fill_alloc      (fill_alloc),
     .lookup_fail     (lookup_fail),
     .decide_valid    (c_valid_q),

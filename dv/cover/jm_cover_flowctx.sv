@@ -20,8 +20,8 @@ module jm_cover_flowctx_decide
     input logic     rule_two_held
 );
 
-  // A hit on a pending line waits on the fill of its own flow, and a miss
-  // that allocates no fill shares the fill of its bucket. Rule 2 is counted
+  // A lookup that finds its flow on a pending line waits on that line's fill,
+  // and a miss on a new line that allocates no fill shares its bucket's fill. Rule 2 is counted
   // when a decision sees a line that a fill in flight keeps in the cache.
   covergroup cg_flowctx_decide with function sample (int unsigned kind);
     cp_kind : coverpoint kind {
@@ -39,8 +39,8 @@ module jm_cover_flowctx_decide
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      if (stat_hit && hit_pending) decide_cov.sample(0);
-      if (stat_miss && !fill_alloc) decide_cov.sample(1);
+      if (stat_miss && hit_pending) decide_cov.sample(0);
+      if (stat_miss && !fill_alloc && !hit_pending) decide_cov.sample(1);
       if (stat_insert_fail) decide_cov.sample(2);
       if (lookup_fail) decide_cov.sample(3);
       if (decide_valid && rule_two_held) begin
