@@ -635,24 +635,30 @@ module jm_capdma_host
     burst_push_ring_q <= burst.ring;
   end
 
-  logic [NR-1:0][15:0] unreported_q;
-  logic [NR-1:0][31:0] timer_q;
+  logic [NR-1:0][15:0] irq_delivered_q;
+  logic [NR-1:0][31:0] irq_elapsed_q;
   logic [NR-1:0]       irq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q       <= '0;
-      durable_q    <= '0;
-      desc_pos_q   <= '0;
-      unreported_q <= '0;
-      timer_q      <= '0;
-      irq_q        <= '0;
+      busy_q          <= '0;
+      durable_q       <= '0;
+      desc_pos_q      <= '0;
+      irq_delivered_q <= '0;
+      irq_elapsed_q   <= '0;
+      irq_q           <= '0;
     end else begin
       for (int unsigned index = 0; index < NR; index++) begin
-        logic [15:0] unreported;
-        logic [31:0] timer;
-        unreported = unreported_q[index];
-        timer      = (unreported_q[index] != '0) ? timer_q[index] + 1'b1 : '0;
+        logic [16:0] delivered;
+        logic        started;
+        logic [32:0] elapsed;
+        logic        count_reached;
+        logic        timer_expired;
+
+        // Moderation counts from the last clear
+        delivered = ring_irq_clear[index] ? '0 : 17'(irq_delivered_q[index]);
+        started   = !ring_irq_clear[index] && (irq_delivered_q[index] != '0);
+        elapsed   = started ? 33'(irq_elapsed_q[index]) + 1'b1 : '0;
 
         busy_q[index] <= busy_q[index]
             + BUSY_W'(burst_push_q && (32'(burst_push_ring_q) == index))
@@ -660,7 +666,7 @@ module jm_capdma_host
 
         if (retired_q && (32'(retired_entry_q.ring) == index)) begin
           if (retired_entry_q.is_desc) begin
-            unreported = unreported + 16'(retired_entry_q.count);
+            delivered = delivered + 17'(retired_entry_q.count);
           end else begin
             durable_q[index] <= retired_entry_q.end_offset;
           end
@@ -669,24 +675,27 @@ module jm_capdma_host
           desc_pos_q[index] <= desc_pos_q[index] + DESC_BYTES;
         end
 
-        // Moderation: a descriptor count or a timer since the first unreported
-        if (((cfg_q[index].irq_count != '0) && (unreported >= cfg_q[index].irq_count))
-            || ((cfg_q[index].irq_timer != '0) && (unreported_q[index] != '0)
-            && (timer >= cfg_q[index].irq_timer))) begin
+        // Pending bit
+        count_reached = (cfg_q[index].irq_count != '0)
+            && (delivered >= 17'(cfg_q[index].irq_count));
+        timer_expired = (cfg_q[index].irq_timer != '0) && started
+            && (elapsed >= 33'(cfg_q[index].irq_timer));
+        if (count_reached || timer_expired) begin
           irq_q[index] <= 1'b1;
-          unreported = '0;
-          timer      = '0;
         end else if (ring_irq_clear[index]) begin
           irq_q[index] <= 1'b0;
         end
-        unreported_q[index] <= unreported;
-        timer_q[index]      <= timer;
+
+        // Hold the count and the timer at their maximum. With moderation off
+        // they run until the next clear, and a wrapped count would stop the timer.
+        irq_delivered_q[index] <= delivered[16] ? '1 : delivered[15:0];
+        irq_elapsed_q[index]   <= elapsed[32] ? '1 : elapsed[31:0];
 
         if (ring_restart[index]) begin
-          durable_q[index]    <= '0;
-          desc_pos_q[index]   <= '0;
-          unreported_q[index] <= '0;
-          timer_q[index]      <= '0;
+          durable_q[index]       <= '0;
+          desc_pos_q[index]      <= '0;
+          irq_delivered_q[index] <= '0;
+          irq_elapsed_q[index]   <= '0;
         end
       end
     end
@@ -756,6 +765,13 @@ module jm_capdma_host
       && ((aw_in.addr + AXI_ADDR_W'(BEAT_BYTES_HOST))
       <= ((assemble_cfg.desc_base & ~AXI_ADDR_W'(desc_mask)) + AXI_ADDR_W'(desc_mask) + 1'b1)))
   else $error("%m: descriptor write outside the ring area");
+
+  for (genvar index = 0; index < NR; index++) begin : g_irq_checks
+    ring_irq_held_until_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        irq_q[index] && !ring_irq_clear[index] |=> irq_q[index])
+    else $error("%m: ring interrupt fell without a clear");
+  end
 
   aw_within_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
