@@ -42,6 +42,10 @@ module tb_capdma;
   localparam int unsigned RATE_DATA_LOG2 = 20;
   localparam int unsigned RATE_DESC_LOG2 = 16;
 
+  // Interrupt moderation case
+  localparam int unsigned IRQ_SETTLE_CYCLES = 8;
+  localparam int unsigned IRQ_TIMER_CYCLES = 400;
+
   // ===========================================================================
   // Signals
   // ===========================================================================
@@ -205,6 +209,10 @@ module tb_capdma;
   int unsigned     taken_next = 1;
   int unsigned     last_misc_serial    [ NR];
   int unsigned     irq_seen            [ NR];
+  int unsigned     answered            [ NR];
+  int unsigned     answered_cycle      [ NR];
+  bit              irq_directed        [ NR];
+  bit              irq_clear_request   [ NR];
   int unsigned     generation          [IDS];
   bit              id_busy             [IDS];
   bit              id_copied           [IDS];
@@ -270,6 +278,7 @@ module tb_capdma;
   bit          open_active = 1'b0;
   int unsigned open_beats = 0;
   burst_item_t waiting            [$];
+  burst_item_t responding;
 
   function automatic bit inside_rings(longint unsigned addr);
     for (int ring = 0; ring < NR; ring++) begin
@@ -291,6 +300,27 @@ module tb_capdma;
       for (int lane = 0; lane < 64; lane++) begin
         if (item.strb[beat][lane]) begin
           memory[item.addr+64*beat+lane] = item.data[beat][8*lane+:8];
+        end
+      end
+    end
+  endtask
+
+  // Descriptors whose write has its response, per ring, with the cycle of
+  // the last one
+  task automatic count_answered(burst_item_t item);
+    for (int beat = 0; beat < item.data.size(); beat++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        longint unsigned addr;
+        addr = item.addr + 64 * beat + 16 * lane;
+        if (item.strb[beat][16*lane+:16] == 16'hFFFF) begin
+          for (int ring = 0; ring < NR; ring++) begin
+            longint unsigned desc_size = 64'd1 << ring_cfg[ring].desc_size_log2;
+            if (addr >= ring_cfg[ring].desc_base && addr < ring_cfg[ring].desc_base + desc_size)
+            begin
+              answered[ring]++;
+              answered_cycle[ring] = cycle;
+            end
+          end
         end
       end
     end
@@ -492,6 +522,7 @@ module tb_capdma;
 
       // Responses, any order across IDs
       if (bvalid && bready) begin
+        if (responding.addr >= DESC_REGION) count_answered(responding);
         bvalid <= 1'b0;
       end
       if (!bvalid || bready) begin
@@ -505,6 +536,7 @@ module tb_capdma;
           int pick;
           pick = candidates[$urandom_range(0, candidates.size()-1)];
           apply_burst(waiting[pick]);
+          responding = waiting[pick];
           bid    <= HOST_ID_W'(waiting[pick].id);
           bresp  <= waiting[pick].resp;
           bvalid <= 1'b1;
@@ -948,7 +980,8 @@ module tb_capdma;
       ring_irq_clear <= '0;
     end else begin
       for (int ring = 0; ring < NR; ring++) begin
-        ring_irq_clear[ring] <= ring_irq[ring] && ($urandom_range(0, 3) == 0);
+        if (irq_directed[ring]) ring_irq_clear[ring] <= irq_clear_request[ring];
+        else ring_irq_clear[ring] <= ring_irq[ring] && ($urandom_range(0, 3) == 0);
       end
     end
   end
@@ -1196,6 +1229,116 @@ module tb_capdma;
     repeat (10) @(posedge clk);
   endtask
 
+  // Ring interrupt moderation with clears by the host
+
+  // One clear pulse, after which the pending bit must be low
+  task automatic clear_irq(int ring);
+    irq_clear_request[ring] <= 1'b1;
+    @(posedge clk);
+    irq_clear_request[ring] <= 1'b0;
+    repeat (IRQ_SETTLE_CYCLES) @(posedge clk);
+    if (ring_irq[ring]) fail($sformatf("ring %0d interrupt still pending after a clear", ring));
+  endtask
+
+  // One short record, waited for until its descriptor write is answered
+  task automatic deliver_one(int ring);
+    int unsigned target;
+    target = answered[ring] + 1;
+    burst_ring = ring;
+    burst_left = 1;
+    for (int step = 0; step < 5000 && answered[ring] < target; step++) @(posedge clk);
+    if (answered[ring] != target)
+      fail($sformatf("ring %0d: %0d descriptors answered, expected %0d", ring, answered[ring],
+                     target));
+  endtask
+
+  // Descriptors that must leave the pending bit low
+  task automatic deliver_quiet(int ring, int count, string what);
+    for (int index = 1; index <= count; index++) begin
+      deliver_one(ring);
+      repeat (IRQ_SETTLE_CYCLES) @(posedge clk);
+      if (ring_irq[ring])
+        fail($sformatf("ring %0d interrupt at descriptor %0d, %s", ring, index, what));
+    end
+  endtask
+
+  // The pending bit must rise within a window of cycles after the last answer
+  task automatic expect_irq(int ring, int unsigned earliest, int unsigned latest, string what);
+    int unsigned since;
+    since = answered_cycle[ring];
+    while (!ring_irq[ring] && (cycle - since <= latest)) @(posedge clk);
+    if (!ring_irq[ring])
+      fail($sformatf("ring %0d interrupt missing %0d cycles after the last answer, %s", ring,
+                     latest, what));
+    if (cycle - since < earliest)
+      fail($sformatf("ring %0d interrupt %0d cycles after the last answer, %s", ring,
+                     cycle - since, what));
+  endtask
+
+  task automatic run_irq_case(int ring);
+    draining[ring] = 1'b0;
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    configure_ring(ring);
+    consume_rate[ring] = 100;
+    host_irq_count[ring] <= 16'd5;
+    host_irq_timer[ring] <= 32'd0;
+    burst_length = 128;
+    irq_directed[ring] = 1'b1;
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    clear_irq(ring);
+
+    // Count of five, twice: the clear restarts the count at 0
+    for (int round = 0; round < 2; round++) begin
+      deliver_quiet(ring, 4, $sformatf("round %0d with IRQ_COUNT 5", round));
+      deliver_one(ring);
+      expect_irq(ring, 0, IRQ_SETTLE_CYCLES, "fifth descriptor with IRQ_COUNT 5");
+      if (round == 0) begin
+        deliver_one(ring);
+        deliver_one(ring);
+        repeat (IRQ_SETTLE_CYCLES) @(posedge clk);
+        if (!ring_irq[ring]) fail($sformatf("ring %0d interrupt fell without a clear", ring));
+      end
+      clear_irq(ring);
+    end
+
+    // A clear before the count is reached also restarts it
+    deliver_quiet(ring, 3, "before a clear with IRQ_COUNT 5");
+    clear_irq(ring);
+    deliver_quiet(ring, 4, "after a clear with IRQ_COUNT 5");
+    deliver_one(ring);
+    expect_irq(ring, 0, IRQ_SETTLE_CYCLES, "fifth descriptor after a clear");
+    clear_irq(ring);
+
+    // Timer alone, from the first descriptor after the clear; a clear stops it
+    host_irq_count[ring] <= 16'd0;
+    host_irq_timer[ring] <= 32'(IRQ_TIMER_CYCLES);
+    repeat (2) @(posedge clk);
+    deliver_one(ring);
+    expect_irq(ring, IRQ_TIMER_CYCLES, IRQ_TIMER_CYCLES + IRQ_SETTLE_CYCLES, "timer alone");
+    clear_irq(ring);
+    deliver_one(ring);
+    repeat (IRQ_TIMER_CYCLES / 2) @(posedge clk);
+    clear_irq(ring);
+    repeat (2 * IRQ_TIMER_CYCLES) @(posedge clk);
+    if (ring_irq[ring]) fail($sformatf("ring %0d timer ran on after a clear", ring));
+    deliver_one(ring);
+    expect_irq(ring, IRQ_TIMER_CYCLES, IRQ_TIMER_CYCLES + IRQ_SETTLE_CYCLES,
+               "timer restarted by a clear");
+    clear_irq(ring);
+    $display("capdma interrupt moderation: ring %0d, count and timer restarted by clears", ring);
+
+    burst_length = 0;
+    irq_directed[ring] = 1'b0;
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    configure_ring(ring);
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (10) @(posedge clk);
+  endtask
+
   // Throughput: large rings, prompt host, kept 1,500-byte frames at the
   // given wire rate, utilization and delivery over a window after warm-up
   task automatic run_rate_phase(int unsigned gbps, int unsigned rings, bit lossless);
@@ -1330,6 +1473,7 @@ module tb_capdma;
 
     run_reconfig_case(NR - 1);
     run_fill_case(NR - 2);
+    run_irq_case(0);
     if (NR >= RATE_SATURATED_RINGS) begin
       run_rate_phase(RATE_LOSSLESS_GBPS, 1, 1'b1);
       run_rate_phase(RATE_SATURATED_GBPS, RATE_SATURATED_RINGS, 1'b0);
