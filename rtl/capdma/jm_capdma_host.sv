@@ -692,10 +692,8 @@ module jm_capdma_host
         irq_elapsed_q[index]   <= elapsed[32] ? '1 : elapsed[31:0];
 
         if (ring_restart[index]) begin
-          durable_q[index]       <= '0;
-          desc_pos_q[index]      <= '0;
-          irq_delivered_q[index] <= '0;
-          irq_elapsed_q[index]   <= '0;
+          durable_q[index]  <= '0;
+          desc_pos_q[index] <= '0;
         end
       end
     end
