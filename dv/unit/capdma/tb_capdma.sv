@@ -1327,7 +1327,26 @@ module tb_capdma;
     expect_irq(ring, IRQ_TIMER_CYCLES, IRQ_TIMER_CYCLES + IRQ_SETTLE_CYCLES,
                "timer restarted by a clear");
     clear_irq(ring);
-    $display("capdma interrupt moderation: ring %0d, count and timer restarted by clears", ring);
+
+    // Enabling the ring again is no clear, so the count runs on
+    host_irq_count[ring] <= 16'd5;
+    host_irq_timer[ring] <= 32'd0;
+    repeat (2) @(posedge clk);
+    deliver_quiet(ring, 3, "before the ring is enabled again");
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    configure_ring(ring);
+    consume_rate[ring] = 100;
+    host_irq_count[ring] <= 16'd5;
+    host_irq_timer[ring] <= 32'd0;
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (10) @(posedge clk);
+    deliver_quiet(ring, 1, "after the ring is enabled again");
+    deliver_one(ring);
+    expect_irq(ring, 0, IRQ_SETTLE_CYCLES, "fifth descriptor across an enable");
+    clear_irq(ring);
+    $display("capdma interrupt moderation: ring %0d, count and timer restarted by clears only", ring);
 
     burst_length = 0;
     irq_directed[ring] = 1'b0;
