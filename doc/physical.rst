@@ -99,39 +99,42 @@ Threads               4
 The table below was measured by ``make synth``. Slack is in ps. The
 *estimate* column is the synthesis tool's slack with an estimate of the
 layout (wires by placement, clock tree and port buffers). The group columns
-take ideal clocks and wires by fan-out, and nets that synthesis leaves to
-placement for buffering drive their whole load from one small cell there. Every
-negative group slack in the table but that of ``jm_ingress`` has such a stage
-on its worst path, an x1 cell driving 15 to 48 loads for 180 to 1,460 ps. The
-estimate is the figure that layout follows. The ``jm_ingress`` miss of 56 ps
-is logic depth, an adder chain into ``seq_q``. An empty
-group has no path.
+take ideal clocks and wires by fan-out, before any repair, so nets that
+synthesis leaves to placement for buffering drive their whole load from one
+small cell there. The estimate is the figure that layout follows, and every
+unit meets the clock by it. An empty group has no path.
 
 ================  =========  =========  ===========  ======  ========  =======  =======  =======  ======
 Unit              Cells      Registers  Area (um2)   Macros  Estimate  in2reg   reg2reg  reg2out  in2out
 ================  =========  =========  ===========  ======  ========  =======  =======  =======  ======
-``jm_csr``           47,892     11,819        8,170       0         1       51       64      869
-``jm_verdict``       50,823     13,365       29,950      80        23      493      302    1,264
-``jm_parse``        201,001     57,557      114,785     304        13      239       58      695
+``jm_csr``           48,480     11,854        8,296       0         8        1       21    1,124
+``jm_verdict``       48,522     13,362       29,572      80        32      607      -19    1,275
+``jm_parse``        161,943     45,765      114,870     376         1      407       78      556
 ``jm_tcam``         632,882    119,313      101,862      32       180      828     -338      783
-``jm_window``        18,516      3,835        4,835       8         8     -327      195      170
-``jm_engine``       139,553     33,535       23,613      15         9      155     -340       -8     779
-``jm_dispatch``     189,064     51,524      168,774     568      -679   -1,667   -1,571     -526    -774
-``jm_ingress``       98,765     27,570       39,034     108         4      478      -56       98
-``jm_capdma``       166,665     37,641       96,941     296         3     -214     -364      625
-``jm_pktbuf``       132,622     19,725      810,712     768        34   -1,261      -80      795      22
-``jm_flowctx``      476,427    126,082      277,432     508        28   -1,016   -2,515   -1,077     557
+``jm_window``        17,186      3,649        4,661       8        12     -186        4    1,079
+``jm_engine``       110,384     25,745       20,471      19       110       56     -105      342     775
+``jm_dispatch``     209,852     55,564      171,190     568         5      132   -1,349      524     104
+``jm_ingress``      102,263     26,034       39,107     108        48      165     -223      411
+``jm_capdma``       169,339     42,861       99,875     296         3      200     -189      689
+``jm_flowctx``      486,018    127,744      254,770     852        59   -1,011   -2,374     -874     599
+``jm_pktbuf``       174,987     30,894      784,262     576        44      723   -1,601      941     124
 ================  =========  =========  ===========  ======  ========  =======  =======  =======  ======
 
 Each ``jm_engine`` contains its own ``jm_window``, and the block has four
-engines.
+engines. The eleven units took 8 minutes with three units at a time on two
+threads each.
 
-The whole block was not synthesized as one design at full size, and this
-was not attempted. At the proof size (``jm_top_proof``) it already has
-615,289 cells and took 5 minutes and 4 GB, and at full size the units add up
-to about 2.5 million cells, beyond the memory that this shared machine could
-spare. The units are therefore synthesized one by one from the same file
-list and constraints.
+The worst plain paths that are not fan-out stages are in ``jm_capdma`` (the
+descriptor pick of the host writer), ``jm_ingress`` (the bank scheduler into
+the write window) and ``jm_verdict`` (the slot decode into the valid bits).
+In ``jm_pktbuf`` the worst path ends at the cell-list table address, which
+drives 64 RAM tiles unbuffered; its logic arrives at 1,355 ps.
+
+The whole block was synthesized once as one design at full size, with three
+threads. After 37 minutes it had left word-level optimization and was in bit
+blasting at 16.6 GB of memory, and it was stopped so as not to exhaust the
+machine's 24 GB. It did not finish, so the largest pieces synthesized whole
+are the units above (``jm_tcam`` at 632,882 cells).
 
 4 Layout results
 ================
@@ -185,30 +188,25 @@ did not run, with the best figure measured.
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     ``jm_dispatch`` misses 480 MHz in synthesis  Estimate -679 ps. The worst path is
-                                                   combinational from ``bypass_valid`` to
-                                                   ``bypass_ready`` across the slices.
-2     Negative path-group slack at fan-out wires   See section 3. The estimate meets the
-      on ``jm_tcam``, ``jm_window``,               clock on these units, by 3 to 180 ps.
-      ``jm_engine``, ``jm_capdma``,
-      ``jm_flowctx`` and ``jm_pktbuf``
-3     ``jm_ingress`` adder path into ``seq_q``     -56 ps by ideal clocks, +4 ps by estimate
-4     The block is not synthesized whole at full   Units are synthesized one by one
-      size
-5     ``jm_parse`` is not laid out                 Placement of 201,001 cells and 304 macros
+1     Negative path-group slack before repair in   See section 3. The estimate meets the
+      seven units                                  clock on every unit, by 1 to 180 ps
+2     ``jm_capdma``, ``jm_ingress`` and            -189, -223 and -19 ps by ideal clocks, +3,
+      ``jm_verdict`` logic paths                   +48 and +32 ps by estimate
+3     The block is not synthesized whole at full   Stopped after 37 minutes in bit blasting
+      size                                         at 16.6 GB (section 3)
+4     ``jm_parse`` is not laid out                 Placement of 201,001 cells and 304 macros
                                                    had reached global placement after 17
-                                                   minutes on two threads and was stopped
-                                                   to stay within the run time
-6     ``jm_verdict`` has no unit testbench         Only the reset check runs on its netlist
-7     ``jm_verdict`` is not routed clean           4,997 router violations, 4,246 of them
-                                                   M4 spacing. They lie just inside the pin
-                                                   edge of the ``fakeregfile_128x64`` macros,
+                                                   minutes on two threads and was stopped to
+                                                   stay within the run time
+5     ``jm_verdict`` is not routed clean           4,997 router violations, 4,246 of them M4
+                                                   spacing. They lie just inside the pin edge
+                                                   of the ``fakeregfile_128x64`` macros,
                                                    between the pins and the macro's M4
                                                    obstruction. Two layouts were run: with a
                                                    tie cell per pin (6,582 after five
                                                    iterations) and with the tie net left to
                                                    repair (4,997 after ten). Both were
                                                    stopped to stay within the run time
-8     Equivalence of the routed ``jm_verdict``     No routed netlist (issue 7)
+6     Equivalence of the routed ``jm_verdict``     No routed netlist (issue 5)
       and ``jm_parse`` not proved
 ====  ===========================================  ==========================================

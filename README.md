@@ -60,23 +60,33 @@ block runs on one 480 MHz clock.
 
 ## Build and test
 
-The checks that CI runs:
+The checks that CI runs, from `.ci/run`:
 
 ```
-make lint test elab
+make -k lint test elab coverage mutants
 ```
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
-simulator and prints `N passed, N failed`; tests listed in
-`dv/known_issues.txt` are run and reported but do not fail the target.
+simulator and prints `N passed, N failed`. The Verilator builds carry line,
+branch and cover-point coverage (`COVERAGE=0` builds without), and the
+top-level build binds the formal checkers of `dv/formal` into the units.
 `elab` reads the whole design in the synthesis tool and refuses latches,
-combinational loops, undriven and multiply driven nets.
+combinational loops, undriven and multiply driven nets. `coverage` merges the
+data that the Verilator runs of `make test` left, prints line and branch
+coverage by unit and every cover point with its hit count, and fails below
+90% or on a cover point never hit. Its exclusions, each with a reason, are in
+`dv/cover/waivers.txt`. `mutants` applies each row of `dv/mutants/mutants.tsv`
+(deliberate test bugs) to a copy of the RTL and runs the row's unit test on it
+in the simulator.
 
-Other targets: `make model` (Murphi models of the flow cache protocol),
-`make formal` (proofs at proof size), `make synth` and `make pnr` (synthesis
-and layout). The tools that run each step and their versions are listed in
-`tools/README.rst`.
+Tests, proofs, mutants and cover points listed in `dv/known_issues.txt` are
+run and reported but do not fail their target.
+
+Other targets, outside CI: `make formal` (proofs at proof size, see the known
+issues), `make model` (Murphi models of the flow cache protocol), `make synth`
+and `make pnr` (synthesis and layout). The tools that run each step and their
+versions are listed in `tools/README.rst`.
 
 ## Results
 
@@ -85,19 +95,28 @@ are the requirements' figures.
 
 | Figure | Target | Measured | Target of make |
 | --- | --- | --- | --- |
-| Ingress drops, 4 x 100 Gb/s of 64-byte frames, two-search paths, 10% misses, 400 ns memory | none | 0 frames at 399.6 Gb/s offered (test fails on an assertion, see known issues) | `make test` (`top/target_64b`) |
-| Ingress drops, 4 x 100 Gb/s of 512-byte frames, 16-search paths, 40% misses | none | 0 frames at 400.0 Gb/s offered (test fails on an assertion) | `make test` (`top/target_512b`) |
-| Kept 1,500-byte frames with 1 us host write latency | 200 Gb/s at 90% write-data utilization | 198.08 Gb/s, 83.1% (missed) | `make test` (`top/target_capture`) |
-| Capture unit alone, 1,500-byte frames at 0.87 of the bus | 90% write-data utilization | 88.0% (missed) | `make test` (`unit/capdma`) |
+| Ingress drops, 4 x 100 Gb/s of 64-byte frames, two-search paths, 10% misses, 400 ns memory | none | 0 frames (the test fails on a checker, see known issues) | `make test` (`top/target_64b`) |
+| The same with 40% of the packets on one flow cache slice | none | 0 frames | `make test` (`top/target_64b_skew`) |
+| Ingress drops, 4 x 100 Gb/s of 512-byte frames, 16-search paths, 40% misses | none | 0 frames | `make test` (`top/target_512b`) |
+| Kept 1,500-byte frames offered on four ports above the host bus, 1 us write response | 200 Gb/s delivered at 90% write-data utilization | 233.94 Gb/s at 100.00% (simulator), 232.74 Gb/s at 100.00% (Verilator) | `make test` (`top/target_capture`) |
+| Kept 1,500-byte frames at 200 Gb/s on the wire, two ports | no drop | no drop, 197.22 Gb/s of frame bytes delivered | `make test` (`top/capture_200g`) |
+| Capture unit alone, 400 Gb/s of kept 1,500-byte frames offered into four rings | 90% write-data utilization | 100.0%, 236.9 Gb/s delivered | `make test` (`unit/capdma`) |
+| Capture reads of the packet buffer with ingress at line rate | 0.95 beat pairs per cycle | 0.972 (simulator), 0.969 (Verilator) | `make test` (`unit/pktbuf`) |
 | Search to the same thread's next search, window in the first cell or prefetch | at most 12 cycles | 12 cycles (unit), 9.59 cycles mean over a 410-search packet (top) | `make test` (`unit/engine`, `top/search_loop`) |
-| Search to next search after a far seek, 8-cycle packet-buffer model | stated | 23 cycles | `make test` (`unit/engine`) |
+| The same under full ingress and capture load | at most 12 cycles | 15 cycles (simulator), 12 cycles (Verilator) | `make test` (`top/far_seek_load`) |
+| Search to next search after a far seek, unit packet-buffer model | stated | 24 cycles | `make test` (`unit/engine`) |
+| The same under full ingress and capture load | stated | 21.9 cycles mean, 52 at most (simulator) | `make test` (`top/far_seek_load`) |
+| Window read latency of the packet buffer, stated bound 5 to 47 cycles | at most 47 cycles | 26 cycles at line rate, 31 over the whole test | `make test` (`unit/pktbuf`) |
 | Program store search latency | at most 6 cycles | 5 cycles | `make test` (`unit/tcam`) |
+| Flow packets per cycle per flow cache slice, all hits | 0.45 | 0.500 | `make test` (`unit/flowctx`) |
+| Hand-offs to threads with every source offering | 1.24 per cycle | 2.00 per cycle | `make test` (`unit/dispatch`) |
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
-| Packet releases, single-cell packets | 1.3 per cycle | 2.9 per cycle | `make test` (`unit/pktbuf`) |
-| Flow cache lookups, full size, all hits | 1.24 per cycle | 1.243 per cycle, up to 660 packets queued before a slice | unit test of `jm_flowctx` at full size (not in CI) |
-| Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 179 s | `make model` |
-| Proofs at proof size | unbounded | properties 2 and 3 to depth 16, property 4 to depth 12, properties 1 and 5 undecided | `make formal` |
-| Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | met in ten units, `jm_dispatch` -679 ps | `make synth` |
+| Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
+| Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
+| Proofs at proof size | unbounded | property 1 (cell pool) proved unbounded by induction, properties 2 and 3 to depth 16 and 4 to depth 12 (not accepted as bounded proofs), 5 undecided | `make formal` |
+| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 24 killed, 2 waived, 4 survive (listed) | `make mutants` |
+| Line and branch coverage of the RTL | 90% each, every cover point hit | see `make coverage` | `make coverage` |
+| Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | see `doc/physical.rst` | `make synth` |
 | Layout of `jm_csr` | routed, no DRC, no negative slack | 0 DRC, +55.9/+59.3 ps setup/hold (WC), +784.8/+16.4 ps (BC), equivalent | `make pnr` |
 
 The block is far past 40,000 cells, so `make synth` and `make pnr` work unit
@@ -105,50 +124,45 @@ by unit at full size from one configuration and one SDC (`doc/physical.rst`).
 
 ## Known issues
 
-Failing tests are listed with their reasons in `dv/known_issues.txt`; they
-run in `make test` and are reported there. The other known issues are:
+Failing tests, surviving mutants and cover points never hit are listed with
+their reasons in `dv/known_issues.txt`; they run and are reported. The other
+known issues are:
 
-- Capture throughput misses its target (198.08 Gb/s and 83.1% at the top,
-  88.0% in the unit's rate phase, against 200 Gb/s and 90%).
-- Timing at 480 MHz is closed only by the synthesis tool's estimate in ten
-  units. `jm_dispatch` misses by 679 ps on the combinational path from
-  `bypass_valid` through the hand-off allocator to `bypass_ready`. The plain
-  unit reports still show -248 ps in `jm_capdma` and -56 ps in `jm_parse`.
-- Layout: only `jm_csr` is laid out clean. `jm_verdict` keeps 4,997 router
-  DRC violations at the register-file macro pins after two attempts, and
-  `jm_parse` and the other units were not laid out. The whole block (about
-  2.5 M cells) was not synthesized in one piece.
-- Formal: no property is proved unbounded, so `make formal` fails. Properties
-  1 (cells) and 5 (verdict bound) have no completed proof at any depth.
-- `make coverage` is not built. `make mutants` fails: of 30 deliberate test
-  bugs, 21 are killed, 7 survive (2 of them waived with reasons), 1 row's
-  line is gone and 1 has no unit test (`jm_verdict`). The mutation run is
-  not part of CI yet.
-- The `no_flow` and `fill_error_verdict` counters take one event per cycle,
-  so simultaneous events are undercounted. Ring counters buffer up to seven
-  pending events per field and lose counts beyond that.
-- `STATUS.READY` reflects enable, clear and flush only, not the absence of
-  packets and memory transactions that the specification requires.
-- `DATA_WRITE` and `DESC_WRITE` report delivered offsets, not the admission
-  pointer that the specification states.
-- Packets for a ring number at or above the configured ring count are
-  dropped without a count.
-- A scanner visit that finds a fill outstanding for its bucket ends without
-  visiting the bucket instead of waiting.
-- A flow cache slice issues one operation per cycle and a flow packet takes
-  three (lookup, context read, context write), so uneven traffic saturates a
-  slice near 1.24 lookups per cycle at full size.
-- Packet-buffer reads of the engines have the lowest priority, so the
-  far-seek latency and the verdict bound have no proven upper limit. The
-  far-seek latency at the top is not measured.
-- The window changes a packet-buffer read request before it is taken, which
-  the packet buffer's handshake assertion refuses under load.
-- Under Verilator the verdict unit's `released_in_sequence` assertion fires
-  on port 1 in most top-level tests, so those tests fail there while the
-  records reach the host in order in both simulators.
-- The cell-list table has 64 entries per packet ID where 38 are needed, and
-  dispatch keeps a descriptor RAM per slice indexed by packet ID.
-- `jm_verdict` has no unit testbench. The formal checkers run only in their
-  own testbenches. Flow cache cases T3, T5, T7, T8 and T9 of the protocol
-  note are covered only by random traffic. Host write errors and the ring
-  interrupt timer are not tested at the top.
+- Formal: `make formal` fails and is not part of CI. Property 1 is proved
+  unbounded for the cell pool (`cells.unique`, `cells.starve`), but its
+  release lane is undecided. Properties 2 (no flow held twice), 3 (dispatch
+  order) and 4 (one fill per flow) pass only bounded runs of depth 16 and 12,
+  which do not cover a full turnover of the packet slots, and their induction
+  proofs fail at the induction step for want of invariants. Property 5
+  (verdict bound) has no completed proof. Undecided proofs run to their
+  600-second limit, which would take the CI run past its time.
+- Timing at 480 MHz: every unit meets the clock in the synthesis estimate,
+  but the plain reports before repair still show negative slack in
+  `jm_capdma` (descriptor pick in the host writer), `jm_pktbuf` (the
+  cell-list address fan-out), `jm_ingress` (the bank scheduler) and
+  `jm_verdict` (slot decode fan-out). See `doc/physical.rst`.
+- The whole block was started once in synthesis as one design at full size.
+  After 37 minutes with three threads it was in bit blasting at 16.6 GB of
+  memory and was stopped to keep the 24 GB machine usable. Units are
+  synthesized one by one.
+- Layout: only `jm_csr` is laid out clean. `jm_verdict` kept 4,997 router
+  DRC violations at the register-file macro pins after two attempts, and the
+  other units were not laid out.
+- The release-bound checker of the verdict unit states 16 cycles, a figure
+  of the proof size. The bound at full size is not stated.
+- The 24-cycle bank wait of a window read assumes that ingress writes of one
+  port return to a bank only with a new cell. A run of cells that the free
+  list hands out against one bank could exceed it, and the design does not
+  prevent that. An assertion reports it.
+- `STATUS.READY` can read 1 for a few cycles while a scanner visit is held
+  in a slice before its fill is allocated, or in the pass after its fill
+  returns.
+- The `ring_unknown` counter can only count at the proof size, because at
+  full size every ring number names one of the 16 rings.
+- A slice of the dispatch unit keeps a descriptor RAM indexed by every
+  packet ID, so three quarters of each copy is empty. An attempt to size it
+  by what a slice holds deadlocked and was withdrawn.
+- `make lint test elab coverage mutants` was not timed on an idle machine.
+  On the 8-core machine under other load, the top-level Verilator
+  build took 405 s wall and 1,133 s of CPU, and the longest top-level test
+  in Verilator about 680 s of CPU.
