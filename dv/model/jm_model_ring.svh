@@ -22,7 +22,8 @@ class jm_record;
   // May be missing: its ring was disabled or rewritten while it was in flight
   bit           optional;
 
-  // A later capture of the same port arrived first, so this one counts as dropped
+  // A later capture of its port or event of its packet arrived first, so this
+  // one counts as dropped
   bit           skipped;
 
   function void add(bytes_t more, bit compare = 1);

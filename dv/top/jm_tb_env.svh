@@ -281,7 +281,6 @@ class jm_env;
     host.failed_writes.delete();
     config_rejected = 0;
     reset_cycle = cycle;
-    scoreboard.events_seen.delete();
     model.table_model.clear();
     model.cfg.default_keep = 0;
     model.cfg.search_budget = 0;

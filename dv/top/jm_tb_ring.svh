@@ -17,9 +17,6 @@ class jm_scoreboard;
   // Records that may arrive on any ring of a set (program rewritten under traffic)
   int              ring_alias[16];
 
-  // Events seen per packet, by port and sequence number
-  int              events_seen[string];
-
   function new(jm_model model);
     this.model = model;
     foreach (ring_alias[r]) ring_alias[r] = r;
@@ -44,11 +41,10 @@ class jm_scoreboard;
     jm_record  candidates[$];
     int        positions[$];
     int        rings[$];
-    string     packet_name = $sformatf("%0d/%0d", observed.port, observed.seq);
     observed_count[ring]++;
     if (observed.kind == KIND_EVENT) begin
-      if (!events_seen.exists(packet_name)) events_seen[packet_name] = 0;
-      observed.index = events_seen[packet_name]++;
+      check_event(observed);
+      return;
     end
 
     // Same-ring first, then aliases
@@ -60,8 +56,6 @@ class jm_scoreboard;
         if (expected.kind != observed.kind) continue;
         case (expected.kind)
           KIND_CAPTURE: same = expected.port == observed.port && expected.mac_time == observed.mac_time;
-          KIND_EVENT:   same = expected.port == observed.port && expected.seq == observed.seq &&
-                                 expected.index == observed.index;
           default:      same = expected.bytes.size() == observed.bytes.size();
         endcase
         if (same) begin
@@ -95,6 +89,78 @@ class jm_scoreboard;
     end
     jm_report::error($sformatf("ring %0d: %s", ring, describe(candidates[0], observed, candidates[0].differs(observed))));
     model.expected[rings[0]].delete(positions[0]);
+  endfunction
+
+  // Event records of one packet arrive in execution order, and any of them can
+  // be dropped at admission. An observed record is matched to the first
+  // outstanding record of its packet with the same bytes, and the earlier ones
+  // are then taken as dropped. final_check holds them against the ring's
+  // ring_full and overload counters.
+  local function void check_event(jm_record observed);
+    int       ring = observed.ring;
+    jm_record candidates[$];
+    int       rings[$];
+    int       found = -1;
+
+    // Outstanding records of the packet, in execution order
+    for (int r = 0; r < 16; r++) begin
+      if (r != ring && ring_alias[r] != ring_alias[ring]) continue;
+      for (int i = 0; i < model.expected[r].size(); i++) begin
+        jm_record expected = model.expected[r][i];
+        int       at = candidates.size();
+        if (expected.kind != KIND_EVENT || expected.port != observed.port || expected.seq != observed.seq) continue;
+        while (at > 0 && candidates[at-1].index > expected.index) at--;
+        candidates.insert(at, expected);
+        rings.insert(at, r);
+      end
+    end
+    if (candidates.size() == 0) begin
+      jm_report::error($sformatf("ring %0d: unexpected EVENT record (%s)", ring, observed.label));
+      return;
+    end
+
+    // A record dropped as a later one arrived can only come back out of order
+    foreach (candidates[c]) begin
+      if (!candidates[c].skipped && candidates[c].differs(observed) < 0) begin
+        found = c;
+        break;
+      end
+    end
+    if (found < 0) begin
+      foreach (candidates[c]) begin
+        if (candidates[c].skipped && candidates[c].differs(observed) < 0) begin
+          jm_report::error($sformatf("ring %0d: %s delivered after a later event of its packet", ring,
+                                     candidates[c].label));
+          remove(rings[c], candidates[c]);
+          return;
+        end
+      end
+      foreach (candidates[c]) begin
+        if (!candidates[c].skipped || c == candidates.size() - 1) begin
+          found = c;
+          break;
+        end
+      end
+      jm_report::error($sformatf("ring %0d: %s", ring, describe(candidates[found], observed,
+                                                                candidates[found].differs(observed))));
+      remove(rings[found], candidates[found]);
+      return;
+    end
+
+    // Order holds within one ring only
+    if (ring_alias[ring] == ring)
+      for (int c = 0; c < found; c++) candidates[c].skipped = 1;
+    remove(rings[found], candidates[found]);
+    matched[ring]++;
+  endfunction
+
+  local function void remove(int ring, jm_record record);
+    for (int i = 0; i < model.expected[ring].size(); i++) begin
+      if (model.expected[ring][i] == record) begin
+        model.expected[ring].delete(i);
+        return;
+      end
+    end
   endfunction
 
   function int outstanding();
