@@ -43,8 +43,8 @@ The table below holds the findings of the first review.
      - The bucket comes from a hash of the ordered key. The symmetric hash is
        kept for ring selection only. The remaining insert failures of one
        hash and two ways are stated (sections 4.4, 7.3, 12.3).
-     - ``top/bidir_conversations`` (fails on the window's read-request
-       handshake, see known issues), ``top/insert_curve`` (passes).
+     - ``top/bidir_conversations`` (passes), ``top/insert_curve``
+       (passes).
    * - R2
      - A lookup reads a set, a fill return or a retirement changes a line of
        it, and the lookup then writes its stale copy back. The line stays
@@ -90,9 +90,8 @@ The table below holds the findings of the first review.
        applies whenever a packet takes a context. The scanner skips
        referenced lines and ages against the oldest packet not yet looked up.
        The block time has an atomic 64-bit write (sections 7.2, 7.7, 9.3).
-     - ``top/aging`` (fails, the scanner leaves an expired record valid),
-       unit test of ``jm_flowctx`` (flows aged while their next packet
-       waits on a fill, passes).
+     - ``top/aging`` (passes), unit test of ``jm_flowctx`` (flows aged
+       while their next packet waits on a fill, passes).
    * - R6
      - The 12-cycle search loop held only inside 64 prefetched bytes. A seek
        computed from IPv4 and TCP options (payload up to byte 142) needed a
@@ -114,17 +113,17 @@ The table below holds the findings of the first review.
        is dropped and counted as overload and its cells are freed, so verdicts
        never wait on the host bus. Admission and post-discard take two packets
        per cycle (section 8.4).
-     - ``top/target_64b`` (no ingress drop, fails on the window's read-
-       request handshake), unit test of ``jm_capdma`` (overload drops
-       counted, passes).
+     - ``top/target_64b`` (no ingress drop, fails on the verdict unit's
+       release-bound checker, see known issues), unit test of ``jm_capdma``
+       (overload drops counted, passes).
    * - R8
      - Capture read one 256-bit beat per cycle (123 Gb/s), short of 200 Gb/s,
        and the host bandwidth figure left out the descriptors.
      - medium
      - Capture reads two beats per cycle over a 512-bit path, and descriptors
        go four to a beat (0.87 of the host bus at the target).
-     - ``top/target_capture`` and the rate phase of the ``jm_capdma`` unit
-       test (both report the utilization, target missed).
+     - ``top/target_capture``, ``top/capture_200g`` and the rate phases of
+       the ``jm_capdma`` unit test (targets met, pass).
    * - R9
      - Software disabled a ring and reconfigured it while a block and a
        descriptor were in flight. The late descriptor landed in the new ring
@@ -133,9 +132,9 @@ The table below holds the findings of the first review.
      - Disabling a ring drains it before it reports idle. Configuration
        writes to a ring that is enabled or not idle are rejected and flagged.
        Enabling restarts pointers and phase (sections 8.8, 9.5).
-     - ``top/ring_disable_reconfig`` (fails, records missing after re-
-       enable), unit test of ``jm_capdma`` (disable and reconfigure
-       under traffic, no write outside a ring, passes).
+     - ``top/ring_disable_reconfig`` (passes), unit test of ``jm_capdma``
+       (disable and reconfigure under traffic, no write outside a ring,
+       passes).
    * - R10
      - A reset in mid-frame left the MAC sending the frame's tail, which was
        taken as a new frame with a good FCS, parsed from payload bytes and
@@ -175,8 +174,7 @@ adopted.
        enable and after any change of table base or size (sections 7.5 and
        11.4).
      - Unit test of ``jm_flowctx`` (memory starts as garbage, then table
-       clear, passes), ``top/smoke`` (clears random memory, fails on
-       the ``no_flow`` counter).
+       clear, passes), ``top/smoke`` (clears random memory, passes).
    * - S2
      - A packet ends inside a layer B called from the flow layer A, with
        return state A7 on the stack. Saving B loses the return to A7, and
@@ -231,5 +229,4 @@ adopted.
        in flight read their actions, writes the entry and releases the hold
        (section 5.6).
      - Unit test of ``jm_tcam`` (updates under searches on four ports,
-       passes), ``top/ring_full_rewrite`` (fails on the window's read-
-       request handshake).
+       passes), ``top/ring_full_rewrite`` (passes).
