@@ -83,7 +83,11 @@ proof is named by its harness and its task, as ``make formal`` reports it.
      - ``jm_verdict`` releases every packet whose verdict it took exactly
        once, on the capture lanes if kept and the release lanes if dropped,
        within 16 cycles once the verdicts of the packet and of every older
-       packet of its port are in. ``jm_parse`` passes every arrived packet
+       packet of its port are in. The figure is one release a lane per
+       cycle with every older packet of the lane's ports ahead, plus eight
+       cycles of pipeline, so the checker bound into the top-level tests
+       at full size, where two ports of 512 packet IDs share a lane, allows
+       1,032 cycles. That figure is not proved. ``jm_parse`` passes every arrived packet
        to the lookup or bypass outputs within 24 cycles.
 
 Cycles in the bounds are counted only while every output of the unit is

@@ -8,7 +8,10 @@ module jm_verdict_sva
   import jm_pkg::*;
 #(
     parameter jm_cfg_t     CFG           = JM_CFG_PROOF,
-    parameter int unsigned BOUND         = 16,
+    // One release a lane per cycle, with every older packet of the lane's
+    // ports ahead, and eight cycles of pipeline: 16 at the proof size
+    parameter int unsigned BOUND         = ((CFG.num_ports + CAPTURE_LANES - 1) / CAPTURE_LANES)
+                                           * CFG.ids_per_port + 8,
     parameter int unsigned WATCHED_SLOTS = CFG.ids_per_port
 ) (
     input logic                               clk,
@@ -30,6 +33,7 @@ module jm_verdict_sva
   localparam int unsigned NP = CFG.num_ports;
   localparam int unsigned IDS = CFG.ids_per_port;
   localparam int unsigned SOURCES = CFG.num_engines + 1;
+  localparam int unsigned WAIT_W = ($clog2(BOUND + 2) > 6) ? $clog2(BOUND + 2) : 6;
 
   logic         [SOURCES-1:0] source_valid;
   logic         [SOURCES-1:0] source_ready;
@@ -70,10 +74,11 @@ module jm_verdict_sva
       logic [CAPTURE_LANES-1:0] release_known_each;
       logic                     lanes_distinct_each;
       logic                     watch_waiting;
-      logic [              5:0] watch_wait;
+      logic [       WAIT_W-1:0] watch_wait;
 
       jm_verdict_shadow #(
-          .CFG(CFG)
+          .CFG   (CFG),
+          .WAIT_W(WAIT_W)
       ) u_shadow (
           .clk               (clk),
           .rst_n             (rst_n),
@@ -115,7 +120,7 @@ module jm_verdict_sva
       end
 
       packet_released_within_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) watch_wait <= 6'(BOUND))
+      assert property (@(posedge clk) disable iff (!rst_n) watch_wait <= WAIT_W'(BOUND))
       else $error("%m: packet of port %0d slot %0d waited past %0d cycles", port, SLOT, BOUND);
     end
   end
