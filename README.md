@@ -95,7 +95,7 @@ are the requirements' figures.
 
 | Figure | Target | Measured | Target of make |
 | --- | --- | --- | --- |
-| Ingress drops, 4 x 100 Gb/s of 64-byte frames, two-search paths, 10% misses, 400 ns memory | none | 0 frames (the test fails on a checker, see known issues) | `make test` (`top/target_64b`) |
+| Ingress drops, 4 x 100 Gb/s of 64-byte frames, two-search paths, 10% misses, 400 ns memory | none | 0 frames | `make test` (`top/target_64b`) |
 | The same with 40% of the packets on one flow cache slice | none | 0 frames | `make test` (`top/target_64b_skew`) |
 | Ingress drops, 4 x 100 Gb/s of 512-byte frames, 16-search paths, 40% misses | none | 0 frames | `make test` (`top/target_512b`) |
 | Kept 1,500-byte frames offered on four ports above the host bus, 1 us write response | 200 Gb/s delivered at 90% write-data utilization | 233.94 Gb/s at 100.00% (simulator), 232.74 Gb/s at 100.00% (Verilator) | `make test` (`top/target_capture`) |
@@ -103,7 +103,7 @@ are the requirements' figures.
 | Capture unit alone, 400 Gb/s of kept 1,500-byte frames offered into four rings | 90% write-data utilization | 100.0%, 236.9 Gb/s delivered | `make test` (`unit/capdma`) |
 | Capture reads of the packet buffer with ingress at line rate | 0.95 beat pairs per cycle | 0.972 (simulator), 0.969 (Verilator) | `make test` (`unit/pktbuf`) |
 | Search to the same thread's next search, window in the first cell or prefetch | at most 12 cycles | 12 cycles (unit), 9.59 cycles mean over a 410-search packet (top) | `make test` (`unit/engine`, `top/search_loop`) |
-| The same under full ingress and capture load | at most 12 cycles | 15 cycles (simulator), 12 cycles (Verilator) | `make test` (`top/far_seek_load`) |
+| The same under full ingress and capture load | at most 12 cycles | 12 to 15 cycles, depending on the bus models' timing (listed) | `make test` (`top/far_seek_load`) |
 | Search to next search after a far seek, unit packet-buffer model | stated | 24 cycles | `make test` (`unit/engine`) |
 | The same under full ingress and capture load | stated | 21.9 cycles mean, 52 at most (simulator) | `make test` (`top/far_seek_load`) |
 | Window read latency of the packet buffer, stated bound 5 to 47 cycles | at most 47 cycles | 26 cycles at line rate, 31 over the whole test | `make test` (`unit/pktbuf`) |
@@ -114,8 +114,8 @@ are the requirements' figures.
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
 | Proofs at proof size | unbounded | property 1 (cell pool) proved unbounded by induction, properties 2 and 3 to depth 16 and 4 to depth 12 (not accepted as bounded proofs), 5 undecided | `make formal` |
-| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 24 killed, 2 waived, 4 survive (listed) | `make mutants` |
-| Line and branch coverage of the RTL | 90% each, every cover point hit | see `make coverage` | `make coverage` |
+| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 25 killed, 2 waived, 3 survive (listed) | `make mutants` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.4% of lines, 97.0% of branches, 84 of 97 cover points hit (13 listed) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | see `doc/physical.rst` | `make synth` |
 | Layout of `jm_csr` | routed, no DRC, no negative slack | 0 DRC, +55.9/+59.3 ps setup/hold (WC), +784.8/+16.4 ps (BC), equivalent | `make pnr` |
 
@@ -148,8 +148,9 @@ known issues are:
 - Layout: only `jm_csr` is laid out clean. `jm_verdict` kept 4,997 router
   DRC violations at the register-file macro pins after two attempts, and the
   other units were not laid out.
-- The release-bound checker of the verdict unit states 16 cycles, a figure
-  of the proof size. The bound at full size is not stated.
+- The release bound of the verdict unit that the top-level checker uses at
+  full size (1,032 cycles once a packet's verdict and every older one are
+  in) is derived as the proof size's 16 cycles are, but is not proved.
 - The 24-cycle bank wait of a window read assumes that ingress writes of one
   port return to a bank only with a new cell. A run of cells that the free
   list hands out against one bank could exceed it, and the design does not
@@ -162,7 +163,8 @@ known issues are:
 - A slice of the dispatch unit keeps a descriptor RAM indexed by every
   packet ID, so three quarters of each copy is empty. An attempt to size it
   by what a slice holds deadlocked and was withdrawn.
-- `make lint test elab coverage mutants` was not timed on an idle machine.
-  On the 8-core machine under other load, the top-level Verilator
-  build took 405 s wall and 1,133 s of CPU, and the longest top-level test
-  in Verilator about 680 s of CPU.
+- CI (`.ci/run`, `make -k lint test elab coverage mutants`) took 30 min
+  36 s on this machine with 8 cores, with other jobs running beside it, so
+  it misses its 30-minute aim. It was not timed on an idle machine. The
+  top-level Verilator build took 405 s wall and 1,133 s of CPU under load,
+  and the longest top-level test in Verilator about 680 s of CPU.
