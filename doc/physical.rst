@@ -124,11 +124,14 @@ Each ``jm_engine`` contains its own ``jm_window``, and the block has four
 engines. The eleven units took 8 minutes with three units at a time on two
 threads each.
 
-The worst plain paths that are not fan-out stages are in ``jm_capdma`` (the
-descriptor pick of the host writer), ``jm_ingress`` (the bank scheduler into
-the write window) and ``jm_verdict`` (the slot decode into the valid bits).
-In ``jm_pktbuf`` the worst path ends at the cell-list table address, which
-drives 64 RAM tiles unbuffered; its logic arrives at 1,355 ps.
+Four of the worst plain paths were traced. In ``jm_capdma`` it is the
+descriptor pick of the host writer, in ``jm_ingress`` the bank scheduler into
+the write window, and in ``jm_verdict`` the slot decode into the valid bits,
+an unbuffered fan-out of 28. In ``jm_pktbuf`` the worst path ends at the
+cell-list table address, which drives 64 RAM tiles unbuffered, and its logic
+arrives at 1,355 ps. The worst paths of ``jm_tcam``, ``jm_window``,
+``jm_engine``, ``jm_dispatch`` and ``jm_flowctx`` were not traced after this
+round of changes.
 
 The whole block was synthesized once as one design at full size, with three
 threads. After 37 minutes it had left word-level optimization and was in bit
@@ -189,7 +192,7 @@ did not run, with the best figure measured.
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
 1     Negative path-group slack before repair in   See section 3. The estimate meets the
-      seven units                                  clock on every unit, by 1 to 180 ps
+      eight units                                  clock on every unit, by 1 to 180 ps
 2     ``jm_capdma``, ``jm_ingress`` and            -189, -223 and -19 ps by ideal clocks, +3,
       ``jm_verdict`` logic paths                   +48 and +32 ps by estimate
 3     The block is not synthesized whole at full   Stopped after 37 minutes in bit blasting

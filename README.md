@@ -132,15 +132,16 @@ known issues are:
   unbounded for the cell pool (`cells.unique`, `cells.starve`), but its
   release lane is undecided. Properties 2 (no flow held twice), 3 (dispatch
   order) and 4 (one fill per flow) pass only bounded runs of depth 16 and 12,
-  which do not cover a full turnover of the packet slots, and their induction
-  proofs fail at the induction step for want of invariants. Property 5
+  which do not cover a full turnover of the packet slots, and the induction
+  proofs of 2 and 3 fail at the induction step for want of invariants. Property 5
   (verdict bound) has no completed proof. Undecided proofs run to their
   600-second limit, which would take the CI run past its time.
 - Timing at 480 MHz: every unit meets the clock in the synthesis estimate,
-  but the plain reports before repair still show negative slack in
-  `jm_capdma` (descriptor pick in the host writer), `jm_pktbuf` (the
-  cell-list address fan-out), `jm_ingress` (the bank scheduler) and
-  `jm_verdict` (slot decode fan-out). See `doc/physical.rst`.
+  but the plain reports before repair show negative slack in eight units
+  (`doc/physical.rst`). Those of `jm_capdma` (descriptor pick in the host
+  writer), `jm_pktbuf` (the cell-list address fan-out), `jm_ingress` (the
+  bank scheduler) and `jm_verdict` (slot decode fan-out) were traced; the
+  worst paths of the others were not traced after this round's changes.
 - The whole block was started once in synthesis as one design at full size.
   After 37 minutes with three threads it was in bit blasting at 16.6 GB of
   memory and was stopped to keep the 24 GB machine usable. Units are
