@@ -130,8 +130,8 @@ the write window, and in ``jm_verdict`` the slot decode into the valid bits,
 an unbuffered fan-out of 28. In ``jm_pktbuf`` the worst path ends at the
 cell-list table address, which drives 64 RAM tiles unbuffered, and its logic
 arrives at 1,355 ps. The worst paths of ``jm_tcam``, ``jm_window``,
-``jm_engine``, ``jm_dispatch`` and ``jm_flowctx`` were not traced after this
-round of changes.
+``jm_engine``, ``jm_dispatch`` and ``jm_flowctx`` were not traced on the
+current RTL.
 
 The whole block was synthesized once as one design at full size, with three
 threads. After 37 minutes it had left word-level optimization and was in bit
@@ -192,7 +192,7 @@ did not run, with the best figure measured.
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
 1     Negative path-group slack before repair in   See section 3. The estimate meets the
-      eight units                                  clock on every unit, by 1 to 180 ps
+      nine units                                   clock on every unit, by 1 to 180 ps
 2     ``jm_capdma``, ``jm_ingress`` and            -189, -223 and -19 ps by ideal clocks, +3,
       ``jm_verdict`` logic paths                   +48 and +32 ps by estimate
 3     The block is not synthesized whole at full   Stopped after 37 minutes in bit blasting

@@ -137,11 +137,11 @@ known issues are:
   (verdict bound) has no completed proof. Undecided proofs run to their
   600-second limit, which would take the CI run past its time.
 - Timing at 480 MHz: every unit meets the clock in the synthesis estimate,
-  but the plain reports before repair show negative slack in eight units
+  but the plain reports before repair show negative slack in nine units
   (`doc/physical.rst`). Those of `jm_capdma` (descriptor pick in the host
   writer), `jm_pktbuf` (the cell-list address fan-out), `jm_ingress` (the
   bank scheduler) and `jm_verdict` (slot decode fan-out) were traced; the
-  worst paths of the others were not traced after this round's changes.
+  worst paths of the others were not traced on the current RTL.
 - The whole block was started once in synthesis as one design at full size.
   After 37 minutes with three threads it was in bit blasting at 16.6 GB of
   memory and was stopped to keep the 24 GB machine usable. Units are
