@@ -210,6 +210,6 @@ No.   Issue                                        Best figure and reason
                                                    iterations) and with the tie net left to
                                                    repair (4,997 after ten). Both were
                                                    stopped to stay within the run time
-6     Equivalence of the routed ``jm_verdict``     No routed netlist (issue 5)
+6     Equivalence of the routed ``jm_verdict``     No routed netlist (item 5)
       and ``jm_parse`` not proved
 ====  ===========================================  ==========================================
