@@ -164,8 +164,7 @@ known issues are:
 - A slice of the dispatch unit keeps a descriptor RAM indexed by every
   packet ID, so three quarters of each copy is empty. An attempt to size it
   by what a slice holds deadlocked and was withdrawn.
-- CI (`.ci/run`, `make -k lint test elab coverage mutants`) took 30 min
-  36 s on this machine with 8 cores, with other jobs running beside it, so
-  it misses its 30-minute aim. It was not timed on an idle machine. The
-  top-level Verilator build took 405 s wall and 1,133 s of CPU under load,
-  and the longest top-level test in Verilator about 680 s of CPU.
+- CI (`.ci/run`, `make -k lint test elab coverage mutants`) took 28 min
+  3 s on this machine with 8 cores and nothing else running, within its
+  30-minute aim but without `make formal`. A machine with two cores will
+  take several times as long, and this was not measured.
