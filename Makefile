@@ -189,8 +189,7 @@ test:
 	  for simulator in $(SIMULATORS); do \
 	    verdict=$$(cat $(BUILD)/results/$$simulator/$$test.result 2>/dev/null || echo "FAIL: no result"); \
 	    listed=no; \
-	    if [ -f $(KNOWN_LIST) ] && sed -e 's/:.*//' -e 's/[[:space:]]//g' $(KNOWN_LIST) \
-	         | grep -qxF -e "$$test" -e "$${test#*/}"; then listed=yes; fi; \
+	    if $(call known_issue,$$test) || $(call known_issue,$${test#*/}); then listed=yes; fi; \
 	    if [ "$$verdict" = PASS ]; then \
 	      passed=$$((passed + 1)); note=""; \
 	      [ $$listed = yes ] && note=" (listed as a known issue)"; \

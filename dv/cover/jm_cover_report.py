@@ -115,7 +115,8 @@ def read_known(path):
     names = set()
     with open(path) as known_file:
         for line in known_file:
-            line = line.split('#', 1)[0] if line.lstrip().startswith('#') else line
+            if line.lstrip().startswith('#'):
+                continue
             head = line.split(': ', 1)[0]
             if head.strip():
                 names.add(''.join(head.split()))

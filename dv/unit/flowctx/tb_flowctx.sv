@@ -1352,29 +1352,6 @@ module tb_flowctx;
 
   // Hits of every directed case; a case with no hit fails the test
   int unsigned case_hits[string];
-`ifdef TB_FULL
-  string required_cases[] = '{
-      "T1",
-      "T2",
-      "T6 retire",
-      "T6 fill",
-      "T7",
-      "T8",
-      "T9 resident kept",
-      "T9 resident ended",
-      "T9 flushed kept",
-      "T9 flushed ended",
-      "T9 scanner kept",
-      "T9 scanner ended",
-      "T10",
-      "pending join",
-      "line aging",
-      "insert order",
-      "scanner jump",
-      "slice rate",
-      "line rate"
-  };
-`else
   string required_cases[] = '{
       "T1",
       "T2",
@@ -1394,8 +1371,11 @@ module tb_flowctx;
       "insert order",
       "scanner jump",
       "slice rate"
-  };
+`ifdef TB_FULL
+      ,
+      "line rate"
 `endif
+  };
 
   function automatic void hit(string name);
     if (case_hits.exists(name)) begin
