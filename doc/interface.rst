@@ -1136,8 +1136,9 @@ Code  Reason      Cause
 0     FINISH      FINISH opcode
 2     BUDGET      The search budget was reached
 4     FILL        The flow context could not be read (section 7.4)
-5     (none)      Not produced
 ====  ==========  ====================================================
+
+Codes 5 to 7 are never produced.
 
 The verdict is the last KEEP or DROP of the packet, with ``explicit_verdict``
 set. Without one it is ``CTRL.DEFAULT_KEEP``, with ``explicit_verdict``

@@ -126,7 +126,6 @@ module jm_cover_top
       bins budget   = {END_BUDGET};
       bins stack    = {END_STACK};
       bins fill     = {END_FILL};
-      bins no_flow  = {END_NO_FLOW};
     }
   endgroup
 

@@ -379,8 +379,7 @@ package jm_pkg;
     END_NO_MATCH = 3'd1,
     END_BUDGET   = 3'd2,
     END_STACK    = 3'd3,
-    END_FILL     = 3'd4,
-    END_NO_FLOW  = 3'd5
+    END_FILL     = 3'd4
   } end_reason_e;
 
   typedef struct packed {
