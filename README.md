@@ -159,8 +159,6 @@ known issues are:
 - `STATUS.READY` can read 1 for a few cycles while a scanner visit is held
   in a slice before its fill is allocated, or in the pass after its fill
   returns.
-- The `ring_unknown` counter can only count at the proof size, because at
-  full size every ring number names one of the 16 rings.
 - A slice of the dispatch unit keeps a descriptor RAM indexed by every
   packet ID, so three quarters of each copy is empty. An attempt to size it
   by what a slice holds deadlocked and was withdrawn.
