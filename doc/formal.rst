@@ -51,7 +51,7 @@ proof is named by its harness and its task, as ``make formal`` reports it.
      - What is proved
    * - No cell is lost or allocated twice
      - ``cells.unique``, ``cells.starve``, ``release.prove``,
-       ``release.bmc``
+       ``release.cover``
      - The free-cell pool of ``jm_ingress`` (``jm_cell_pool``) never hands out
        a cell that a user holds, never hands one cell to both ports in one
        cycle, and never leaves both stashes empty for more than 8 cycles while
@@ -137,8 +137,8 @@ follows a rule of the interface specification or of the unit port lists.
        offers only a cell that a user holds and does not offer on another
        lane.
    * - ``release``
-     - A release names 1 to 38 cells and a first cell below 4,096. At most 8
-       releases have cells not yet freed. The cell list returns, the cycle
+     - A release names 1 to 38 cells and a first cell below 4,096. The cell
+       list returns, the cycle
        after a granted lookup, an entry that is a fixed function of the
        port, the low ID bits and the index, with bit 12 set, so every entry
        of a packet differs from its first cell and from its other entries.
@@ -201,6 +201,22 @@ with a cell pushes one into a bank each cycle. A wait above 8 cycles would
 need more starving cycles in a row than the six steps allow, so the step
 closes without an invariant on the wait counter.
 
+The release lane proof (``release.prove``) is a one-step induction. Its
+invariants tie the lane to the shadow's requests. The request queue holds the
+shadow's requests from the walk pointer (the shadow's tail less the queue
+level) to the tail, and the ID queue holds the IDs of the requests started
+and not yet freed. The shadow's cell stream is followed from the next cell to
+free, one cell at a time through the counts of the requests. The cell queue
+holds the next cells of that stream in order, the lookup in flight is the
+cell after them, and the walk position (the queue head and the walk index)
+comes next. The shadow's next lookup is the walk position while the lane
+walks, or lies past it over one-cell requests only. Every FIFO keeps its
+write pointer at the read pointer plus its level, and the cell queue and the
+lookup in flight never exceed the queue depth. The shadow holds 8 requests,
+and the proof shows that the lane never has more open (the
+``shadow_never_overflows`` assertion), so the shadow's depth is not an
+assumption.
+
 4.2 Results
 -----------
 
@@ -210,7 +226,14 @@ proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
 average between 40 and 50 from other jobs, so the wall-clock times are
 several times those of an idle machine. That run took 192 s.
 ``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
-present RTL, in a run of 272 s. The other proofs were not run again. Their
+present RTL, in a run of 272 s. The release lane proofs were run one at a
+time by their own ``make`` targets (``$(BUILD)/formal/results/proof/<proof>.result``)
+at the load given in the table. ``release.bmc`` was removed, because
+``release.prove`` proves the same properties unbounded. A deliberate fault in
+a scratch copy of the lane, never committed, makes the walk start at list
+entry 2. With it the induction step of ``release.prove`` fails on
+``lookup_at_walk``, and a bounded run finds the counterexample in cycle 3.
+The other proofs were not run again. Their
 results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
@@ -269,15 +292,16 @@ results are from the earlier ``make formal`` run with a time limit of
      - Undecided at the limit, no counterexample in the first 11 cycles
      - 3,000 s (limit)
    * - ``release.prove``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 25)
-     - 3,000 s (limit)
-   * - ``release.bmc``
-     - ``abc bmc3``
-     - 16
-     - Undecided at the limit, no counterexample in the first 13 cycles
-     - 3,000 s (limit)
+     - ``smtbmc boolector``
+     - 1
+     - Proved, unbounded (induction)
+     - 74 s, load 39
+   * - ``release.cover``
+     - ``smtbmc yices``
+     - 12
+     - Every cover reached: a lookup, a freed ID, the third cell of a
+       packet freed and the lane drained after three releases, by cycle 7
+     - 3 s
    * - ``dispatch.lock``
      - ``abc pdr``
      - none

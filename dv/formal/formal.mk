@@ -13,7 +13,7 @@ FORMAL_TOOLS   := sby yosys yosys-abc
 FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
                   verdict.known verdict.bound verdict.bmc \
                   cells.unique cells.starve \
-                  release.prove release.bmc \
+                  release.prove release.cover \
                   dispatch.lock dispatch.order dispatch.bmc \
                   flowctx.bmc
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx

@@ -68,7 +68,7 @@ module jm_release_fv
   // ===========================================================================
 
   logic release_well_formed;
-  logic request_room;
+  logic shadow_room;
   logic lookup_expected;
   logic cell_fire;
   logic cell_expected;
@@ -95,7 +95,7 @@ module jm_release_fv
       .id_free_ready      (id_free_ready),
       .id_free            (id_free),
       .release_well_formed(release_well_formed),
-      .request_room       (request_room),
+      .shadow_room        (shadow_room),
       .lookup_expected    (lookup_expected),
       .cell_fire          (cell_fire),
       .cell_expected      (cell_expected),
@@ -125,7 +125,6 @@ module jm_release_fv
   always_comb begin
     if (rst_n && release_valid) begin
       assume (release_well_formed);
-      assume (request_room);
     end
   end
 
@@ -152,6 +151,182 @@ module jm_release_fv
       if (id_fire) begin
         id_freed_once_in_order : assert (id_expected);
       end
+      shadow_never_overflows : assert (shadow_room);
+    end
+  end
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // The lane's queues and walk registers are tied to the shadow's requests,
+  // so that a one-step induction closes. The cell stream is followed from
+  // the next cell to free: the cell queue holds the next cells in order, the
+  // lookup in flight the one after, and the walk stands just past them.
+  localparam int unsigned POINTER_W = 4;
+  localparam int unsigned CELL_SLOTS = 4;
+  localparam int unsigned POSITIONS = CELL_SLOTS + 2;
+
+  typedef logic [POINTER_W-1:0] pointer_t;
+
+  typedef struct packed {
+    pointer_t              entry;
+    logic [CELL_IDX_W-1:0] index;
+  } position_t;
+
+  function automatic release_t shadow_entry(pointer_t entry);
+    return u_shadow.request_q[3'(entry)];
+  endfunction
+
+  function automatic cell_t cell_at(position_t position);
+    release_t request;
+    request = shadow_entry(position.entry);
+    return (position.index == '0) ? request.first_cell
+        : {1'b1, request.id[PKT_ID_W-1-:PORT_W], request.id[3:0], position.index};
+  endfunction
+
+  logic      [          1:0] request_level;
+  logic                      request_read;
+  logic                      request_write;
+  logic      [          2:0] cell_level;
+  logic      [          1:0] cell_read;
+  logic      [          1:0] cell_write;
+  logic      [          1:0] id_level;
+  logic                      id_read;
+  logic                      id_write;
+  pointer_t                  walk_entry;
+  pointer_t                  started;
+  position_t                 walk_position;
+  position_t [POSITIONS-1:0] stream;
+  logic      [          2:0] in_flight;
+
+  assign request_level = u_release.u_request.g_flops.level_q;
+  assign request_read  = u_release.u_request.g_flops.read_pointer_q;
+  assign request_write = u_release.u_request.g_flops.write_pointer_q;
+  assign cell_level    = u_release.u_cell.g_flops.level_q;
+  assign cell_read     = u_release.u_cell.g_flops.read_pointer_q;
+  assign cell_write    = u_release.u_cell.g_flops.write_pointer_q;
+  assign id_level      = u_release.u_id.g_flops.level_q;
+  assign id_read       = u_release.u_id.g_flops.read_pointer_q;
+  assign id_write      = u_release.u_id.g_flops.write_pointer_q;
+
+  always_comb begin
+    walk_entry          = u_shadow.tail_q - pointer_t'(request_level);
+    started             = walk_entry + pointer_t'(u_release.walking_q);
+    walk_position.entry = walk_entry;
+    walk_position.index = u_release.walking_q ? u_release.index_q : '0;
+    in_flight           = cell_level + 3'(u_release.inflight_q);
+    stream[0].entry     = u_shadow.cell_entry_q;
+    stream[0].index     = u_shadow.cell_index_q;
+    for (int unsigned step = 1; step < POSITIONS; step++) begin
+      if (stream[step-1].index + 1'b1 == shadow_entry(stream[step-1].entry).cell_count) begin
+        stream[step].entry = stream[step-1].entry + 1'b1;
+        stream[step].index = '0;
+      end else begin
+        stream[step].entry = stream[step-1].entry;
+        stream[step].index = stream[step-1].index + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_n) begin
+      // FIFO bookkeeping
+      request_fifo_level :
+      assert ((request_level <= 2'd2)
+          && (request_write == request_read + request_level[0])
+          && (u_release.u_request.in_ready_q == (request_level != 2'd2)));
+      cell_fifo_level :
+      assert ((cell_level <= 3'd4)
+          && (cell_write == cell_read + cell_level[1:0])
+          && (u_release.u_cell.in_ready_q == (cell_level != 3'd4)));
+      id_fifo_level :
+      assert ((id_level <= 2'd2)
+          && (id_write == id_read + id_level[0])
+          && (u_release.u_id.in_ready_q == (id_level != 2'd2)));
+      cell_credit_kept : assert (in_flight <= 3'd4);
+
+      // Requests in the shadow and in the request queue
+      walk_behind_tail : assert ((u_shadow.tail_q - u_shadow.cell_entry_q) <= pointer_t'(7));
+      cells_behind_walk : assert ((walk_entry - u_shadow.cell_entry_q) <= pointer_t'(in_flight));
+      for (int unsigned slot = 0; slot < 8; slot++) begin
+        if (pointer_t'(slot) < u_shadow.tail_q - u_shadow.cell_entry_q) begin
+          assert ((shadow_entry(u_shadow.cell_entry_q + pointer_t'(slot)).cell_count != '0) &&
+                  (32'(shadow_entry(u_shadow.cell_entry_q + pointer_t'(slot)).cell_count) <=
+                   CFG.max_cells_per_packet));
+        end
+      end
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (slot < 32'(request_level)) begin
+          assert (u_release.u_request.g_flops.entry_q[1'(request_read+1'(slot))] ==
+                  shadow_entry(walk_entry + pointer_t'(slot)));
+        end
+      end
+
+      // IDs started and not yet freed
+      ids_started : assert (pointer_t'(id_level) == started - u_shadow.id_entry_q);
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (slot < 32'(id_level)) begin
+          assert (u_release.u_id.g_flops.entry_q[1'(id_read+1'(slot))] ==
+                  shadow_entry(u_shadow.id_entry_q + pointer_t'(slot)).id);
+        end
+      end
+
+      // Walk and the shadow's next lookup
+      if (u_release.walking_q) begin
+        walk_on_open_request :
+        assert ((request_level != '0) && (u_release.index_q != '0)
+            && (u_release.index_q < shadow_entry(
+            walk_entry
+        ).cell_count));
+        lookup_at_walk :
+        assert ((u_shadow.lookup_entry_q == walk_entry)
+            && (u_shadow.lookup_index_q == u_release.index_q));
+      end else begin
+        lookup_at_first_index : assert (u_shadow.lookup_index_q == CELL_IDX_W'(1));
+        lookup_not_behind_walk :
+        assert ((u_shadow.lookup_entry_q - walk_entry) <= pointer_t'(request_level));
+        for (int unsigned slot = 0; slot < 2; slot++) begin
+          if (pointer_t'(slot) < u_shadow.lookup_entry_q - walk_entry) begin
+            assert (shadow_entry(walk_entry + pointer_t'(slot)).cell_count == CELL_IDX_W'(1));
+          end
+        end
+      end
+
+      // Cells queued, then the lookup in flight, then the walk
+      for (int unsigned step = 0; step < CELL_SLOTS; step++) begin
+        if (step < 32'(cell_level)) begin
+          assert (u_release.u_cell.g_flops.entry_q[2'(cell_read+2'(step))] ==
+                  cell_at(stream[step]));
+        end
+      end
+      for (int unsigned step = 0; step < POSITIONS - 1; step++) begin
+        if (step < 32'(in_flight)) begin
+          assert (stream[step].index < shadow_entry(stream[step].entry).cell_count);
+        end
+        if (step == 32'(in_flight)) begin
+          assert (stream[step] == walk_position);
+        end
+      end
+      if (u_release.inflight_q) begin
+        lookup_in_flight :
+        assert ((stream[cell_level].index != '0) && (granted_id_q == shadow_entry(
+            stream[cell_level].entry
+        ).id) && (granted_index_q == stream[cell_level].index));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover_list_cell_freed : cover (cell_fire && (u_shadow.cell_index_q == CELL_IDX_W'(2)));
+      cover_id_freed : cover (id_fire);
+      cover_lookup : cover (lookup_valid && lookup_grant && lookup_expected);
+      cover_drained_after_release : cover (drained && (u_shadow.tail_q == pointer_t'(3)));
     end
   end
 

@@ -29,9 +29,9 @@ module jm_release_shadow
 
     // Contract of the verdict side
     output logic release_well_formed,
-    output logic request_room,
 
     // Outputs checked against the expected streams
+    output logic shadow_room,
     output logic lookup_expected,
     output logic cell_fire,
     output logic cell_expected,
@@ -40,7 +40,12 @@ module jm_release_shadow
     output logic drained
 );
 
-  localparam int unsigned POINTER_W = $clog2(DEPTH);
+  // Pointers carry one bit above the slot index, so a full shadow is told
+  // apart from an empty one.
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned POINTER_W = SLOT_W + 1;
+
+  typedef logic [POINTER_W-1:0] pointer_t;
 
   // Cell list entries are a fixed function of the packet and the index, so
   // every entry of a packet differs from its first cell and from the others.
@@ -49,107 +54,96 @@ module jm_release_shadow
   endfunction
 
   // ===========================================================================
-  // Requests taken and not yet released whole
+  // Requests taken
   // ===========================================================================
 
   release_t [     DEPTH-1:0] request_q;
-  logic     [   POINTER_W:0] count_q;
-  logic     [ POINTER_W-1:0] head_q;
-  logic     [ POINTER_W-1:0] id_head_q;
-  logic     [   POINTER_W:0] ids_q;
+  pointer_t                  tail_q;
+  pointer_t                  cell_entry_q;
   logic     [CELL_IDX_W-1:0] cell_index_q;
-  logic     [CELL_IDX_W-1:0] lookup_next_q;
-  logic     [ POINTER_W-1:0] lookup_head_q;
+  pointer_t                  id_entry_q;
+  pointer_t                  lookup_entry_q;
+  logic     [CELL_IDX_W-1:0] lookup_index_q;
+
   logic                      request_fire;
-  release_t                  head;
-  release_t                  lookup_head;
-  logic     [ POINTER_W-1:0] lookup_target;
-  logic                      lookup_found;
-  logic     [ POINTER_W-1:0] tail_q;
+  pointer_t                  open_cells;
+  pointer_t                  open_ids;
+  release_t                  cell_head;
   release_t                  id_head;
+  release_t                  lookup_head;
+  logic                      lookup_open;
+  logic                      lookup_fire;
+  logic                      lookup_skip;
+  logic                      last_cell;
   cell_t                     expected_cell;
 
   always_comb begin
-    request_fire  = release_valid && release_ready;
-    cell_fire     = cell_free_valid && cell_free_ready;
-    id_fire       = id_free_valid && id_free_ready;
-    head          = request_q[head_q];
-    // Packets of one cell need no lookup and are passed over
-    lookup_found  = 1'b0;
-    lookup_target = tail_q;
-    for (int unsigned step = 0; step < DEPTH; step++) begin
-      logic [POINTER_W-1:0] index;
-      index = lookup_head_q + POINTER_W'(step);
-      if (!lookup_found && (POINTER_W'(step) < POINTER_W'(tail_q - lookup_head_q))
-          && (request_q[index].cell_count > CELL_IDX_W'(1))) begin
-        lookup_found  = 1'b1;
-        lookup_target = index;
-      end
-    end
-    lookup_head = request_q[lookup_target];
-    id_head = request_q[id_head_q];
-    expected_cell = (cell_index_q == '0) ? head.first_cell : list_cell(head.id, cell_index_q);
+    request_fire = release_valid && release_ready;
+    cell_fire = cell_free_valid && cell_free_ready;
+    id_fire = id_free_valid && id_free_ready;
+    lookup_fire = lookup_valid && lookup_grant;
+    open_cells = tail_q - cell_entry_q;
+    open_ids = tail_q - id_entry_q;
+    cell_head = request_q[SLOT_W'(cell_entry_q)];
+    id_head = request_q[SLOT_W'(id_entry_q)];
+    lookup_head = request_q[SLOT_W'(lookup_entry_q)];
+    lookup_open = (lookup_entry_q != tail_q);
+    expected_cell = (cell_index_q == '0) ? cell_head.first_cell :
+        list_cell(cell_head.id, cell_index_q);
+    last_cell = cell_fire && (cell_index_q + 1'b1 == cell_head.cell_count);
+
+    // Packets of one cell need no lookup and are passed over, one a cycle
+    lookup_skip = lookup_open && (lookup_head.cell_count <= CELL_IDX_W'(1));
 
     release_well_formed = (release_req.cell_count != '0)
         && (32'(release_req.cell_count) <= CFG.max_cells_per_packet)
         && !release_req.first_cell[CELL_W-1];
-    request_room = (32'(count_q) < DEPTH);
+    shadow_room = !request_fire || ((32'(open_cells) < DEPTH) && (32'(open_ids) < DEPTH));
 
-    lookup_expected = lookup_found && (lookup_id == lookup_head.id)
-        && (lookup_index == lookup_next_q) && (lookup_index != '0)
-        && (lookup_index < lookup_head.cell_count);
-    cell_expected = (count_q != '0) && (cell_free == expected_cell);
-    id_expected = (ids_q != '0) && (id_free == id_head.id);
-    drained = (count_q == '0) && (ids_q == '0);
+    lookup_expected = lookup_open && (lookup_index_q < lookup_head.cell_count)
+        && (lookup_id == lookup_head.id) && (lookup_index == lookup_index_q);
+    cell_expected = (open_cells != '0) && (cell_free == expected_cell);
+    id_expected = (open_ids != '0) && (id_free == id_head.id);
+    drained = (open_cells == '0) && (open_ids == '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q       <= '0;
-      head_q        <= '0;
-      id_head_q     <= '0;
-      ids_q         <= '0;
-      cell_index_q  <= '0;
-      lookup_next_q <= CELL_IDX_W'(1);
-      lookup_head_q <= '0;
+      tail_q         <= '0;
+      cell_entry_q   <= '0;
+      cell_index_q   <= '0;
+      id_entry_q     <= '0;
+      lookup_entry_q <= '0;
+      lookup_index_q <= CELL_IDX_W'(1);
     end else begin
-      logic last_cell;
-      last_cell = cell_fire && (cell_index_q + 1'b1 == head.cell_count);
-      count_q <= count_q + (POINTER_W + 1)'(request_fire) - (POINTER_W + 1)'(last_cell);
-      ids_q   <= ids_q + (POINTER_W + 1)'(request_fire) - (POINTER_W + 1)'(id_fire);
+      if (request_fire) begin
+        tail_q <= tail_q + 1'b1;
+      end
       if (cell_fire) begin
         cell_index_q <= last_cell ? '0 : cell_index_q + 1'b1;
       end
       if (last_cell) begin
-        head_q <= head_q + 1'b1;
+        cell_entry_q <= cell_entry_q + 1'b1;
       end
       if (id_fire) begin
-        id_head_q <= id_head_q + 1'b1;
+        id_entry_q <= id_entry_q + 1'b1;
       end
-      lookup_head_q <= lookup_target;
-      if (lookup_valid && lookup_grant) begin
-        if (lookup_next_q + 1'b1 == lookup_head.cell_count) begin
-          lookup_next_q <= CELL_IDX_W'(1);
-          lookup_head_q <= lookup_target + 1'b1;
+      if (lookup_fire) begin
+        if (lookup_index_q + 1'b1 == lookup_head.cell_count) begin
+          lookup_entry_q <= lookup_entry_q + 1'b1;
+          lookup_index_q <= CELL_IDX_W'(1);
         end else begin
-          lookup_next_q <= lookup_next_q + 1'b1;
+          lookup_index_q <= lookup_index_q + 1'b1;
         end
+      end else if (lookup_skip) begin
+        lookup_entry_q <= lookup_entry_q + 1'b1;
       end
-    end
-  end
-
-  // The tail follows the number of requests taken
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tail_q <= '0;
-    end else if (request_fire) begin
-      tail_q <= tail_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (request_fire) begin
-      request_q[tail_q] <= release_req;
+      request_q[SLOT_W'(tail_q)] <= release_req;
     end
   end
 

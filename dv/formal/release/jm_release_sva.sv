@@ -28,7 +28,7 @@ module jm_release_sva
 );
 
   logic release_well_formed;
-  logic request_room;
+  logic shadow_room;
   logic lookup_expected;
   logic cell_fire;
   logic cell_expected;
@@ -55,7 +55,7 @@ module jm_release_sva
       .id_free_ready      (id_free_ready),
       .id_free            (id_free),
       .release_well_formed(release_well_formed),
-      .request_room       (request_room),
+      .shadow_room        (shadow_room),
       .lookup_expected    (lookup_expected),
       .cell_fire          (cell_fire),
       .cell_expected      (cell_expected),
@@ -69,8 +69,7 @@ module jm_release_sva
   // ===========================================================================
 
   release_request_well_formed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid |-> release_well_formed && request_room)
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> release_well_formed)
   else $error("%m: release request breaks the contract");
 
   release_request_held :
@@ -92,6 +91,10 @@ module jm_release_sva
   cells_freed_once_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) cell_fire |-> cell_expected)
   else $error("%m: freed cell %0h is not the next cell of a released packet", cell_free);
+
+  shadow_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_room)
+  else $error("%m: more releases open than the shadow holds");
 
   id_freed_once_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) id_fire |-> id_expected)

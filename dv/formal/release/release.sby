@@ -1,15 +1,16 @@
 [tasks]
 prove
-bmc
+cover
 
 [options]
 prove: mode prove
-bmc: mode bmc
-bmc: depth 16
+prove: depth 1
+cover: mode cover
+cover: depth 12
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+prove: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL \

@@ -55,7 +55,6 @@ module tb_release_sva;
   // Verdict side, cell list and free lanes
   // ===========================================================================
 
-  int unsigned open;
   int unsigned requests;
   int unsigned cells_expected;
   int unsigned cells_freed;
@@ -67,7 +66,7 @@ module tb_release_sva;
       lookup_grant    <= 1'($urandom_range(3) != 0);
       cell_free_ready <= 1'($urandom_range(3) != 0);
       id_free_ready   <= 1'($urandom_range(3) != 0);
-      if (!release_valid && traffic && (open < 8) && ($urandom_range(3) == 0)) begin
+      if (!release_valid && traffic && ($urandom_range(3) == 0)) begin
         release_req <= '0;
         release_req.id <= pkt_id_t'($urandom);
         release_req.first_cell <= cell_t'($urandom_range(CFG.num_cells - 1));
@@ -89,7 +88,6 @@ module tb_release_sva;
     if (rst_n) begin
       if (release_valid && release_ready) begin
         release_valid <= 1'b0;
-        open++;
         requests++;
         cells_expected += 32'(release_req.cell_count);
       end
@@ -98,7 +96,6 @@ module tb_release_sva;
       end
       if (id_free_valid && id_free_ready) begin
         ids_freed++;
-        open--;
       end
     end
   end
@@ -115,7 +112,6 @@ module tb_release_sva;
     lookup_grant    = 1'b0;
     cell_free_ready = 1'b0;
     id_free_ready   = 1'b0;
-    open            = 0;
     requests        = 0;
     cells_expected  = 0;
     cells_freed     = 0;
