@@ -73,11 +73,12 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        hands off only packets that wait on that line, and ends with an error
        verdict only packets that wait on a failed line.
    * - At most one fill is outstanding per flow
-     - ``flowctx.bmc``
+     - ``flowctx.bmc``, ``flowctx.cover``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
        same bucket has not returned its last beat, never issues one while a
        write to the bucket waits for its response, and never reuses a fill
-       ID in flight.
+       ID in flight. This is proved for the first 16 cycles after reset
+       only (section 4.1).
    * - Every accepted packet reaches exactly one verdict within a bound
      - ``verdict.known``, ``verdict.bound``, ``verdict.bmc``, ``parse.bound``
      - ``jm_verdict`` releases every packet whose verdict it took exactly
@@ -217,6 +218,20 @@ and the proof shows that the lane never has more open (the
 ``shadow_never_overflows`` assertion), so the shadow's depth is not an
 assumption.
 
+The flow cache harness is too large for an induction with the invariants
+written so far, so its proof (``flowctx.bmc``) is bounded. Before the model
+is built, the RAMs are mapped to flops and wide cells are split by bit
+usage, so that the record, context and packet bits that no property or
+assumption reads are removed. That leaves about 17,700 state bits of some
+122,000, and ``abc bmc3`` then checks 16 cycles in about a minute. The depth
+covers the first fills after reset only. The cover task (``flowctx.cover``)
+shows the first read in cycle 10, the first burst returned in cycle 14 and
+all four fill IDs in flight in cycle 15. A fill ID used a second time, a
+second burst returned and every write come later than cycle 16 (a cover run
+found no write within 19 cycles), so the write rule is not exercised within
+the bound. The depth therefore does not stand for the behaviour of
+property 4 (section 7).
+
 4.2 Results
 -----------
 
@@ -233,6 +248,11 @@ at the load given in the table. ``release.bmc`` was removed, because
 a scratch copy of the lane, never committed, makes the walk start at list
 entry 2. With it the induction step of ``release.prove`` fails on
 ``lookup_at_walk``, and a bounded run finds the counterexample in cycle 3.
+The flow cache proofs were run the same way, two at a time. A deliberate
+fault in a scratch copy of the fill entries keeps an entry ready after its
+read is issued, and ``flowctx.bmc`` then fails on ``fill_id_not_in_use`` in
+cycle 11. The ``prove`` task of the flow cache harness (``abc pdr``), which
+was never in ``make formal``, was removed.
 The other proofs were not run again. Their
 results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
@@ -319,14 +339,20 @@ results are from the earlier ``make formal`` run with a time limit of
      - 141 s
    * - ``flowctx.bmc``
      - ``abc bmc3``
-     - 12
-     - Proved to depth 12
-     - 1,166 s
+     - 16
+     - Proved to depth 16
+     - 190 s, load 30
+   * - ``flowctx.cover``
+     - ``smtbmc boolector``
+     - 16
+     - Every cover reached: a read, a burst returned and all four fill IDs
+       in flight, by cycle 15
+     - 242 s, load 30
 
 No proof found a counterexample, so no fault of the RTL is known from these
 runs. A PDR frame number is the depth to which that run had excluded a
 counterexample, and is given for information only. The bounded depths of 16
-and 12 are short of the behaviour they stand for (a full turnover of the
+are short of the behaviour they stand for (a full turnover of the
 eight packet slots of a port takes more than 16 cycles), so they are listed
 as known issues in section 7 and not as accepted bounded proofs.
 

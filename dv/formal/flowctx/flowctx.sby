@@ -1,27 +1,19 @@
 [tasks]
-prove
 bmc
+cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 16
+cover: mode cover
+cover: depth 16
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
+cover: smtbmc boolector
 
 [script]
 read_slang -D FORMAL \
-  fakeram7_2048x39.sv \
-  fakeram7_256x256.sv \
-  fakeram7_64x256.sv \
-  fakeram_256x128.sv \
-  fakeram_256x64.sv \
-  fakeram_512x8.sv \
-  fakeregfile_128x64.sv \
-  fakeregfile_32x46.sv \
-  fakeregfile_64x64.sv \
   fakeram7_2048x39.sv \
   fakeram7_256x256.sv \
   fakeram7_64x256.sv \
@@ -54,17 +46,14 @@ read_slang -D FORMAL \
   --top jm_flowctx_fv
 prep -top jm_flowctx_fv
 flatten
+# Map the RAMs to flops and split wide cells, so that the data bits that no
+# property reads are removed before the model is built
+memory_map
+opt -fast
+splitcells
+opt_clean
 
 [files]
-rtl/common/macros/fakeram7_2048x39.sv
-rtl/common/macros/fakeram7_256x256.sv
-rtl/common/macros/fakeram7_64x256.sv
-rtl/common/macros/fakeram_256x128.sv
-rtl/common/macros/fakeram_256x64.sv
-rtl/common/macros/fakeram_512x8.sv
-rtl/common/macros/fakeregfile_128x64.sv
-rtl/common/macros/fakeregfile_32x46.sv
-rtl/common/macros/fakeregfile_64x64.sv
 rtl/common/macros/fakeram7_2048x39.sv
 rtl/common/macros/fakeram7_256x256.sv
 rtl/common/macros/fakeram7_64x256.sv

@@ -311,4 +311,16 @@ module jm_flowctx_fv
     end
   end
 
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover_read : cover (read_fire);
+      cover_every_fill_open : cover (u_shadow.read_open_q == 4'b1111);
+      cover_fill_returned : cover (m_mem_rvalid && m_mem_rready && m_mem_rlast);
+    end
+  end
+
 endmodule
