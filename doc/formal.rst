@@ -77,7 +77,7 @@ proof is named by its harness and its task, as ``make formal`` reports it.
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
        same bucket has not returned its last beat, never issues one while a
        write to the bucket waits for its response, and never reuses a fill
-       ID in flight. This is proved for the first 16 cycles after reset
+       ID in flight. This is proved for the first 17 cycles after reset
        only (section 4.1).
    * - Every accepted packet reaches exactly one verdict within a bound
      - ``verdict.known``, ``verdict.bound``, ``verdict.bmc``, ``parse.bound``
@@ -223,13 +223,14 @@ written so far, so its proof (``flowctx.bmc``) is bounded. Before the model
 is built, the RAMs are mapped to flops and wide cells are split by bit
 usage, so that the record, context and packet bits that no property or
 assumption reads are removed. That leaves about 17,700 state bits of some
-122,000, and ``abc bmc3`` then checks 16 cycles in about a minute. The depth
-covers the first fills after reset only. The cover task (``flowctx.cover``)
+122,000, and ``smtbmc yices`` then checks 17 cycles in about a minute. The
+depth covers the first fills after reset only. The cover task (``flowctx.cover``)
 shows the first read in cycle 10, the first burst returned in cycle 14 and
 all four fill IDs in flight in cycle 15. A fill ID used a second time, a
-second burst returned and every write come later than cycle 16 (a cover run
+second burst returned and every write come later than cycle 17 (a cover run
 found no write within 19 cycles), so the write rule is not exercised within
-the bound. The depth therefore does not stand for the behaviour of
+the bound. Each further cycle takes several times longer than the one
+before, and cycle 17 did not finish within 3 minutes. The depth therefore does not stand for the behaviour of
 property 4 (section 7).
 
 4.2 Results
@@ -250,8 +251,8 @@ entry 2. With it the induction step of ``release.prove`` fails on
 ``lookup_at_walk``, and a bounded run finds the counterexample in cycle 3.
 The flow cache proofs were run the same way, two at a time. A deliberate
 fault in a scratch copy of the fill entries keeps an entry ready after its
-read is issued, and ``flowctx.bmc`` then fails on ``fill_id_not_in_use`` in
-cycle 11. The ``prove`` task of the flow cache harness (``abc pdr``), which
+read is issued, and ``flowctx.bmc`` then fails on ``fill_id_not_in_use``
+and ``at_most_one_fill_per_bucket`` in cycle 11. The ``prove`` task of the flow cache harness (``abc pdr``), which
 was never in ``make formal``, was removed.
 The other proofs were not run again. Their
 results are from the earlier ``make formal`` run with a time limit of
@@ -338,21 +339,21 @@ results are from the earlier ``make formal`` run with a time limit of
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
      - 141 s
    * - ``flowctx.bmc``
-     - ``abc bmc3``
-     - 16
-     - Proved to depth 16
-     - 190 s, load 30
+     - ``smtbmc yices``
+     - 17
+     - Proved to depth 17
+     - 117 s, load 24
    * - ``flowctx.cover``
-     - ``smtbmc boolector``
+     - ``smtbmc yices``
      - 16
      - Every cover reached: a read, a burst returned and all four fill IDs
        in flight, by cycle 15
-     - 242 s, load 30
+     - 128 s, load 32
 
 No proof found a counterexample, so no fault of the RTL is known from these
 runs. A PDR frame number is the depth to which that run had excluded a
 counterexample, and is given for information only. The bounded depths of 16
-are short of the behaviour they stand for (a full turnover of the
+and 17 are short of the behaviour they stand for (a full turnover of the
 eight packet slots of a port takes more than 16 cycles), so they are listed
 as known issues in section 7 and not as accepted bounded proofs.
 

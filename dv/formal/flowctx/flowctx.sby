@@ -4,13 +4,13 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 17
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc boolector
+bmc: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL \
