@@ -316,13 +316,13 @@ results are from the earlier ``make formal`` run with a time limit of
      - ``smtbmc boolector``
      - 1
      - Proved, unbounded (induction)
-     - 74 s, load 39
+     - 41 s, load 22
    * - ``release.cover``
      - ``smtbmc yices``
      - 12
      - Every cover reached: a lookup, a freed ID, the third cell of a
        packet freed and the lane drained after three releases, by cycle 7
-     - 3 s
+     - 2 s, load 22
    * - ``dispatch.lock``
      - ``abc pdr``
      - none

@@ -163,7 +163,9 @@ module jm_release_fv
   // so that a one-step induction closes. The cell stream is followed from
   // the next cell to free: the cell queue holds the next cells in order, the
   // lookup in flight the one after, and the walk stands just past them.
-  localparam int unsigned POINTER_W = 4;
+  localparam int unsigned SHADOW_DEPTH = 8;
+  localparam int unsigned SLOT_W = $clog2(SHADOW_DEPTH);
+  localparam int unsigned POINTER_W = SLOT_W + 1;
   localparam int unsigned CELL_SLOTS = 4;
   localparam int unsigned POSITIONS = CELL_SLOTS + 2;
 
@@ -175,7 +177,7 @@ module jm_release_fv
   } position_t;
 
   function automatic release_t shadow_entry(pointer_t entry);
-    return u_shadow.request_q[3'(entry)];
+    return u_shadow.request_q[SLOT_W'(entry)];
   endfunction
 
   function automatic cell_t cell_at(position_t position);
@@ -197,6 +199,9 @@ module jm_release_fv
   pointer_t                  walk_entry;
   pointer_t                  started;
   position_t                 walk_position;
+  release_t                  walk_request;
+  position_t                 lookup_position;
+  release_t                  lookup_request;
   position_t [POSITIONS-1:0] stream;
   logic      [          2:0] in_flight;
 
@@ -215,6 +220,7 @@ module jm_release_fv
     started             = walk_entry + pointer_t'(u_release.walking_q);
     walk_position.entry = walk_entry;
     walk_position.index = u_release.walking_q ? u_release.index_q : '0;
+    walk_request        = shadow_entry(walk_entry);
     in_flight           = cell_level + 3'(u_release.inflight_q);
     stream[0].entry     = u_shadow.cell_entry_q;
     stream[0].index     = u_shadow.cell_index_q;
@@ -227,6 +233,8 @@ module jm_release_fv
         stream[step].index = stream[step-1].index + 1'b1;
       end
     end
+    lookup_position = stream[cell_level];
+    lookup_request  = shadow_entry(lookup_position.entry);
   end
 
   always_comb begin
@@ -247,9 +255,10 @@ module jm_release_fv
       cell_credit_kept : assert (in_flight <= 3'd4);
 
       // Requests in the shadow and in the request queue
-      walk_behind_tail : assert ((u_shadow.tail_q - u_shadow.cell_entry_q) <= pointer_t'(7));
+      open_releases_in_shadow :
+      assert ((u_shadow.tail_q - u_shadow.cell_entry_q) < pointer_t'(SHADOW_DEPTH));
       cells_behind_walk : assert ((walk_entry - u_shadow.cell_entry_q) <= pointer_t'(in_flight));
-      for (int unsigned slot = 0; slot < 8; slot++) begin
+      for (int unsigned slot = 0; slot < SHADOW_DEPTH; slot++) begin
         if (pointer_t'(slot) < u_shadow.tail_q - u_shadow.cell_entry_q) begin
           assert ((shadow_entry(u_shadow.cell_entry_q + pointer_t'(slot)).cell_count != '0) &&
                   (32'(shadow_entry(u_shadow.cell_entry_q + pointer_t'(slot)).cell_count) <=
@@ -276,9 +285,7 @@ module jm_release_fv
       if (u_release.walking_q) begin
         walk_on_open_request :
         assert ((request_level != '0) && (u_release.index_q != '0)
-            && (u_release.index_q < shadow_entry(
-            walk_entry
-        ).cell_count));
+            && (u_release.index_q < walk_request.cell_count));
         lookup_at_walk :
         assert ((u_shadow.lookup_entry_q == walk_entry)
             && (u_shadow.lookup_index_q == u_release.index_q));
@@ -310,9 +317,8 @@ module jm_release_fv
       end
       if (u_release.inflight_q) begin
         lookup_in_flight :
-        assert ((stream[cell_level].index != '0) && (granted_id_q == shadow_entry(
-            stream[cell_level].entry
-        ).id) && (granted_index_q == stream[cell_level].index));
+        assert ((lookup_position.index != '0) && (granted_id_q == lookup_request.id)
+            && (granted_index_q == lookup_position.index));
       end
     end
   end
