@@ -139,10 +139,10 @@ follows a rule of the interface specification or of the unit port lists.
        lane.
    * - ``release``
      - A release names 1 to 38 cells and a first cell below 4,096. The cell
-       list returns, the cycle
-       after a granted lookup, an entry that is a fixed function of the
-       port, the low ID bits and the index, with bit 12 set, so every entry
-       of a packet differs from its first cell and from its other entries.
+       list returns, the cycle after a granted lookup, an entry that is a
+       fixed function of the port, the low ID bits and the index, with bit 12
+       set, so every entry of a packet differs from its first cell and from
+       its other entries.
        Lookup grants and the free lanes' ready are free.
    * - ``dispatch``
      - A lookup names a packet that is not waiting and a line of the slice.
@@ -223,15 +223,16 @@ written so far, so its proof (``flowctx.bmc``) is bounded. Before the model
 is built, the RAMs are mapped to flops and wide cells are split by bit
 usage, so that the record, context and packet bits that no property or
 assumption reads are removed. That leaves about 17,700 state bits of some
-122,000, and ``smtbmc yices`` then checks 17 cycles in about a minute. The
-depth covers the first fills after reset only. The cover task (``flowctx.cover``)
-shows the first read in cycle 10, the first burst returned in cycle 14 and
-all four fill IDs in flight in cycle 15. A fill ID used a second time, a
-second burst returned and every write come later than cycle 17 (a cover run
-found no write within 19 cycles), so the write rule is not exercised within
-the bound. Each further cycle takes several times longer than the one
-before, and cycle 17 did not finish within 3 minutes. The depth therefore does not stand for the behaviour of
-property 4 (section 7).
+122,000, and ``smtbmc yices`` then checks 17 cycles in about a minute. Each
+further cycle takes several times longer than the one before, and the check
+of cycle 17 had not finished after 3 minutes. The depth covers the first
+fills after reset only. The cover task (``flowctx.cover``) shows the first
+read in cycle 10, the first burst returned in cycle 14 and all four fill IDs
+in flight in cycle 15. Longer cover runs found the second burst returned
+in cycle 18, no fill ID read a second time by cycle 18 and no write by
+cycle 18, so neither ID reuse nor the write rule is exercised within the
+bound. The depth therefore does not
+stand for the behaviour of property 4 (section 7).
 
 4.2 Results
 -----------
@@ -242,21 +243,21 @@ proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
 average between 40 and 50 from other jobs, so the wall-clock times are
 several times those of an idle machine. That run took 192 s.
 ``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
-present RTL, in a run of 272 s. The release lane proofs were run one at a
-time by their own ``make`` targets (``$(BUILD)/formal/results/proof/<proof>.result``)
+present RTL, in a run of 272 s. The release lane and flow cache proofs were
+run by their own ``make`` targets
+(``$(BUILD)/formal/results/proof/<proof>.result``), at most two at a time,
 at the load given in the table. ``release.bmc`` was removed, because
-``release.prove`` proves the same properties unbounded. A deliberate fault in
-a scratch copy of the lane, never committed, makes the walk start at list
-entry 2. With it the induction step of ``release.prove`` fails on
+``release.prove`` proves the same properties unbounded. The ``prove`` task of
+the flow cache harness (``abc pdr``), which was never in ``make formal``, was
+removed too. ``release.prove`` and ``flowctx.bmc`` were also run on a
+scratch copy of their unit with a deliberate fault, never committed. With the walk of the release lane
+starting at list entry 2, the induction step of ``release.prove`` fails on
 ``lookup_at_walk``, and a bounded run finds the counterexample in cycle 3.
-The flow cache proofs were run the same way, two at a time. A deliberate
-fault in a scratch copy of the fill entries keeps an entry ready after its
-read is issued, and ``flowctx.bmc`` then fails on ``fill_id_not_in_use``
-and ``at_most_one_fill_per_bucket`` in cycle 11. The ``prove`` task of the flow cache harness (``abc pdr``), which
-was never in ``make formal``, was removed.
-The other proofs were not run again. Their
-results are from the earlier ``make formal`` run with a time limit of
-3,000 s at a load average between 30 and 38, on the RTL of that time.
+With a fill entry kept ready after its read is issued, ``flowctx.bmc`` fails
+on ``fill_id_not_in_use`` and ``at_most_one_fill_per_bucket`` in cycle 11.
+The other proofs were not run again. Their results are from the earlier
+``make formal`` run with a time limit of 3,000 s at a load average between
+30 and 38, on the RTL of that time.
 
 .. list-table::
    :header-rows: 1
