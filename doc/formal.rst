@@ -229,7 +229,7 @@ of cycle 17 had not finished after 3 minutes. The depth covers the first
 fills after reset only. The cover task (``flowctx.cover``) shows the first
 read in cycle 10, the first burst returned in cycle 14 and all four fill IDs
 in flight in cycle 15. Longer cover runs found the second burst returned
-in cycle 18, no fill ID read a second time by cycle 18 and no write by
+in cycle 18, no fill ID read a second time by cycle 19 and no write by
 cycle 18, so neither ID reuse nor the write rule is exercised within the
 bound. The depth therefore does not
 stand for the behaviour of property 4 (section 7).
@@ -317,13 +317,13 @@ The other proofs were not run again. Their results are from the earlier
      - ``smtbmc boolector``
      - 1
      - Proved, unbounded (induction)
-     - 41 s, load 22
+     - 41 to 108 s, load 20 to 24
    * - ``release.cover``
      - ``smtbmc yices``
      - 12
      - Every cover reached: a lookup, a freed ID, the third cell of a
        packet freed and the lane drained after three releases, by cycle 7
-     - 2 s, load 22
+     - 2 to 4 s, load 20 to 24
    * - ``dispatch.lock``
      - ``abc pdr``
      - none
@@ -343,13 +343,13 @@ The other proofs were not run again. Their results are from the earlier
      - ``smtbmc yices``
      - 17
      - Proved to depth 17
-     - 117 s, load 24
+     - 117 to 146 s, load 20 to 24
    * - ``flowctx.cover``
      - ``smtbmc yices``
      - 16
      - Every cover reached: a read, a burst returned and all four fill IDs
        in flight, by cycle 15
-     - 128 s, load 32
+     - 128 to 144 s, load 20 to 32
 
 No proof found a counterexample, so no fault of the RTL is known from these
 runs. A PDR frame number is the depth to which that run had excluded a
