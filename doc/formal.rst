@@ -51,7 +51,7 @@ proof is named by its harness and its task, as ``make formal`` reports it.
      - What is proved
    * - No cell is lost or allocated twice
      - ``cells.unique``, ``cells.starve``, ``release.prove``,
-       ``release.bmc``
+       ``release.cover``
      - The free-cell pool of ``jm_ingress`` (``jm_cell_pool``) never hands out
        a cell that a user holds, never hands one cell to both ports in one
        cycle, and never leaves both stashes empty for more than 8 cycles while
@@ -73,11 +73,12 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        hands off only packets that wait on that line, and ends with an error
        verdict only packets that wait on a failed line.
    * - At most one fill is outstanding per flow
-     - ``flowctx.bmc``
+     - ``flowctx.bmc``, ``flowctx.cover``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
        same bucket has not returned its last beat, never issues one while a
        write to the bucket waits for its response, and never reuses a fill
-       ID in flight.
+       ID in flight. This is proved for the first 17 cycles after reset
+       only (section 4.1).
    * - Every accepted packet reaches exactly one verdict within a bound
      - ``verdict.known``, ``verdict.bound``, ``verdict.bmc``, ``parse.bound``
      - ``jm_verdict`` releases every packet whose verdict it took exactly
@@ -137,11 +138,11 @@ follows a rule of the interface specification or of the unit port lists.
        offers only a cell that a user holds and does not offer on another
        lane.
    * - ``release``
-     - A release names 1 to 38 cells and a first cell below 4,096. At most 8
-       releases have cells not yet freed. The cell list returns, the cycle
-       after a granted lookup, an entry that is a fixed function of the
-       port, the low ID bits and the index, with bit 12 set, so every entry
-       of a packet differs from its first cell and from its other entries.
+     - A release names 1 to 38 cells and a first cell below 4,096. The cell
+       list returns, the cycle after a granted lookup, an entry that is a
+       fixed function of the port, the low ID bits and the index, with bit 12
+       set, so every entry of a packet differs from its first cell and from
+       its other entries.
        Lookup grants and the free lanes' ready are free.
    * - ``dispatch``
      - A lookup names a packet that is not waiting and a line of the slice.
@@ -201,6 +202,38 @@ with a cell pushes one into a bank each cycle. A wait above 8 cycles would
 need more starving cycles in a row than the six steps allow, so the step
 closes without an invariant on the wait counter.
 
+The release lane proof (``release.prove``) is a one-step induction. Its
+invariants tie the lane to the shadow's requests. The request queue holds the
+shadow's requests from the walk pointer (the shadow's tail less the queue
+level) to the tail, and the ID queue holds the IDs of the requests started
+and not yet freed. The shadow's cell stream is followed from the next cell to
+free, one cell at a time through the counts of the requests. The cell queue
+holds the next cells of that stream in order, the lookup in flight is the
+cell after them, and the walk position (the queue head and the walk index)
+comes next. The shadow's next lookup is the walk position while the lane
+walks, or lies past it over one-cell requests only. Every FIFO keeps its
+write pointer at the read pointer plus its level, and the cell queue and the
+lookup in flight never exceed the queue depth. The shadow holds 8 requests,
+and the proof shows that the lane never has more open (the
+``shadow_never_overflows`` assertion), so the shadow's depth is not an
+assumption.
+
+The flow cache harness is too large for an induction with the invariants
+written so far, so its proof (``flowctx.bmc``) is bounded. Before the model
+is built, the RAMs are mapped to flops and wide cells are split by bit
+usage, so that the record, context and packet bits that no property or
+assumption reads are removed. That leaves about 17,700 state bits of some
+122,000, and ``smtbmc yices`` then checks 17 cycles in about a minute. Each
+further cycle takes several times longer than the one before, and the check
+of cycle 17 had not finished after 3 minutes. The depth covers the first
+fills after reset only. The cover task (``flowctx.cover``) shows the first
+read in cycle 10, the first burst returned in cycle 14 and all four fill IDs
+in flight in cycle 15. Longer cover runs found the second burst returned
+in cycle 18, no fill ID read a second time by cycle 19 and no write by
+cycle 18, so neither ID reuse nor the write rule is exercised within the
+bound. The depth therefore does not
+stand for the behaviour of property 4 (section 7).
+
 4.2 Results
 -----------
 
@@ -210,9 +243,21 @@ proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
 average between 40 and 50 from other jobs, so the wall-clock times are
 several times those of an idle machine. That run took 192 s.
 ``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
-present RTL, in a run of 272 s. The other proofs were not run again. Their
-results are from the earlier ``make formal`` run with a time limit of
-3,000 s at a load average between 30 and 38, on the RTL of that time.
+present RTL, in a run of 272 s. The release lane and flow cache proofs were
+run by their own ``make`` targets
+(``$(BUILD)/formal/results/proof/<proof>.result``), at most two at a time,
+at the load given in the table. ``release.bmc`` was removed, because
+``release.prove`` proves the same properties unbounded. The ``prove`` task of
+the flow cache harness (``abc pdr``), which was never in ``make formal``, was
+removed too. ``release.prove`` and ``flowctx.bmc`` were also run on a
+scratch copy of their unit with a deliberate fault, never committed. With the walk of the release lane
+starting at list entry 2, the induction step of ``release.prove`` fails on
+``lookup_at_walk``, and a bounded run finds the counterexample in cycle 3.
+With a fill entry kept ready after its read is issued, ``flowctx.bmc`` fails
+on ``fill_id_not_in_use`` and ``at_most_one_fill_per_bucket`` in cycle 11.
+The other proofs were not run again. Their results are from the earlier
+``make formal`` run with a time limit of 3,000 s at a load average between
+30 and 38, on the RTL of that time.
 
 .. list-table::
    :header-rows: 1
@@ -269,15 +314,16 @@ results are from the earlier ``make formal`` run with a time limit of
      - Undecided at the limit, no counterexample in the first 11 cycles
      - 3,000 s (limit)
    * - ``release.prove``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 25)
-     - 3,000 s (limit)
-   * - ``release.bmc``
-     - ``abc bmc3``
-     - 16
-     - Undecided at the limit, no counterexample in the first 13 cycles
-     - 3,000 s (limit)
+     - ``smtbmc boolector``
+     - 1
+     - Proved, unbounded (induction)
+     - 41 to 108 s, load 20 to 24
+   * - ``release.cover``
+     - ``smtbmc yices``
+     - 12
+     - Every cover reached: a lookup, a freed ID, the third cell of a
+       packet freed and the lane drained after three releases, by cycle 7
+     - 2 to 4 s, load 20 to 24
    * - ``dispatch.lock``
      - ``abc pdr``
      - none
@@ -294,15 +340,21 @@ results are from the earlier ``make formal`` run with a time limit of
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
      - 141 s
    * - ``flowctx.bmc``
-     - ``abc bmc3``
-     - 12
-     - Proved to depth 12
-     - 1,166 s
+     - ``smtbmc yices``
+     - 17
+     - Proved to depth 17
+     - 117 to 146 s, load 20 to 24
+   * - ``flowctx.cover``
+     - ``smtbmc yices``
+     - 16
+     - Every cover reached: a read, a burst returned and all four fill IDs
+       in flight, by cycle 15
+     - 128 to 144 s, load 20 to 32
 
 No proof found a counterexample, so no fault of the RTL is known from these
 runs. A PDR frame number is the depth to which that run had excluded a
 counterexample, and is given for information only. The bounded depths of 16
-and 12 are short of the behaviour they stand for (a full turnover of the
+and 17 are short of the behaviour they stand for (a full turnover of the
 eight packet slots of a port takes more than 16 cycles), so they are listed
 as known issues in section 7 and not as accepted bounded proofs.
 

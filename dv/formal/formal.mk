@@ -13,9 +13,9 @@ FORMAL_TOOLS   := sby yosys yosys-abc
 FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
                   verdict.known verdict.bound verdict.bmc \
                   cells.unique cells.starve \
-                  release.prove release.bmc \
+                  release.prove release.cover \
                   dispatch.lock dispatch.order dispatch.bmc \
-                  flowctx.bmc
+                  flowctx.bmc flowctx.cover
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
                   $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)
