@@ -65,7 +65,12 @@ module tb_flowctx;
 `else
   localparam int unsigned RATE_FLOWS = 0;
 `endif
-  localparam int unsigned ALL_FLOWS = FLOWS + DIRECTED_FLOWS + RATE_FLOWS;
+  localparam int unsigned TRAFFIC_FLOWS = FLOWS + DIRECTED_FLOWS + RATE_FLOWS;
+  // The flows of the last directed case follow all others, so that they
+  // leave the random sequence of the earlier phases as it was
+  localparam int unsigned AGE_FIRST = DIRECTED_FLOWS + RATE_FLOWS;
+  localparam int unsigned AGE_FLOWS = 24;
+  localparam int unsigned ALL_FLOWS = TRAFFIC_FLOWS + AGE_FLOWS;
   localparam int unsigned HIGH_BUCKET_VALUES = 6;
 
   localparam int unsigned RANDOM_CYCLES = 60000;
@@ -1018,10 +1023,17 @@ module tb_flowctx;
   int unsigned flow_ends[ALL_FLOWS];
   int unsigned flow_end_records[3] = '{0, 0, 0};
 
+  // A held flow-end port takes only the records released one by one. The
+  // random draw is made either way, so that holding leaves the seed's
+  // sequence unchanged.
+  logic        end_hold = 1'b0;
+  int unsigned end_release = 0;
+
   always @(posedge clk or negedge rst_n) begin
     int   slot;
     int   flow;
     logic context_matches;
+    logic end_draw;
     slot = 0;
     if (!rst_n) begin
       error_ready    <= 1'b0;
@@ -1044,6 +1056,9 @@ module tb_flowctx;
         end
       end
       if (flow_end_valid && flow_end_ready) begin
+        if (end_release != 0) begin
+          end_release--;
+        end
         flow = flow_of_key(flow_end.key);
         flow_end_records[flow_end.reason]++;
         if (flow < 0) begin
@@ -1086,7 +1101,8 @@ module tb_flowctx;
         end
       end
       error_ready    <= ($urandom_range(3) != 0);
-      flow_end_ready <= ($urandom_range(3) != 0);
+      end_draw = ($urandom_range(3) != 0);
+      flow_end_ready <= end_hold ? (end_release != 0) : end_draw;
     end
   end
 
@@ -1247,9 +1263,9 @@ module tb_flowctx;
   // percentage of cycles, over every flow
   always @(posedge clk) begin
     if (rst_n && line_rate_percent != 0) begin
-      new_packet($urandom_range(ALL_FLOWS - 1));
+      new_packet($urandom_range(TRAFFIC_FLOWS - 1));
       if ($urandom_range(99) < line_rate_percent) begin
-        new_packet($urandom_range(ALL_FLOWS - 1));
+        new_packet($urandom_range(TRAFFIC_FLOWS - 1));
       end
     end
   end
@@ -1370,7 +1386,8 @@ module tb_flowctx;
       "line aging",
       "insert order",
       "scanner jump",
-      "slice rate"
+      "slice rate",
+      "age after hit"
 `ifdef TB_FULL
       ,
       "line rate"
@@ -1867,6 +1884,211 @@ module tb_flowctx;
     end
   endtask
 
+  // Line aging behind a full flow-end queue. The scanner's age check marks
+  // flow F's expired line, and its removal waits behind a flow-end record
+  // while a packet of F hits the line, starts the flow afresh and retires.
+  // The line must stay, and the next packet of F continues its context.
+  localparam int unsigned AGE_STUCK_CYCLES = 64;
+
+  typedef enum int {
+    AGE_VISIT,
+    AGE_CHECKED,
+    AGE_END_HELD,
+    AGE_RETIRED
+  } age_event_e;
+
+  int          age_case_flow = -1;
+  int unsigned age_bucket = 0;
+  line_t       age_case_line;
+  int unsigned age_stuck = 0;
+
+  function automatic logic age_seen(age_event_e kind);
+    case (kind)
+      AGE_VISIT:
+      return u_flowctx.g_slice[0].u_slice.u_issue.head_valid
+          && u_flowctx.g_slice[0].u_slice.u_issue.head_scan
+          && (int'(u_flowctx.g_slice[0].u_slice.u_issue.head_bucket) == age_bucket);
+      AGE_CHECKED: return u_flowctx.g_slice[0].u_slice.u_issue.age_valid_q;
+      AGE_END_HELD: return age_stuck >= AGE_STUCK_CYCLES;
+      default: return flows[age_case_flow].in_flight == 0;
+    endcase
+  endfunction
+
+  // Waits for an event of the case, failing after a bound
+  task automatic age_wait(age_event_e kind, int unsigned bound, output logic seen);
+    int unsigned waited;
+    waited = 0;
+    while (!age_seen(kind) && waited < bound) begin
+      @(posedge clk);
+      waited++;
+    end
+    seen = age_seen(kind);
+    if (!seen) begin
+      fail($sformatf("age after hit: %s not seen in %0d cycles", kind.name(), bound));
+    end
+  endtask
+
+  // A bucket is clean when no record or context of any flow is in it
+  function automatic logic bucket_clean(int unsigned bucket);
+    for (int unsigned way = 0; way < 2; way++) begin
+      if (memory_record(bucket, way).valid) begin
+        return 1'b0;
+      end
+    end
+    for (int flow = 0; flow < ALL_FLOWS; flow++) begin
+      if (bucket_of(flow) == bucket && (flows[flow].context_valid || flows[flow].in_flight != 0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic age_stop();
+    end_hold          = 1'b0;
+    end_release       = 0;
+    cfg.scan_interval = '0;
+  endtask
+
+  task automatic case_age_after_hit(int unsigned first_number);
+    int          flow;
+    int          other;
+    int          fillers   [$];
+    int unsigned set;
+    int unsigned start;
+    int unsigned slot;
+    int unsigned continued_before;
+    int unsigned new_before;
+    logic        seen;
+
+    // The next visit of slice 0 must be a clean bucket, so the scanner steps
+    // on with the flow-end port free until it is
+    for (int tries = 0; tries < 64; tries++) begin
+      start      = int'(u_flowctx.scan_next_q);
+      age_bucket = (start + (NS - start % NS) % NS) % BUCKETS;
+      if (bucket_clean(age_bucket)) begin
+        break;
+      end
+      cfg.scan_interval = 32'd1;
+      while (int'(u_flowctx.scan_next_q) == start) begin
+        @(posedge clk);
+      end
+      cfg.scan_interval = '0;
+      while (u_flowctx.scan_request_q) begin
+        @(posedge clk);
+      end
+      wait_idle();
+    end
+    if (!bucket_clean(age_bucket)) begin
+      fail("age after hit: no clean bucket ahead of the scanner");
+      return;
+    end
+
+    // F's record in way 0 and G's on the same set, each cached and retired
+    // by one packet
+    set           = (age_bucket >> SLICE_BITS) % CFG.sets_per_slice;
+    flow          = directed_flow(first_number, age_bucket);
+    other         = directed_flow(first_number + 1, bucket_in(1699, set, 0));
+    age_case_flow = flow;
+    preload(flow, 0, block_time, 32'd70);
+    preload(other, 0, block_time, 32'd80);
+    new_packet(flow);
+    new_packet(other);
+    wait_idle();
+    if (flows[flow].f0 != 32'd71 || flows[flow].flow_index != flow_index_t'({age_bucket, 1'b0})) begin
+      fail("age after hit: F did not continue its record in way 0");
+      return;
+    end
+
+    // Expired records on the other set of slice 0 give the flow-end records
+    set = (set + 1) % CFG.sets_per_slice;
+    for (int index = 0; index < AGE_FLOWS - 2; index++) begin
+      fillers.push_back(directed_flow(first_number + 2 + index, bucket_in(1700 + index, set, 0)));
+      preload(fillers[index], 0, block_time - 64'(20 * TIMEOUT), 32'(200 + index));
+    end
+    jump_time(3 * TIMEOUT);
+
+    // With the port held, misses on the other set fill the flow-end queue of
+    // the slice, and then G's hit leaves its record waiting. A miss would
+    // wait too, for its fill pass.
+    end_hold = 1'b1;
+    seen     = 1'b0;
+    foreach (fillers[index]) begin
+      new_packet(fillers[index]);
+      while (flows[fillers[index]].in_flight != 0) begin
+        @(posedge clk);
+      end
+      if (!u_flowctx.g_slice[0].u_slice.end_in_ready) begin
+        seen = 1'b1;
+        break;
+      end
+    end
+    if (!seen) begin
+      fail("age after hit: the flow-end queue did not fill");
+      age_stop();
+      return;
+    end
+    new_packet(other);
+    age_wait(AGE_END_HELD, 2000, seen);
+    if (!seen) begin
+      age_stop();
+      return;
+    end
+
+    // The scanner reads F's bucket. One record is released, so the passes
+    // run ahead of the waiting record, which then takes the free place.
+    cfg.scan_interval = 32'd1;
+    while (int'(u_flowctx.scan_next_q) == age_bucket || u_flowctx.scan_next_q == start) begin
+      @(posedge clk);
+    end
+    cfg.scan_interval = '0;
+    age_wait(AGE_VISIT, 20000, seen);
+    if (seen) begin
+      wait_cycles(20);
+      end_release = 1;
+      age_wait(AGE_CHECKED, 2000, seen);
+    end
+    if (!seen) begin
+      age_stop();
+      return;
+    end
+    slot = (int'(age_case_line[WAY_W+:SET_BITS]) << $clog2(CFG.lines_per_set))
+         | int'(age_case_line[WAY_W-1:0]);
+    if (int'(u_flowctx.g_slice[0].u_slice.u_issue.age_slot_q) != slot) begin
+      fail("age after hit: the age check is not on F's line");
+    end
+
+    // F hits the marked line, its expired context starts afresh, and its
+    // flow-end record takes the place of the next one released
+    wait_cycles(20);
+    new_packet(flow);
+    age_wait(AGE_END_HELD, 2000, seen);
+    if (seen) begin
+      end_release = 1;
+      age_wait(AGE_RETIRED, 2000, seen);
+    end
+    if (!seen) begin
+      age_stop();
+      return;
+    end
+    wait_cycles(20);
+    if (!age_seen(AGE_CHECKED)) begin
+      fail("age after hit: the removal did not wait behind the flow-end records");
+    end else begin
+      hit("age after hit");
+    end
+
+    // The removal now finds a line in use since its check
+    age_stop();
+    wait_idle();
+    continued_before = continued;
+    new_before       = new_flows;
+    new_packet(flow);
+    wait_idle();
+    if (scanner_ends[flow] != 0 || continued != continued_before + 1 || new_flows != new_before) begin
+      fail("age after hit: F's line was removed after its packet retired");
+    end
+  endtask
+
   // ===========================================================================
   // Meeting cases on set 0 of slice 0
   // ===========================================================================
@@ -2348,6 +2570,9 @@ module tb_flowctx;
     // bits and one of a few values above them
     for (int flow = 0; flow < ALL_FLOWS; flow ++) begin
       flows[flow]              = '{default: '0};
+      if (flow >= TRAFFIC_FLOWS) begin
+        continue;
+      end
       flows[flow].key.src_addr = {$urandom, $urandom, $urandom, $urandom};
       flows[flow].key.dst_addr = 128'(flow);
       flows[flow].key.src_port = 16'($urandom);
@@ -2467,6 +2692,9 @@ module tb_flowctx;
     // line_rate: 1.24 lookups per cycle over all slices
     case_line_rate();
 
+    // line_aging_behind_full_end_queue
+    case_age_after_hit(AGE_FIRST);
+
     // cache flush, then every live context must be in memory
     @(posedge clk);
     cache_flush <= 1'b1;
@@ -2532,6 +2760,28 @@ module tb_flowctx;
     end
     $display("PASS");
     $finish;
+  end
+
+  // Line of flow F and cycles that a flow-end op of slice 0 has waited for
+  // room, for the last directed case. They stand after the stimulus so that
+  // the earlier processes keep their random seeds.
+  always @(posedge clk) begin
+    for (int engine = 0; engine < NE; engine++) begin
+      if (handoff_valid[engine] && handoff_ready[engine] && handoff[engine].has_flow
+          && packets[id_slot(handoff[engine].packet.id)].flow == age_case_flow) begin
+        age_case_line = handoff[engine].line;
+      end
+    end
+  end
+
+  // Cycles that a flow-end op of slice 0 has waited for room
+  always @(posedge clk) begin
+    if (u_flowctx.g_slice[0].u_slice.u_issue.end_valid
+        && !u_flowctx.g_slice[0].u_slice.u_issue.end_ready) begin
+      age_stuck <= age_stuck + 1;
+    end else begin
+      age_stuck <= 0;
+    end
   end
 
 endmodule
