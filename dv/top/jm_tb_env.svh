@@ -7,6 +7,11 @@ localparam longint unsigned HOST_DATA_BASE = 64'h0000_0020_0000_0000;
 localparam longint unsigned HOST_DESC_BASE = 64'h0000_0030_0000_0000;
 localparam longint unsigned HOST_RING_STRIDE = 64'h0000_0000_1000_0000;
 
+// Packet buffer and packet IDs at full size
+localparam int BUFFER_CELLS      = 8192;
+localparam int BUFFER_CELL_BYTES = 256;
+localparam int PORT_PACKET_IDS   = 512;
+
 // Expected range of one counter
 typedef struct {
   string           name;
@@ -55,6 +60,16 @@ class jm_env;
   longint unsigned   max_cycles = 400_000;
   longint unsigned   last_progress;
   int unsigned       stall_limit = 60_000;
+
+  // Packet buffer cells and packet IDs while the block releases nothing
+  bit                pool_held;
+  int                cells_free;
+  int                ids_free[4];
+  int                pool_id_margin = 8;
+  int                pool_cell_margin = 32;
+  jm_rx_frame        undecided[$];
+  bit                undecided_cells[$];
+  bit                undecided_ids[$];
 
   // Counter groups compared at the end
   longint unsigned   config_rejected;
@@ -168,8 +183,7 @@ class jm_env;
 
   // Ingress drop rules, then the model
   function void frame_end(jm_rx_frame frame);
-    int       p = frame.port;
-    jm_packet packet;
+    int p = frame.port;
     last_progress = cycle;
     if (resync[p]) begin
       resync[p] = 0;
@@ -193,6 +207,13 @@ class jm_env;
       expected_port[p][PORT_BAD_FCS]++;
       return;
     end
+    if (pool_held && !pool_admit(frame)) return;
+    accept_frame(frame);
+  endfunction
+
+  function void accept_frame(jm_rx_frame frame);
+    int       p = frame.port;
+    jm_packet packet;
     expected_port[p][PORT_ACCEPTED]++;
     accept_cycle[frame.mac_time] = frame.cycle;
     packet = new();
@@ -212,6 +233,113 @@ class jm_env;
                                    packet.seq, model.engine.search_limit));
     end
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cells and packet IDs of a held block
+  // ---------------------------------------------------------------------------
+
+  static function int cells_of(int length);
+    return (length + BUFFER_CELL_BYTES - 1) / BUFFER_CELL_BYTES;
+  endfunction
+
+  // Starts the count from an empty block. Nothing may be released until
+  // pool_release, so every accepted frame keeps its cells and its ID.
+  function void pool_hold();
+    pool_held = 1;
+    cells_free = BUFFER_CELLS;
+    foreach (ids_free[p]) ids_free[p] = PORT_PACKET_IDS;
+    undecided.delete();
+    undecided_cells.delete();
+    undecided_ids.delete();
+  endfunction
+
+  function void pool_release();
+    pool_held = 0;
+    if (undecided.size() != 0) jm_report::error($sformatf("%0d frames near a limit never settled", undecided.size()));
+  endfunction
+
+  // A frame that cannot have its cells is no_cell, one without an ID left is
+  // no_id, and one that fits with a margin is accepted. Cells of frames still
+  // arriving on other ports count as taken. Near a limit the specification
+  // leaves the outcome to the block's occupancy, so the frame is set aside
+  // for settle_frame.
+  function bit pool_admit(jm_rx_frame frame);
+    int p = frame.port;
+    int need = cells_of(frame.data.size());
+    int arriving = 0;
+    bit near_cells;
+    bit near_ids;
+    for (int q = 0; q < 4; q++) if (q != p && partial[q].size() > 0) arriving += cells_of(partial[q].size()) + 1;
+    if (need > cells_free) begin
+      expected_port[p][PORT_NO_CELL]++;
+      return 0;
+    end
+    near_cells = need + arriving + pool_cell_margin > cells_free;
+    near_ids = ids_free[p] > 0 && ids_free[p] <= pool_id_margin;
+    if (near_cells || near_ids) begin
+      undecided.push_back(frame);
+      undecided_cells.push_back(near_cells);
+      undecided_ids.push_back(ids_free[p] <= pool_id_margin);
+      return 0;
+    end
+    if (ids_free[p] == 0) begin
+      expected_port[p][PORT_NO_ID]++;
+      return 0;
+    end
+    cells_free -= need;
+    ids_free[p]--;
+    return 1;
+  endfunction
+
+  // The one frame set aside, from the counters of its port: exactly one of
+  // accepted, no_cell and no_id must have moved, and only to a class that
+  // its limit allows
+  task settle_frame();
+    jm_rx_frame      frame;
+    bit              near_cells;
+    bit              near_ids;
+    logic [31:0]     value;
+    longint unsigned moved[3];
+    port_counter_e   which[3] = '{PORT_ACCEPTED, PORT_NO_CELL, PORT_NO_ID};
+    int              p;
+    if (undecided.size() == 0) return;
+    if (undecided.size() > 1) jm_report::error($sformatf("%0d frames near a limit at once", undecided.size()));
+    frame = undecided.pop_front();
+    near_cells = undecided_cells.pop_front();
+    near_ids = undecided_ids.pop_front();
+    p = frame.port;
+    repeat (16) @(ctrl.monitor);
+    foreach (which[i]) begin
+      csr.read_ok(CSR_COUNTER_BASE + 16'(32 * p + 4 * which[i]), value);
+      moved[i] = value - 32'(expected_port[p][which[i]]);
+    end
+    if (moved[0] + moved[1] + moved[2] != 1 || moved[0] > 1 || moved[1] > 1 || moved[2] > 1) begin
+      jm_report::error($sformatf("port %0d: frame at %0d near a limit moved accepted by %0d, no_cell by %0d, no_id by %0d",
+                                 p, frame.mac_time, moved[0], moved[1], moved[2]));
+      return;
+    end
+    if (moved[0] == 1) begin
+      jm_report::info($sformatf("port %0d: frame at %0d accepted with %0d cells and %0d IDs free before it", p,
+                                frame.mac_time, cells_free, ids_free[p]));
+      cells_free -= cells_of(frame.data.size());
+      ids_free[p]--;
+      accept_frame(frame);
+      return;
+    end
+    if (moved[1] == 1) begin
+      jm_report::info($sformatf("port %0d: frame at %0d dropped as no_cell with %0d cells free before it", p,
+                                frame.mac_time, cells_free));
+      if (!near_cells) jm_report::error($sformatf("port %0d: frame at %0d of %0d cells dropped as no_cell with %0d free",
+                                                  p, frame.mac_time, cells_of(frame.data.size()), cells_free));
+      expected_port[p][PORT_NO_CELL]++;
+      return;
+    end
+    jm_report::info($sformatf("port %0d: frame at %0d dropped as no_id with %0d IDs free before it", p,
+                              frame.mac_time, ids_free[p]));
+    if (!near_ids) jm_report::error($sformatf("port %0d: frame at %0d dropped as no_id with %0d IDs free", p,
+                                              frame.mac_time, ids_free[p]));
+    expected_port[p][PORT_NO_ID]++;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Reset and block set-up
@@ -825,10 +953,14 @@ class jm_env;
     end
   endtask
 
+  // Quiet time of the last drain, which a test may shorten once it has
+  // accounted for every record dropped at admission
+  int unsigned       final_quiet = 20000;
+
   task finish();
     longint unsigned drops[16];
     logic [31:0]     value;
-    wait_drained();
+    wait_drained(final_quiet);
     dump_rings();
     for (int r = 0; r < 16; r++) begin
       csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * RING_FULL), value);

@@ -992,6 +992,202 @@ class jm_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Logic and shift operations, program timeouts, flush behind held fills
+  // ---------------------------------------------------------------------------
+
+  // A flow frame of the given length, FCS included, with a random payload
+  function bytes_t payload_frame(int flow, int length, bit udp = 0);
+    int     headers = udp ? 42 : 54;
+    bytes_t frame = flow_frame(flow, length - headers - 4, udp);
+    for (int k = headers; k < frame.size(); k++) frame[k] = 8'($urandom);
+    return frame;
+  endfunction
+
+  // Flow f carries f % 4 + 1 packets at first, and the program sets its
+  // timeout to its packet count x 4,096 ns. Lengths 1,024 to 1,087 take the
+  // event path of the comparison.
+  task alu_flush();
+    jm_program   prog;
+    int          lengths[6] = '{64, 300, 1023, 1024, 1087, 1500};
+    int          held;
+    bit          done;
+    logic [31:0] status;
+    bring_up();
+    env.memory.jitter = 300;
+    env.memory.write_latency = 400;
+    load_program_named("alu", prog);
+    configure_all_rings();
+    env.configure_block(1, 0, 48'd1_000_000_000, 2, 3);
+    env.check_slice_counters = 1;
+    go();
+
+    for (int round = 0; round < 4; round++)
+      for (int f = 0; f < 32; f++)
+        if (round <= f % 4)
+          void'(env.send((f + round) % 4, payload_frame(f, lengths[(f+round)%6], f % 3 == 0), -1, f % 3));
+    env.wait_drained();
+
+    // After exactly 8,192 ns flows of one packet have expired and flows of
+    // two have not. One nanosecond past 12,288 ns then ends flows of three
+    // packets and keeps flows of four.
+    env.advance_time(8192);
+    for (int f = 0; f < 32; f++) void'(env.send(f % 4, payload_frame(f, lengths[f%6], f % 3 == 0), -1, 1));
+    env.wait_drained();
+    env.advance_time(12289);
+    for (int f = 0; f < 32; f++) void'(env.send(f % 4, payload_frame(f, lengths[(f+1)%6], f % 3 == 0), -1, 1));
+    env.wait_drained();
+
+    // New flows miss and their fills are held at the memory, then a cache
+    // flush must wait for those lines while later lookups wait for the flush
+    env.memory.r_valid_percent = 0;
+    for (int f = 100; f < 124; f++) void'(env.send(f % 4, payload_frame(f, lengths[f%6], f % 2), -1, 2));
+    env.wait_ports_idle();
+    repeat (300) @(env.ctrl.monitor);
+    held = env.memory.read_queue.size();
+    jm_report::info($sformatf("alu_flush: %0d fills held at the memory before the flush", held));
+    jm_report::check(held > 0, "alu_flush: no fill was outstanding at the flush");
+    env.csr.write_ok(CSR_COMMAND, 32'h2);
+    env.model.cache_emptied();
+    for (int f = 0; f < 12; f++) void'(env.send(f % 4, payload_frame(f, lengths[f%6], f % 3 == 0), -1, 1));
+    env.wait_ports_idle();
+    repeat (2000) @(env.ctrl.monitor);
+    env.csr.read_ok(CSR_STATUS, status);
+    jm_report::check(status[STATUS_FLUSH_BUSY] && !status[STATUS_FLUSH_DONE],
+                     $sformatf("alu_flush: STATUS %08h with fills held, expected FLUSH_BUSY and not FLUSH_DONE", status));
+    env.memory.r_valid_percent = 100;
+    env.csr.wait_for(CSR_STATUS, 32'h1 << STATUS_FLUSH_DONE, 32'h1 << STATUS_FLUSH_DONE, 5000, "cache flush", done);
+    env.csr.read_ok(CSR_IRQ_STATUS, status);
+    jm_report::check(status[1], $sformatf("alu_flush: IRQ_STATUS %08h without FLUSH_DONE after the flush", status));
+    env.csr.write_ok(CSR_IRQ_STATUS, status);
+    env.wait_drained();
+
+    // Every flow again, then the table against the model
+    for (int f = 0; f < 32; f++) void'(env.send(f % 4, payload_frame(f, lengths[(f+2)%6], f % 3 == 0), -1, 0));
+    for (int f = 100; f < 124; f++) void'(env.send(f % 4, payload_frame(f, lengths[(f+3)%6], f % 2), -1, 0));
+    env.wait_drained();
+    env.set_enable(0);
+    env.flush_and_check_table();
+
+    // Eight flows expire in the second round and sixteen in the third
+    jm_report::info($sformatf("alu_flush: %0d packets, %0d kept, %0d events, %0d flows ended at hand-off",
+                              env.model.counts.engine[ENGINE_FINISHED], env.model.counts.engine[ENGINE_KEPT],
+                              env.model.counts.engine[ENGINE_EVENT], env.model.counts.slice[SLICE_EXPIRED]));
+    jm_report::check(env.model.counts.slice[SLICE_EXPIRED] == 24,
+                     $sformatf("alu_flush: the model ended %0d flows at hand-off, the timeouts give 24",
+                               env.model.counts.slice[SLICE_EXPIRED]));
+    jm_report::check(env.model.counts.engine[ENGINE_EVENT] > 0, "alu_flush: no packet took the event path");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packet IDs and packet buffer run out
+  // ---------------------------------------------------------------------------
+
+  // Waits until every record has arrived or is counted as dropped at
+  // admission, so that such drops do not cost the drain's whole quiet time
+  task wait_released(int unsigned limit = 20000);
+    longint unsigned start;
+    longint unsigned drops;
+    logic [31:0]     value;
+    env.wait_ports_idle();
+    env.wait_finished();
+    start = env.cycle;
+    forever begin
+      drops = 0;
+      for (int r = 0; r < 16; r++) begin
+        if (env.scoreboard.lossy[r]) continue;
+        env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * RING_FULL), value);
+        drops += value;
+        env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * RING_OVERLOAD), value);
+        drops += value;
+      end
+      if (env.scoreboard.outstanding() <= drops && env.memory.quiet() && env.host.quiet()) break;
+      if (env.cycle - start > limit) break;
+      repeat (200) @(env.ctrl.monitor);
+    end
+    jm_report::info($sformatf("%0d records outstanding, %0d dropped at admission so far", env.scoreboard.outstanding(),
+                              drops));
+    repeat (2 * env.rings.poll_interval + 50) @(env.ctrl.monitor);
+  endtask
+
+  // Frames one at a time on a port, each settled before the next
+  task send_settled(int port, bytes_t frame);
+    void'(env.send(port, frame));
+    env.wait_ports_idle();
+    env.settle_frame();
+  endtask
+
+  // Every fill is held at the memory, so no packet runs and none is released.
+  // First port 0 runs out of packet IDs with small frames, then kept jumbo
+  // frames fill the packet buffer. Each time the fills are then answered,
+  // every accepted packet must reach its verdict and record, and the block
+  // must take traffic as before.
+  task exhaustion();
+    jm_program prog;
+    int        count;
+    int        one_cell;
+    bring_up();
+    load_program_named("alu", prog);
+    for (int r = 0; r < 16; r++) begin
+      if (r == 1) env.configure_ring(1, 18, 14);
+      else env.configure_ring(r);
+    end
+    env.configure_block(0, 0, 48'd1_000_000_000, 2, 3, 8);
+    go();
+
+    // Packet IDs of port 0, then a frame on port 1, which has its own
+    env.memory.r_valid_percent = 0;
+    env.pool_hold();
+    for (int n = 0; n < PORT_PACKET_IDS - env.pool_id_margin; n++)
+      void'(env.send(0, payload_frame(n % 32, 64 + 32 * (n % 3))));
+    env.wait_ports_idle();
+    for (int n = 0; n < env.pool_id_margin + 16; n++) send_settled(0, payload_frame(n % 32, 64));
+    send_settled(1, payload_frame(40, 64));
+    count = env.expected_port[0][PORT_NO_ID];
+    jm_report::info($sformatf("exhaustion: port 0 accepted %0d frames and dropped %0d as no_id",
+                              env.expected_port[0][PORT_ACCEPTED], count));
+    jm_report::check(count >= 16, $sformatf("exhaustion: only %0d of the 16 frames past the IDs dropped as no_id",
+                                            count));
+    env.memory.r_valid_percent = 100;
+    env.pool_release();
+    wait_released();
+
+    // Packet buffer: 212 frames of 38 cells on four ports leave 136 of the
+    // 8,192 cells. Port 2 takes jumbo frames until one is dropped, and then
+    // port 3 takes frames of one cell until one is dropped.
+    env.memory.r_valid_percent = 0;
+    env.pool_hold();
+    for (int n = 0; n < 212; n++) void'(env.send(n % 4, payload_frame(300 + n % 24, 9600, n % 2)));
+    env.wait_ports_idle();
+    count = env.expected_port[2][PORT_NO_CELL];
+    for (int n = 0; n < 8 && env.expected_port[2][PORT_NO_CELL] == count; n++)
+      send_settled(2, payload_frame(330 + n, 9600));
+    jm_report::info($sformatf("exhaustion: %0d cells free by the count after the first no_cell drop", env.cells_free));
+    count = env.expected_port[3][PORT_NO_CELL];
+    one_cell = 0;
+    for (int n = 0; n < 48 && env.expected_port[3][PORT_NO_CELL] == count; n++) begin
+      send_settled(3, payload_frame(340 + n, 64));
+      if (env.expected_port[3][PORT_NO_CELL] == count) one_cell++;
+    end
+    send_settled(0, payload_frame(399, 9600));
+    count = 0;
+    for (int p = 0; p < 4; p++) count += env.expected_port[p][PORT_NO_CELL];
+    jm_report::info($sformatf("exhaustion: then %0d frames of one cell accepted, %0d cells free by the count, %0d frames dropped as no_cell",
+                              one_cell, env.cells_free, count));
+    jm_report::check(count >= 3, $sformatf("exhaustion: only %0d frames dropped as no_cell", count));
+    env.memory.r_valid_percent = 100;
+    env.pool_release();
+    wait_released();
+
+    // Recovery on every port
+    for (int n = 0; n < 24; n++)
+      void'(env.send(n % 4, payload_frame(n % 20, (n % 6 == 0) ? 9600 : 64 + 61 * n, n % 2), -1, 1));
+    wait_released();
+    env.set_enable(0);
+    env.flush_and_check_table();
+    env.final_quiet = 1000;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Every counter after a mixed run
   // ---------------------------------------------------------------------------
 
@@ -1602,6 +1798,8 @@ class jm_tests;
       "counters": counters();
       "host_bus_error": host_bus_error();
       "ring_irq": ring_irq();
+      "alu_flush": alu_flush();
+      "exhaustion": exhaustion();
       default: begin
         jm_report::error($sformatf("unknown test '%s'", name));
         env.finish_now();
