@@ -1403,6 +1403,12 @@ skipped. A visit that cannot issue its read waits, so the sweep time of
 section 12.4 is a minimum. Each visit reads four beats, so with one read data
 channel a sweep takes at least 4 x buckets cycles whatever the interval.
 
+A visit is in progress from the cycle in which the scanner starts it until
+its bucket has been resolved, every deletion it made has been answered by
+the flow memory and every flow-end record it produced has been handed to
+capture (section 8). ``STATUS.READY`` is 0 while any visit is in progress
+(section 9.3).
+
 7.8 Flow-end records
 --------------------
 

@@ -132,6 +132,7 @@ module jm_flowctx
   logic                          [   NS-1:0]            scan_valid;
   logic                          [   NS-1:0]            scan_ready;
   logic                          [   NS-1:0]            flush_idle;
+  logic                          [   NS-1:0]            slice_idle;
   slice_stats_t                  [   NS-1:0]            slice_stats;
   jm_flowctx_pkg::bucket_t                              scan_bucket;
   logic                                                 flush_start;
@@ -185,6 +186,7 @@ module jm_flowctx
         .scan_bucket        (scan_bucket),
         .flush_start        (flush_start),
         .flush_idle         (flush_idle[slice]),
+        .idle               (slice_idle[slice]),
         .stats              (slice_stats[slice])
     );
 
@@ -394,10 +396,8 @@ module jm_flowctx
     end
   end
 
-  // A visit that a slice holds before its fill is allocated, and the pass
-  // after its fill, are not seen here yet.
   assign idle = (pending_q == '0) && (read_valid == '0) && (write_valid == '0)
-      && !scan_request_q && !clear_busy;
+      && (&slice_idle) && !scan_request_q && !flow_end_valid && !clear_busy;
 
   // ===========================================================================
   // Assertions

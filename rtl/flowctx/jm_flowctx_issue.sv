@@ -60,6 +60,7 @@ module jm_flowctx_issue
     input  bucket_t scan_bucket,
     input  logic    flush_start,
     output logic    flush_idle,
+    output logic    visit_idle,
 
     // Free entries downstream
     input logic [     FCNT_W-1:0] fills_free,
@@ -326,6 +327,8 @@ module jm_flowctx_issue
       visit_bucket_q <= scan_bucket & bucket_mask;
     end
   end
+
+  assign visit_idle = !visit_valid_q && !age_valid_q;
 
   // ===========================================================================
   // Flush walk

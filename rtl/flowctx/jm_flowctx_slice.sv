@@ -74,6 +74,9 @@ module jm_flowctx_slice
     input  logic    flush_start,
     output logic    flush_idle,
 
+    // No visit, fill, write-back or flow-end record in the slice
+    output logic idle,
+
     // Statistics, write-back errors are counted by the memory port
     output slice_stats_t stats
 );
@@ -358,6 +361,7 @@ module jm_flowctx_slice
   logic                       pass_resolved;
   logic                       age_request;
   logic       [SLOT_BITS-1:0] age_slot;
+  logic                       visit_idle;
   logic                       expired_valid;
   logic                       expired_ready;
   logic       [SLOT_BITS-1:0] expired_slot;
@@ -394,6 +398,7 @@ module jm_flowctx_slice
       .scan_bucket        (scan_bucket),
       .flush_start        (flush_start),
       .flush_idle         (flush_idle),
+      .visit_idle         (visit_idle),
       .fills_free         (fills_free),
       .writes_free        (writes_free),
       .write_level        (write_level),
@@ -583,6 +588,16 @@ module jm_flowctx_slice
   );
 
   assign head_pop = pass_done && pass_final;
+
+  // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  // A fill entry is held from its allocation to the last pass over its
+  // bucket, and a write entry until its response, so the two counts cover a
+  // scanner visit from the register that holds it to its removals.
+  assign idle = visit_idle && (fills_free == FCNT_W'(FILLS)) && (writes_free == WCNT_W'(WRITES))
+      && !b_valid && !c_valid && !d_valid && !e_valid && !f_valid && (end_level == '0);
 
   // ===========================================================================
   // Statistics

@@ -2466,6 +2466,7 @@ module tb_flowctx;
 
     // line_rate: 1.24 lookups per cycle over all slices
     case_line_rate();
+    case_idle_after_scan();
 
     // cache flush, then every live context must be in memory
     @(posedge clk);
@@ -2533,5 +2534,70 @@ module tb_flowctx;
     $display("PASS");
     $finish;
   end
+
+  // ===========================================================================
+  // Idle after a disable under scanner load
+  // ===========================================================================
+
+  // The scanner runs on expiring lines and is stopped at a different offset
+  // in every round. Once idle is seen with the scanner stopped and no lookup
+  // in flight, the cache must start no memory request, push no flow-end
+  // record and stay idle.
+  task automatic case_idle_after_scan();
+    localparam int unsigned ROUNDS = 16;
+    localparam int unsigned WATCH_CYCLES = 400;
+    int unsigned busy_rounds;
+    bit          idle_seen;
+    bit          busy_after;
+    int unsigned disabled;
+
+    time_step   = 400;
+    busy_rounds = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      @(negedge clk);
+      cfg.enable        = 1'b1;
+      cfg.scan_interval = 32'd1;
+      wait_cycles(30 + 5 * round);
+      @(negedge clk);
+      cfg.enable = 1'b0;
+      idle_seen  = 1'b0;
+      busy_after = 1'b0;
+      disabled   = 0;
+      for (int watch = 0; watch < WATCH_CYCLES; watch++) begin
+        @(negedge clk);
+        disabled++;
+        if (idle_seen) begin
+          if (arvalid || awvalid || wvalid) begin
+            fail("idle flow cache: memory request after idle was reported");
+          end
+          if (flow_end_valid) begin
+            fail("idle flow cache: flow-end record after idle was reported");
+          end
+          if (!u_flowctx.idle) begin
+            fail("idle flow cache: idle fell with the scanner stopped and no lookups");
+          end
+        end else begin
+          if (arvalid || awvalid || flow_end_valid) begin
+            busy_after = 1'b1;
+          end
+          idle_seen = u_flowctx.idle && (disabled > 2);
+        end
+      end
+      if (!idle_seen) begin
+        fail($sformatf("idle flow cache: not idle %0d cycles after the disable", WATCH_CYCLES));
+      end
+      if (busy_after) begin
+        busy_rounds++;
+      end
+    end
+    cfg.scan_interval = '0;
+    cfg.enable        = 1'b1;
+    time_step         = TIME_STEP;
+    wait_cycles(20);
+    if (busy_rounds == 0) begin
+      fail("idle flow cache: no round had memory traffic after the disable");
+    end
+    $display("idle after scanner: %0d of %0d rounds busy after the disable", busy_rounds, ROUNDS);
+  endtask
 
 endmodule
