@@ -1,5 +1,5 @@
 // =============================================================================
-// jm_capdma_host.sv : host bursts, descriptors and ring completion
+// jm_capdma_host.sv : host write bursts and in-order retirement
 // =============================================================================
 
 // FIFO levels are left open where only the handshake is used
@@ -69,17 +69,13 @@ module jm_capdma_host
   localparam int unsigned MB = CFG.max_bursts;
   localparam int unsigned SLOT_W = (MB > 1) ? $clog2(MB) : 1;
   localparam int unsigned SLOT_COUNT_W = $clog2(MB + 1);
-  localparam int unsigned DESC_DEPTH = desc_depth(CFG.max_bursts);
   localparam int unsigned BURST_DEPTH = 4;
   localparam int unsigned WOUT_DEPTH = 4;
   localparam int unsigned WJOB_DEPTH = 4;
   localparam int unsigned DATA_AHEAD = 2;
   localparam int unsigned DATA_AHEAD_W = $clog2(DATA_AHEAD + 1);
   localparam int unsigned WOUT_LEVEL_W = $clog2(WOUT_DEPTH + 1);
-  localparam int unsigned DESC_BYTES = 16;
-  localparam int unsigned BEAT_BYTES_HOST = AXI_DATA_W / 8;
   localparam int unsigned RING_IW = (NR > 1) ? $clog2(NR) : 1;
-  localparam int unsigned BUSY_W = 8;
 
   typedef struct packed {
     logic         is_desc;
@@ -99,11 +95,6 @@ module jm_capdma_host
   typedef struct packed {
     logic [AXI_DATA_W-1:0]   data;
     logic [AXI_DATA_W/8-1:0] strb;
-  } desc_beat_t;
-
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0]   data;
-    logic [AXI_DATA_W/8-1:0] strb;
     logic                    last;
   } wbeat_t;
 
@@ -119,10 +110,7 @@ module jm_capdma_host
 
   // Bases and sizes only change while a ring is idle, and the interrupt
   // settings may take effect a cycle late, so all are read from a register.
-  // The read pointers are not used here.
-  /* verilator lint_off UNUSEDSIGNAL */
   ring_cfg_t [NR-1:0] cfg_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     cfg_q <= ring_cfg;
@@ -152,179 +140,51 @@ module jm_capdma_host
   );
 
   // ===========================================================================
-  // Descriptor queues, one per ring
+  // Descriptors and ring progress
   // ===========================================================================
 
-  logic         [NR-1:0] dq_in_ready;
-  logic         [NR-1:0] dq_valid;
-  logic         [NR-1:0] dq_pop;
-  desc_entry_t  [NR-1:0] dq_head;
-  logic         [NR-1:0] dq_ready;
-  ring_offset_t [NR-1:0] durable_q;
-  ring_offset_t [NR-1:0] desc_pos_q;
+  logic                            desc_aw_valid;
+  logic                            desc_aw_take;
+  logic         [  AXI_ADDR_W-1:0] desc_aw_addr;
+  ring_t                           desc_aw_ring;
+  ring_offset_t                    desc_aw_end;
+  logic         [             2:0] desc_aw_count;
+  logic                            desc_beat_valid;
+  logic                            desc_beat_pop;
+  logic         [  AXI_DATA_W-1:0] desc_beat_data;
+  logic         [AXI_DATA_W/8-1:0] desc_beat_strb;
+  logic                            retired_q;
+  slot_t                           retired_entry_q;
 
-  for (genvar index = 0; index < NR; index++) begin : g_desc_queue
-    jm_fifo #(
-        .T    (desc_entry_t),
-        .DEPTH(DESC_DEPTH)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (desc_valid && (32'(desc.ring) == index)),
-        .in_ready (dq_in_ready[index]),
-        .in_data  (desc),
-        .out_valid(dq_valid[index]),
-        .out_ready(dq_pop[index]),
-        .out_data (dq_head[index]),
-        .level    ()
-    );
-
-    // A descriptor waits for every block up to its record's end
-    assign dq_ready[index] = dq_valid[index]
-        && offset_reached(durable_q[index], dq_head[index].end_offset);
-  end
-
-  // ===========================================================================
-  // Descriptor beat assembly
-  // ===========================================================================
-
-  typedef enum logic [1:0] {
-    ASSEMBLE_IDLE,
-    ASSEMBLE_GATHER,
-    ASSEMBLE_EMIT
-  } assemble_e;
-
-  assemble_e                  assemble_q;
-  ring_t                      assemble_ring_q;
-  logic         [        2:0] assemble_count_q;
-  ring_offset_t               assemble_group_q;
-  ring_offset_t               assemble_end_q;
-  desc_beat_t                 assemble_beat_q;
-  // Only the grant index is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [     NR-1:0] pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       pick_valid;
-  logic         [RING_IW-1:0] pick_index;
-  logic                       pick_take;
-  logic                       gather_pop;
-  ring_offset_t               gather_pos;
-  logic         [        1:0] gather_lane;
-  descriptor_t                gather_desc;
-  // Ring configurations are read in part
-  /* verilator lint_off UNUSEDSIGNAL */
-  ring_cfg_t                  assemble_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       desc_aw_valid;
-  logic                       desc_aw_take;
-  logic                       desc_beat_in_ready;
-  logic                       desc_beat_valid;
-  logic                       desc_beat_pop;
-  desc_beat_t                 desc_beat_head;
-  logic         [       23:0] desc_mask;
-
-  jm_rr_arb #(
-      .N(NR)
-  ) u_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (dq_ready),
-      .advance    (pick_take),
-      .grant      (pick_grant),
-      .grant_valid(pick_valid),
-      .grant_index(pick_index)
-  );
-
-  assign pick_take = (assemble_q == ASSEMBLE_IDLE) && pick_valid;
-  assign assemble_cfg = cfg_q[assemble_ring_q[RING_IW-1:0]];
-  assign gather_pos = desc_pos_q[assemble_ring_q[RING_IW-1:0]];
-  assign gather_lane = gather_pos[5:4];
-  assign gather_pop   = (assemble_q == ASSEMBLE_GATHER) && dq_ready[assemble_ring_q[RING_IW-1:0]]
-      && ((assemble_count_q == '0) || (gather_lane != 2'd0));
-  assign desc_mask = 24'((32'd1 << assemble_cfg.desc_size_log2) - 1);
-
-  always_comb begin
-    dq_pop = '0;
-    dq_pop[assemble_ring_q[RING_IW-1:0]] = gather_pop;
-  end
-
-  // The phase bit starts at one and flips on every pass through the area
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    desc_entry_t entry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    entry = dq_head[assemble_ring_q[RING_IW-1:0]];
-    gather_desc.data_offset   = entry.start
-        & ((32'd1 << cfg_q[assemble_ring_q[RING_IW-1:0]].data_size_log2) - 1);
-    gather_desc.record_length = entry.length;
-    gather_desc.kind = entry.kind;
-    gather_desc.phase = !gather_pos[assemble_cfg.desc_size_log2];
-    gather_desc.reserved_a = '0;
-    gather_desc.reserved_b = '0;
-  end
-
-  assign desc_aw_valid = (assemble_q == ASSEMBLE_EMIT) && desc_beat_in_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      assemble_q       <= ASSEMBLE_IDLE;
-      assemble_ring_q  <= '0;
-      assemble_count_q <= '0;
-    end else begin
-      case (assemble_q)
-        ASSEMBLE_IDLE: begin
-          if (pick_valid) begin
-            assemble_q       <= ASSEMBLE_GATHER;
-            assemble_ring_q  <= ring_t'(pick_index);
-            assemble_count_q <= '0;
-          end
-        end
-        ASSEMBLE_GATHER: begin
-          if (gather_pop) begin
-            assemble_count_q <= assemble_count_q + 1'b1;
-            if (gather_lane == 2'd3) begin
-              assemble_q <= ASSEMBLE_EMIT;
-            end
-          end else begin
-            assemble_q <= (assemble_count_q == '0) ? ASSEMBLE_IDLE : ASSEMBLE_EMIT;
-          end
-        end
-        default: begin
-          if (desc_aw_take) begin
-            assemble_q <= ASSEMBLE_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_take) begin
-      assemble_beat_q <= '0;
-    end
-    if (gather_pop) begin
-      if (assemble_count_q == '0) begin
-        assemble_group_q <= {gather_pos[31:6], 6'd0};
-      end
-      assemble_end_q <= dq_head[assemble_ring_q[RING_IW-1:0]].end_offset;
-      assemble_beat_q.data[gather_lane*DESC_BYTES*8+:DESC_BYTES*8] <= gather_desc;
-      assemble_beat_q.strb[gather_lane*DESC_BYTES+:DESC_BYTES] <= '1;
-    end
-  end
-
-  jm_fifo #(
-      .T    (desc_beat_t),
-      .DEPTH(2)
-  ) u_desc_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (desc_aw_take),
-      .in_ready (desc_beat_in_ready),
-      .in_data  (assemble_beat_q),
-      .out_valid(desc_beat_valid),
-      .out_ready(desc_beat_pop),
-      .out_data (desc_beat_head),
-      .level    ()
+  jm_capdma_desc #(
+      .CFG(CFG)
+  ) u_desc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ring_cfg        (cfg_q),
+      .ring_restart    (ring_restart),
+      .desc_valid      (desc_valid),
+      .desc            (desc),
+      .burst_push      (burst_valid && burst_ready),
+      .burst_ring      (burst.ring),
+      .desc_aw_valid   (desc_aw_valid),
+      .desc_aw_take    (desc_aw_take),
+      .desc_aw_addr    (desc_aw_addr),
+      .desc_aw_ring    (desc_aw_ring),
+      .desc_aw_end     (desc_aw_end),
+      .desc_aw_count   (desc_aw_count),
+      .desc_beat_valid (desc_beat_valid),
+      .desc_beat_pop   (desc_beat_pop),
+      .desc_beat_data  (desc_beat_data),
+      .desc_beat_strb  (desc_beat_strb),
+      .retired_valid   (retired_q),
+      .retired_desc    (retired_entry_q.is_desc),
+      .retired_ring    (retired_entry_q.ring),
+      .retired_end     (retired_entry_q.end_offset),
+      .retired_count   (retired_entry_q.count),
+      .ring_bursts_busy(ring_bursts_busy),
+      .ring_irq        (ring_irq),
+      .ring_irq_clear  (ring_irq_clear)
   );
 
   // ===========================================================================
@@ -374,15 +234,14 @@ module jm_capdma_host
   always_comb begin
     aw_in.id = HOST_ID_W'(issue_slot_q);
     if (issue_desc) begin
-      aw_in.addr = (assemble_cfg.desc_base & ~AXI_ADDR_W'(desc_mask))
-          | AXI_ADDR_W'(assemble_group_q & {8'd0, desc_mask});
+      aw_in.addr = desc_aw_addr;
       aw_in.len = '0;
       issue_entry = '{
           is_desc: 1'b1,
-          ring: assemble_ring_q,
+          ring: desc_aw_ring,
           block: '0,
-          end_offset: assemble_end_q,
-          count: assemble_count_q
+          end_offset: desc_aw_end,
+          count: desc_aw_count
       };
       issue_job = '{is_desc: 1'b1, block: '0, first_unit: '0, end_unit: '0};
     end else begin
@@ -507,9 +366,9 @@ module jm_capdma_host
     if (wstep) begin
       wbeat_q          <= wbeat + 1'b1;
       wstage_staging_q <= !wjob.is_desc;
-      wstage_strb_q    <= wjob.is_desc ? desc_beat_head.strb : wstrb;
+      wstage_strb_q    <= wjob.is_desc ? desc_beat_strb : wstrb;
       wstage_last_q    <= wjob_pop;
-      wstage_desc_q    <= desc_beat_head.data;
+      wstage_desc_q    <= desc_beat_data;
     end
   end
 
@@ -556,10 +415,10 @@ module jm_capdma_host
     end
   end
 
-  assign m_host_bready = running_q;
+  assign m_host_bready  = running_q;
   assign response_taken = m_host_bvalid && running_q;
-  assign retire        = (slots_used_q != '0) && done_q[retire_slot_q];
-  assign retire_entry  = slot_q[retire_slot_q];
+  assign retire         = (slots_used_q != '0) && done_q[retire_slot_q];
+  assign retire_entry   = slot_q[retire_slot_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -592,9 +451,6 @@ module jm_capdma_host
 
   // Retired writes take effect from a register, a cycle after their slot
   // frees, which keeps the slot array select off the ring updates
-  logic  retired_q;
-  slot_t retired_entry_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retired_q <= 1'b0;
@@ -612,99 +468,6 @@ module jm_capdma_host
   assign desc_retire_valid  = retired_q && retired_entry_q.is_desc;
   assign desc_retire_ring   = retired_entry_q.ring;
   assign desc_retire_count  = retired_entry_q.count;
-
-  // ===========================================================================
-  // Ring progress and interrupts
-  // ===========================================================================
-
-  logic [NR-1:0][BUSY_W-1:0] busy_q;
-  logic burst_push_q;
-  ring_t burst_push_ring_q;
-
-  // Bursts are counted a cycle after they are queued, and show as busy
-  // meanwhile
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      burst_push_q <= 1'b0;
-    end else begin
-      burst_push_q <= burst_valid && burst_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    burst_push_ring_q <= burst.ring;
-  end
-
-  logic [NR-1:0][15:0] irq_delivered_q;
-  logic [NR-1:0][31:0] irq_elapsed_q;
-  logic [NR-1:0]       irq_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q          <= '0;
-      durable_q       <= '0;
-      desc_pos_q      <= '0;
-      irq_delivered_q <= '0;
-      irq_elapsed_q   <= '0;
-      irq_q           <= '0;
-    end else begin
-      for (int unsigned index = 0; index < NR; index++) begin
-        logic [16:0] delivered;
-        logic        started;
-        logic [32:0] elapsed;
-        logic        count_reached;
-        logic        timer_expired;
-
-        // Moderation counts from the last clear
-        delivered = ring_irq_clear[index] ? '0 : 17'(irq_delivered_q[index]);
-        started   = !ring_irq_clear[index] && (irq_delivered_q[index] != '0);
-        elapsed   = started ? 33'(irq_elapsed_q[index]) + 1'b1 : '0;
-
-        busy_q[index] <= busy_q[index]
-            + BUSY_W'(burst_push_q && (32'(burst_push_ring_q) == index))
-                        - BUSY_W'(retired_q && !retired_entry_q.is_desc && (32'(retired_entry_q.ring) == index));
-
-        if (retired_q && (32'(retired_entry_q.ring) == index)) begin
-          if (retired_entry_q.is_desc) begin
-            delivered = delivered + 17'(retired_entry_q.count);
-          end else begin
-            durable_q[index] <= retired_entry_q.end_offset;
-          end
-        end
-        if (gather_pop && (32'(assemble_ring_q) == index)) begin
-          desc_pos_q[index] <= desc_pos_q[index] + DESC_BYTES;
-        end
-
-        // Pending bit
-        count_reached = (cfg_q[index].irq_count != '0)
-            && (delivered >= 17'(cfg_q[index].irq_count));
-        timer_expired = (cfg_q[index].irq_timer != '0) && started
-            && (elapsed >= 33'(cfg_q[index].irq_timer));
-        if (count_reached || timer_expired) begin
-          irq_q[index] <= 1'b1;
-        end else if (ring_irq_clear[index]) begin
-          irq_q[index] <= 1'b0;
-        end
-
-        // Hold the count and the timer at their maximum. With moderation off
-        // they run until the next clear, and a wrapped count would stop the timer.
-        irq_delivered_q[index] <= delivered[16] ? '1 : delivered[15:0];
-        irq_elapsed_q[index]   <= elapsed[32] ? '1 : elapsed[31:0];
-
-        if (ring_restart[index]) begin
-          durable_q[index]  <= '0;
-          desc_pos_q[index] <= '0;
-        end
-      end
-    end
-  end
-
-  for (genvar index = 0; index < NR; index++) begin : g_status
-    assign ring_bursts_busy[index] = (busy_q[index] != '0)
-        || (burst_push_q && (32'(burst_push_ring_q) == index));
-  end
-
-  assign ring_irq = irq_q;
 
   // ===========================================================================
   // Assertions
@@ -739,37 +502,12 @@ module jm_capdma_host
   assert property (@(posedge clk) disable iff (!rst_n) wstage_valid_q |-> wout_in_ready)
   else $error("%m: write data queue overflow");
 
-  desc_queue_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid |-> dq_in_ready[desc.ring[RING_IW-1:0]])
-  else $error("%m: descriptor queue of ring %0d full", desc.ring);
-
-  desc_not_before_data :
-  assert property (@(posedge clk) disable iff (!rst_n) gather_pop |-> ($signed(
-      durable_q[assemble_ring_q[RING_IW-1:0]] - dq_head[assemble_ring_q[RING_IW-1:0]].end_offset
-  ) >= 0))
-  else $error("%m: descriptor before its data was acknowledged");
-
   data_burst_inside_area :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue && !issue_desc |-> (aw_in.addr >= (burst_cfg.data_base & ~burst_area_mask))
       && ((aw_in.addr + ((AXI_ADDR_W'(aw_in.len) + 1) << 6))
       <= ((burst_cfg.data_base & ~burst_area_mask) + burst_area_mask + 1'b1)))
   else $error("%m: data burst outside the ring area");
-
-  desc_beat_inside_area :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      issue && issue_desc |-> (aw_in.addr >= (assemble_cfg.desc_base & ~AXI_ADDR_W'(desc_mask)))
-      && ((aw_in.addr + AXI_ADDR_W'(BEAT_BYTES_HOST))
-      <= ((assemble_cfg.desc_base & ~AXI_ADDR_W'(desc_mask)) + AXI_ADDR_W'(desc_mask) + 1'b1)))
-  else $error("%m: descriptor write outside the ring area");
-
-  for (genvar index = 0; index < NR; index++) begin : g_irq_checks
-    ring_irq_held_until_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        irq_q[index] && !ring_irq_clear[index] |=> irq_q[index])
-    else $error("%m: ring interrupt fell without a clear");
-  end
 
   aw_within_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
