@@ -118,19 +118,48 @@ module jm_tcam
     end
   end
 
+  // Row select
+  // The row of the pending update is decoded into flops while the ports
+  // drain, so that the row load enables start at a register and a single
+  // write strobe instead of at the index decode.
+  logic [ENTRIES-1:0] row_q;
+  logic               row_write;
+  logic               row_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_q <= '0;
+    end else begin
+      for (int unsigned row = 0; row < ENTRIES; row++) begin
+        row_q[row] <= (entry_index == IW'(row));
+      end
+    end
+  end
+
+  assign row_write = entry_write && (pending_q.op == ENTRY_WRITE);
+  assign row_clear = entry_write && (pending_q.op != ENTRY_WRITE);
+
   // Entry words
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
-    end else if (entry_write) begin
-      entry_valid_q[entry_index] <= (pending_q.op == ENTRY_WRITE);
+    end else begin
+      for (int unsigned row = 0; row < ENTRIES; row++) begin
+        if (row_q[row] && row_write) begin
+          entry_valid_q[row] <= 1'b1;
+        end else if (row_q[row] && row_clear) begin
+          entry_valid_q[row] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (entry_write && (pending_q.op == ENTRY_WRITE)) begin
-      entry_value_q[entry_index] <= pending_q.entry.value;
-      entry_mask_q[entry_index]  <= pending_q.entry.mask;
+    for (int unsigned row = 0; row < ENTRIES; row++) begin
+      if (row_q[row] && row_write) begin
+        entry_value_q[row] <= pending_q.entry.value;
+        entry_mask_q[row]  <= pending_q.entry.mask;
+      end
     end
   end
 
@@ -217,6 +246,11 @@ module jm_tcam
   hold_through_update :
   assert property (@(posedge clk) disable iff (!rst_n) (state_q != UPDATE_IDLE) |-> search_hold)
   else $error("%m: hold dropped before the entry was written");
+
+  row_select_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_write |-> (row_q == (ENTRIES'(1) << entry_index)))
+  else $error("%m: row select not settled at the entry write");
 
   done_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) update_done |-> $past(entry_write))
