@@ -457,9 +457,24 @@ module jm_flowctx_issue
   logic       want_flush;
   logic       flushing;
 
+  // Sets of the ops in stages B and C, for the pass check only. These copies
+  // load only with a valid op, so synthesis keeps them apart from the stage
+  // registers, whose set bits drive the RAM addresses and the forwarding.
+  set_index_t b_set_q;
+  set_index_t c_set_q;
+
+  always_ff @(posedge clk) begin
+    if (a_valid) begin
+      b_set_q <= a_op.set;
+    end
+    if (b_valid) begin
+      c_set_q <= b_set_q;
+    end
+  end
+
   assign flushing = (flush_state_q != FLUSH_IDLE);
   assign pass_set = bucket_set(head_bucket);
-  assign pass_clear = !(b_valid && (b_set == pass_set)) && !(c_valid && (c_set == pass_set));
+  assign pass_clear = !(b_valid && (b_set_q == pass_set)) && !(c_valid && (c_set_q == pass_set));
   assign age_set = age_slot_q[LINE_BITS+:SET_BITS];
 
   // A lookup issued in the cycle of a replay is cancelled on its way into
@@ -559,6 +574,11 @@ module jm_flowctx_issue
   assert property (@(posedge clk) disable iff (!rst_n)
                    (scan_taken || scan_retry) |-> visit_valid_q && visit_issued_q && !visit_issue)
   else $error("%m: scanner visit outcome without a visit in the pipeline");
+
+  pass_set_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!b_valid || (b_set_q == b_set)) && (!c_valid || (c_set_q == c_set)))
+  else $error("%m: set copy of the pass check differs from its stage");
 
   lookup_buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
