@@ -2396,12 +2396,20 @@ with the write pointers.
 12.1 Search loop
 ----------------
 
-A thread issues its next search 12 cycles after its previous one when the new
-window lies in the first 256 bytes of the frame or in the two beats held past
-the last window. This is a target, measured by ``make test`` over every search
-of the top-level tests. A window elsewhere in the frame needs a packet buffer
-read, and the loop grows by the far-seek latency. That figure is measured by
-``make test``, see the results in the README.
+A thread issues its next search at most 12 cycles after its previous one when
+the new window lies in the first 256 bytes of the frame or in the two beats
+held past the last window. This is a target, measured by ``make test`` over
+every search of the top-level tests. A window elsewhere in the frame needs a
+packet buffer read, and the loop grows by the far-seek latency. That figure is
+measured by ``make test``, see the results in the README.
+
+An engine issues one search per cycle. A thread whose new window needs no read
+is issued in the cycle its window is ready, ahead of the engine's other ready
+threads, which are served round robin. Threads whose reads return in the same
+cycle therefore do not lengthen its loop. After eight such issues in a row
+that passed over a waiting thread, the round robin is served for one cycle.
+This can lengthen a near loop only when near loops take the engine's issue in
+eight cycles in a row.
 
 12.2 Per-flow packet rate
 -------------------------

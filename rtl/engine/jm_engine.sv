@@ -132,6 +132,7 @@ module jm_engine
 
   logic    [ T-1:0]       window_valid;
   logic    [ T-1:0]       window_quiet;
+  logic    [ T-1:0]       window_fresh;
   logic                   finish_valid;
   logic    [ T-1:0]       finish_select;
   logic    [ T-1:0][63:0] window_data;
@@ -162,6 +163,7 @@ module jm_engine
       .window_valid    (window_valid),
       .window_data     (window_data),
       .window_quiet    (window_quiet),
+      .window_fresh    (window_fresh),
       .read_valid      (read_valid),
       .read_ready      (read_ready),
       .read_req        (read_req),
@@ -267,6 +269,7 @@ module jm_engine
       .clk         (clk),
       .rst_n       (rst_n),
       .ready       (ready),
+      .fresh       (window_fresh),
       .keys        (keys),
       .issue_valid (issue_valid),
       .issue_thread(issue_thread),

@@ -14,6 +14,7 @@ module jm_engine_issue
 
     // Threads
     input  logic        [ T-1:0] ready,
+    input  logic        [ T-1:0] fresh,
     input  search_key_t [ T-1:0] keys,
     output logic                 issue_valid,
     output logic        [TW-1:0] issue_thread,
@@ -25,13 +26,49 @@ module jm_engine_issue
     input  logic        search_hold
 );
 
-  logic        [ T-1:0] grant;
-  logic                 grant_valid;
-  logic        [TW-1:0] grant_index;
-  logic                 out_valid_q;
-  search_key_t          out_key_q;
-  thread_t              out_tag_q;
-  logic                 out_free;
+  localparam int unsigned PASS_LIMIT = 8;
+  localparam int unsigned PASS_W = $clog2(PASS_LIMIT + 1);
+
+  logic        [     T-1:0] grant;
+  logic                     grant_valid;
+  logic        [    TW-1:0] grant_index;
+  logic        [     T-1:0] fresh_ready;
+  logic                     fresh_valid;
+  logic        [    TW-1:0] fresh_index;
+  logic                     fresh_first;
+  logic                     others_waiting;
+  logic        [PASS_W-1:0] passed_q;
+  logic                     out_valid_q;
+  search_key_t              out_key_q;
+  thread_t                  out_tag_q;
+  logic                     out_free;
+
+  // Fresh thread first
+  // A thread whose window was refilled from its own write-back without a
+  // read goes ahead of the round robin, so threads whose far reads return at
+  // the same time do not stretch its search loop. Write-backs come one a
+  // cycle, so at most one thread is fresh. After PASS_LIMIT fresh issues in
+  // a row with other threads waiting, the round robin takes the next cycle,
+  // so near loops on most threads of the engine cannot starve the rest.
+  assign fresh_ready    = ready & fresh;
+  assign fresh_valid    = (fresh_ready != '0);
+  assign others_waiting = ((ready & ~fresh) != '0);
+  assign fresh_first    = fresh_valid && (32'(passed_q) < PASS_LIMIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= '0;
+    end else if (issue_valid) begin
+      passed_q <= (fresh_first && others_waiting) ? passed_q + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    fresh_index = '0;
+    for (int unsigned thread = 0; thread < T; thread++) begin
+      fresh_index |= fresh_ready[thread] ? TW'(thread) : '0;
+    end
+  end
 
   jm_rr_arb #(
       .N(T)
@@ -39,7 +76,7 @@ module jm_engine_issue
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (ready),
-      .advance    (issue_valid),
+      .advance    (issue_valid && !fresh_first),
       .grant      (grant),
       .grant_valid(grant_valid),
       .grant_index(grant_index)
@@ -51,7 +88,7 @@ module jm_engine_issue
   // no new one is picked until it has gone.
   assign out_free     = !out_valid_q || !search_hold;
   assign issue_valid  = grant_valid && out_free;
-  assign issue_thread = grant_index;
+  assign issue_thread = fresh_first ? fresh_index : grant_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,8 +100,8 @@ module jm_engine_issue
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      out_key_q <= keys[grant_index];
-      out_tag_q <= thread_t'(grant_index);
+      out_key_q <= keys[issue_thread];
+      out_tag_q <= thread_t'(issue_thread);
     end
   end
 
@@ -83,8 +120,21 @@ module jm_engine_issue
 
   issue_to_ready_thread :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid |-> (grant == (T'(1) << grant_index)) && ready[grant_index])
-  else $error("%m: search for thread %0d that is not ready", grant_index);
+      issue_valid |-> (grant == (T'(1) << grant_index)) && ready[issue_thread])
+  else $error("%m: search for thread %0d that is not ready", issue_thread);
+
+  one_fresh_thread :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fresh))
+  else $error("%m: threads %b fresh in one cycle", fresh);
+
+  fresh_thread_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fresh_valid && out_free && (32'(passed_q) < PASS_LIMIT) |-> issue_valid && fresh[issue_thread])
+  else $error("%m: fresh thread %0d not issued first", fresh_index);
+
+  passed_over_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(passed_q) <= PASS_LIMIT)
+  else $error("%m: round robin passed over %0d times", passed_q);
 
   ready_thread_served :
   assert property (@(posedge clk) disable iff (!rst_n) (ready != '0) && out_free |-> issue_valid)

@@ -36,6 +36,7 @@ module jm_window
     output logic [T-1:0]       window_valid,
     output logic [T-1:0][63:0] window_data,
     output logic [T-1:0]       window_quiet,
+    output logic [T-1:0]       window_fresh,
 
     // Packet buffer reads
     output logic               read_valid,
@@ -261,6 +262,17 @@ module jm_window
       fill_valid_q <= 1'b0;
     end else begin
       fill_valid_q <= seek_valid;
+    end
+  end
+
+  // Thread filled in the previous cycle
+  logic [T-1:0] fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= fill_valid_q ? (T'(1) << fill_thread_q) : '0;
     end
   end
 
@@ -575,6 +587,7 @@ module jm_window
       window_data[thread] = data_q[thread];
       window_quiet[thread] = (request_q[thread] == '0) && (inflight_q[thread][0] == '0)
                              && (inflight_q[thread][1] == '0);
+      window_fresh[thread] = fresh_q[thread] && window_valid[thread];
     end
   end
 
