@@ -971,7 +971,10 @@ module tb_engine;
   int unsigned loop_cell_count = 0;
   int unsigned loop_far_count = 0;
   int unsigned loop_busy_max = 0;
+  int unsigned loop_mixed_max = 0;
+  int unsigned loop_mixed_count = 0;
   logic        measure_loops = 1'b0;
+  logic        measure_mixed = 1'b0;
   int          verdict_order        [$];
   retire_t     retire_order         [$];
   int unsigned stats_finished = 0;
@@ -1031,6 +1034,14 @@ module tb_engine;
                 $fatal(1, "FAIL: in-cell loop of %0d cycles at offset %0d of packet %0d", interval,
                        offset, id);
               end
+            end
+          end
+          if (measure_mixed && !needs_far(id, offset, last_issue[tag])) begin
+            loop_mixed_count++;
+            if (interval > loop_mixed_max) loop_mixed_max = interval;
+            if (interval > LOOP_LIMIT) begin
+              $fatal(1, "FAIL: near loop of %0d cycles among far reads at offset %0d of packet %0d",
+                     interval, offset, id);
             end
           end
         end
@@ -1786,6 +1797,25 @@ module tb_engine;
     end
     wait_done();
 
+    // Phase 7: near loops while other threads wait on far reads
+    // Short walks stay in the first cell, and their windows are ready in the
+    // cycles in which the far reads of the other threads return.
+    $display("Phase 7 at cycle %0d", cycle);
+    clear_program();
+    program_walk();
+    program_far();
+    read_stall_percent = 30;
+    measure_mixed = 1'b1;
+    for (int n = 0; n < 8 * T; n++) begin
+      if (n % 8 == 0) begin
+        send(make_packet(CLASS_WALK, 120 + below(137), -1, below(4)));
+      end else begin
+        send(make_packet(CLASS_FAR, 9200 + below(401), -1, below(4)));
+      end
+    end
+    wait_done();
+    measure_mixed = 1'b0;
+
     report();
   end
 
@@ -1831,6 +1861,7 @@ module tb_engine;
     if (same_cycle_merges == 0) missing = {missing, " same_cycle_merge"};
     if (loop_far_count == 0) missing = {missing, " far_seek"};
     if (loop_cell_count == 0) missing = {missing, " in_cell_loop"};
+    if (loop_mixed_count == 0) missing = {missing, " near_loop_among_far_reads"};
     if (read_waits == 0) missing = {missing, " read_backpressure"};
     if (stats_finished != packets_done) begin
       $fatal(1, "FAIL: %0d finished pulses for %0d packets", stats_finished, packets_done);
@@ -1850,6 +1881,8 @@ module tb_engine;
              loop_cell_max, loop_cell_count);
     $display("loop, one thread: far seek max %0d cycles over %0d searches", loop_far_max,
              loop_far_count);
+    $display("loop, near among far reads: max %0d cycles over %0d searches", loop_mixed_max,
+             loop_mixed_count);
     $display("loop, all phases with arbitration waits: max %0d cycles", loop_busy_max);
     $display("responses merged in the cycle of their thread's seek: %0d", same_cycle_merges);
     if (missing != "") begin
