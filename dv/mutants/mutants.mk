@@ -17,6 +17,8 @@ MUTANT_WAIVERS := dv/mutants/waivers.txt
 MUTANT_DIR     := $(abspath $(BUILD))/mutants
 MUTANT_JOBS    ?= 4
 MUTANT_TIMEOUT ?= 300
+MUTANT_EQY_JOBS ?= 2
+MUTANT_EQY_TIMEOUT ?= 900
 MUTANT_WAIVER_LIMIT := 2
 
 MUTANT_ROWS    := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F'\t' '/^m[0-9]/ {print $$1 "/" $$8}' $(MUTANT_TABLE)))
@@ -63,6 +65,22 @@ else \
 fi > $(1)/verdict
 endef
 
+# $(call mutant_prove,ID,DIR) checks the unmutated design against the copy in
+# DIRtree with dv/mutants/ID.eqy and prints proved, or why not. A failed,
+# undecided or timed-out proof is no proof.
+define mutant_prove
+if ! command -v eqy > /dev/null; then echo "not proved: eqy missing"; \
+else \
+  sed -e "s#@ROOT@#$(CURDIR)#g" -e "s#@MUTANT@#$(2)tree#g" dv/mutants/$(1).eqy > $(2)$(1).eqy; \
+  timeout --kill-after=10 $(MUTANT_EQY_TIMEOUT) \
+    eqy -j $(MUTANT_EQY_JOBS) -f -d $(2)eqy $(2)$(1).eqy > $(2)eqy.log 2>&1; code=$$?; \
+  if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
+    echo "not proved: time-out after $(MUTANT_EQY_TIMEOUT) s"; \
+  elif [ $$code -eq 0 ] && grep -q 'DONE (PASS' $(2)eqy.log; then echo proved; \
+  else echo "not proved: eqy exit code $$code, see $(2)eqy.log"; fi; \
+fi
+endef
+
 # =============================================================================
 # Unmutated runs
 # =============================================================================
@@ -98,7 +116,8 @@ $(MUTANT_DIR)/%/result: FORCE
 	  PASS) echo "survived: $$test passes" ;; \
 	  FAIL*) echo "killed: $${verdict#FAIL: }" ;; \
 	  *) echo "$$verdict" ;; \
-	esac > $@
+	esac > $@; \
+	if [ -f dv/mutants/$*.eqy ]; then $(call mutant_prove,$*,$(dir $@)) > $(dir $@)proof; fi
 
 mutant-results: $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 
@@ -107,8 +126,10 @@ mutant-results: $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 # =============================================================================
 
 # Survivors pass only as a listed waiver (id, a colon and the reason) or with
-# a passing proof of equivalence in dv/mutants/<id>.eqy. Rows whose unit test
-# is not listed yet are reported and fail nothing.
+# a passing proof of equivalence in dv/mutants/<id>.eqy, which runs on every
+# row that has one. A row with a proof that its test kills fails, because the
+# two disagree. Rows whose unit test is not listed yet are reported and fail
+# nothing.
 mutants:
 	@start=$$(date +%s); \
 	rm -rf $(MUTANT_DIR); mkdir -p $(MUTANT_DIR); \
@@ -133,21 +154,20 @@ mutants:
 	  where=$$(cat $(MUTANT_DIR)/$$id/where 2>/dev/null || \
 	           echo $$($(call mutant_field,$$id,2)):$$($(call mutant_field,$$id,3))); \
 	  test=$$($(call mutant_field,$$id,8)); note=""; \
+	  proof=$$(cat $(MUTANT_DIR)/$$id/proof 2>/dev/null || echo "not proved: no proof ran"); \
 	  case "$$result" in \
-	    killed*) killed=$$((killed + 1)) ;; \
+	    killed*) \
+	      killed=$$((killed + 1)); \
+	      if [ -f dv/mutants/$$id.eqy ]; then note=" (but $$id.eqy: $$proof)"; status=1; fi ;; \
 	    gone*) gone=$$((gone + 1)) ;; \
 	    "not run"*) waiting=$$((waiting + 1)) ;; \
 	    survived*) \
 	      survived=$$((survived + 1)); \
 	      reason=$$(sed -n "s/^$$id:[[:space:]]*//p" $(MUTANT_WAIVERS) 2>/dev/null); \
 	      if [ -f dv/mutants/$$id.eqy ]; then \
-	        rm -rf $(MUTANT_DIR)/$$id/eqy; \
-	        sed -e "s#@ROOT@#$(CURDIR)#g" -e "s#@MUTANT@#$(MUTANT_DIR)/$$id/tree#g" \
-	          dv/mutants/$$id.eqy > $(MUTANT_DIR)/$$id/$$id.eqy; \
-	        if timeout --kill-after=10 $(MUTANT_TIMEOUT) eqy -f -d $(MUTANT_DIR)/$$id/eqy \
-	             $(MUTANT_DIR)/$$id/$$id.eqy > $(MUTANT_DIR)/$$id/eqy.log 2>&1; then \
-	          equivalent=$$((equivalent + 1)); note=" (equivalent, $$id.eqy)"; \
-	        else note=" (equivalence not proved, see $(MUTANT_DIR)/$$id/eqy.log)"; status=1; fi; \
+	        if [ "$$proof" = proved ]; then \
+	          equivalent=$$((equivalent + 1)); note=" (proved equivalent, $$id.eqy)"; \
+	        else note=" ($$proof)"; status=1; fi; \
 	      elif [ -n "$$reason" ]; then waived=$$((waived + 1)); note=" (waived: $$reason)"; \
 	      elif $(call known_issue,mutant/$$id); then known=$$((known + 1)); note=" (known issue)"; \
 	      else status=1; fi ;; \
