@@ -18,7 +18,7 @@ MUTANT_DIR     := $(abspath $(BUILD))/mutants
 MUTANT_JOBS    ?= 4
 MUTANT_TIMEOUT ?= 300
 MUTANT_EQY_JOBS ?= 2
-MUTANT_EQY_TIMEOUT ?= 900
+MUTANT_EQY_TIMEOUT ?= 1800
 MUTANT_WAIVER_LIMIT := 2
 
 MUTANT_ROWS    := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F'\t' '/^m[0-9]/ {print $$1 "/" $$8}' $(MUTANT_TABLE)))

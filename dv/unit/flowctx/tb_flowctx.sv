@@ -1885,9 +1885,10 @@ module tb_flowctx;
   endtask
 
   // Line aging behind a full flow-end queue. The scanner's age check marks
-  // flow F's expired line, and its removal waits behind a flow-end record
-  // while a packet of F hits the line, starts the flow afresh and retires.
-  // The line must stay, and the next packet of F continues its context.
+  // flow F's expired line, and its removal waits behind the flow-end record
+  // of a hit on flow G while a packet of F hits the line, starts the flow
+  // afresh and retires. The line must stay, and the next packet of F
+  // continues its context.
   localparam int unsigned AGE_STUCK_CYCLES = 64;
 
   typedef enum int {
