@@ -61,7 +61,9 @@ class jm_env;
   longint unsigned   last_progress;
   int unsigned       stall_limit = 60_000;
 
-  // Packet buffer cells and packet IDs while the block releases nothing
+  // Packet buffer cells and packet IDs while the block releases nothing. The
+  // specification gives no figure for a nearly exhausted buffer or ID pool,
+  // so frames within these margins of a limit are settled from the counters.
   bit                pool_held;
   int                cells_free;
   int                ids_free[4];
