@@ -19,7 +19,7 @@ include tools/synth.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test test-results elab coverage clean FORCE
+.PHONY: all lint test test-results elab coverage ci clean FORCE
 
 # Build status files are kept for the next run to read
 .SECONDARY:
@@ -235,6 +235,29 @@ coverage:
 	  --dat $(COVER_DIR)/coverage.dat --waivers $(COVER_WAIVERS) --known $(KNOWN_LIST) \
 	  | tee $(COVER_DIR)/report.txt || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+# =============================================================================
+# CI
+# =============================================================================
+
+# The six checks of CI. The proofs and the mutants are long runs of one or two
+# threads each, so they run beside make test, two jobs each, and their output
+# follows that of make coverage. Every check runs whatever the others give.
+CI_SIDE_JOBS ?= 2
+
+ci:
+	@mkdir -p $(BUILD); status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_SIDE_JOBS) > $(BUILD)/ci_formal.log 2>&1 & formal=$$!; \
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_SIDE_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
+	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	wait $$formal || status=1; \
+	cat $(BUILD)/ci_formal.log; \
+	wait $$mutants || status=1; \
+	cat $(BUILD)/ci_mutants.log; \
 	exit $$status
 
 # =============================================================================
