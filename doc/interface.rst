@@ -2600,3 +2600,67 @@ of 64-byte frames at line rate. The target is at least 0.45 flow packets per
 cycle per slice when every lookup hits. ``make test`` (unit/flowctx) measures
 0.500 flow packets per cycle in each slice of its configuration, under a load
 in which every line holds a flow that always has packets waiting.
+
+12.9 Packet records in dispatch
+-------------------------------
+
+Dispatch keeps the record of every packet that waits for its flow or for a
+thread in one store shared by the cache slices. The store has one bank per
+port, addressed by the local part of the packet ID. Each bank is kept in two
+copies that are written together, and each copy gives one read port. The
+table below gives the store of both configurations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15
+
+   * - Item
+     - Full
+     - Proof
+   * - Banks
+     - 4
+     - 2
+   * - Records per bank
+     - 512
+     - 8
+   * - Record width (bits)
+     - 289
+     - 289
+   * - RAM bits, both copies
+     - 1,183,744
+     - 9,248
+   * - Write queue per slice (records)
+     - 4
+     - 4
+   * - Writes per bank and cycle
+     - 1
+     - 1
+   * - Reads per bank and cycle
+     - 2
+     - 2
+   * - Reads per slice and cycle
+     - 1
+     - 1
+   * - Read latency (cycles from the grant)
+     - 1
+     - 1
+
+A slice puts the record of each arrival into a write queue of its own. Each
+bank takes one write per cycle, granted round-robin among the slices whose
+oldest queued record belongs to it, so a queued record is written within as
+many cycles as there are slices. While a slice's queue is full, the slice
+takes no lookup, and the line events behind the lookup wait too, so lookups
+and events keep their order.
+
+A slice reads at most one record per cycle, for a hand-off or for the drain
+of a failed fill, and the drain goes first. Each bank grants up to two reads
+per cycle, round-robin, so a read waits only when three or more slices read
+one bank in the same cycle. The slice that loses asks again in the next
+cycle. A read of a record that is still in its slice's write queue is held
+until the record is written. The record is returned in the cycle after the
+grant.
+
+Every record is written and read by the slice that owns the packet's line,
+and a packet ID is used again only after its packet has left dispatch. Each
+ID therefore has at most one queued write, and writes of one ID keep their
+order.

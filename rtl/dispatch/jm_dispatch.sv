@@ -71,6 +71,7 @@ module jm_dispatch
   localparam int unsigned SLICE_IW = (NS > 1) ? $clog2(NS) : 1;
   localparam int unsigned RANK_W = $clog2(((SOURCES > NE) ? SOURCES : NE) + 1);
   localparam int unsigned ENGINE_IW = (NE > 1) ? $clog2(NE) : 1;
+  localparam int unsigned INDEX_BITS = $clog2(NP * CFG.ids_per_port);
 
   /* verilator lint_off UNUSEDSIGNAL */  // the line's slice bits only
   function automatic logic [SLICE_IW-1:0] slice_of(line_t line);
@@ -152,12 +153,20 @@ module jm_dispatch
   // Slices
   // ===========================================================================
 
-  logic         [NS-1:0] stage_valid;
-  logic         [NS-1:0] stage_ready;
-  handoff_t     [NS-1:0] stage;
-  logic         [NS-1:0] slice_error_valid;
-  logic         [NS-1:0] slice_error_ready;
-  verdict_msg_t [NS-1:0] slice_error;
+  logic         [NS-1:0]                 stage_valid;
+  logic         [NS-1:0]                 stage_ready;
+  handoff_t     [NS-1:0]                 stage;
+  logic         [NS-1:0]                 slice_error_valid;
+  logic         [NS-1:0]                 slice_error_ready;
+  verdict_msg_t [NS-1:0]                 slice_error;
+  logic         [NS-1:0]                 desc_write_valid;
+  logic         [NS-1:0]                 desc_write_ready;
+  logic         [NS-1:0][INDEX_BITS-1:0] desc_write_index;
+  pkt_t         [NS-1:0]                 desc_write_record;
+  logic         [NS-1:0]                 desc_read_valid;
+  logic         [NS-1:0]                 desc_read_ready;
+  logic         [NS-1:0][INDEX_BITS-1:0] desc_read_index;
+  pkt_t         [NS-1:0]                 desc_read_record;
 
   for (genvar slice = 0; slice < NS; slice++) begin : g_slice
     jm_dispatch_slice #(
@@ -188,9 +197,34 @@ module jm_dispatch
         .ready_packet       (stage[slice]),
         .error_valid        (slice_error_valid[slice]),
         .error_ready        (slice_error_ready[slice]),
-        .error              (slice_error[slice])
+        .error              (slice_error[slice]),
+        .desc_write_valid   (desc_write_valid[slice]),
+        .desc_write_ready   (desc_write_ready[slice]),
+        .desc_write_index   (desc_write_index[slice]),
+        .desc_write_record  (desc_write_record[slice]),
+        .desc_read_valid    (desc_read_valid[slice]),
+        .desc_read_ready    (desc_read_ready[slice]),
+        .desc_read_index    (desc_read_index[slice]),
+        .desc_read_record   (desc_read_record[slice])
     );
   end
+
+  // Packet records of every slice, banked by port
+  jm_dispatch_desc #(
+      .CFG     (CFG),
+      .record_t(pkt_t)
+  ) u_desc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_valid (desc_write_valid),
+      .write_ready (desc_write_ready),
+      .write_index (desc_write_index),
+      .write_record(desc_write_record),
+      .read_valid  (desc_read_valid),
+      .read_ready  (desc_read_ready),
+      .read_index  (desc_read_index),
+      .read_record (desc_read_record)
+  );
 
   // ===========================================================================
   // Hand-off

@@ -20,7 +20,8 @@ module jm_dispatch_drain
 
     // Packet record and link reads, shared with the event pipeline
     input  logic   link_busy,
-    output logic   read,
+    output logic   read_request,
+    input  logic   read_grant,
     output index_t read_index,
     input  pkt_t   desc_rdata,
     input  index_t link_rdata,
@@ -51,6 +52,7 @@ module jm_dispatch_drain
   index_t             drain_next_q;
   pkt_t               drain_packet_q;
   line_t              drain_line_q;
+  logic               read;
   logic               drain_emit;
   logic               error_push;
   logic               error_in_ready;
@@ -59,9 +61,10 @@ module jm_dispatch_drain
   logic         [1:0] error_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign read       = (drain_state_q == DRAIN_READ) && !link_busy;
-  assign drain_emit = (drain_state_q == DRAIN_EMIT) && error_in_ready && release_room;
-  assign list_ready = (drain_state_q == DRAIN_IDLE) && list_valid;
+  assign read_request = (drain_state_q == DRAIN_READ) && !link_busy;
+  assign read         = read_request && read_grant;
+  assign drain_emit   = (drain_state_q == DRAIN_EMIT) && error_in_ready && release_room;
+  assign list_ready   = (drain_state_q == DRAIN_IDLE) && list_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

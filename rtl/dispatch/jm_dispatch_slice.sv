@@ -5,8 +5,9 @@
 module jm_dispatch_slice
   import jm_pkg::*;
 #(
-    parameter jm_cfg_t     CFG   = JM_CFG_FULL,
-    parameter int unsigned SLICE = 0
+    parameter  jm_cfg_t     CFG        = JM_CFG_FULL,
+    parameter  int unsigned SLICE      = 0,
+    localparam int unsigned INDEX_BITS = $clog2(CFG.num_ports * CFG.ids_per_port)
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,7 +43,17 @@ module jm_dispatch_slice
     // Packets ended by a fill error
     output logic         error_valid,
     input  logic         error_ready,
-    output verdict_msg_t error
+    output verdict_msg_t error,
+
+    // Packet records in the shared store
+    output logic                  desc_write_valid,
+    input  logic                  desc_write_ready,
+    output logic [INDEX_BITS-1:0] desc_write_index,
+    output pkt_t                  desc_write_record,
+    output logic                  desc_read_valid,
+    input  logic                  desc_read_ready,
+    output logic [INDEX_BITS-1:0] desc_read_index,
+    input  pkt_t                  desc_read_record
 );
 
   // ===========================================================================
@@ -58,7 +69,6 @@ module jm_dispatch_slice
   localparam int unsigned PORT_BITS = (CFG.num_ports > 1) ? $clog2(CFG.num_ports) : 0;
   localparam int unsigned LOCAL_BITS = $clog2(CFG.ids_per_port);
   localparam int unsigned IDS = CFG.num_ports * CFG.ids_per_port;
-  localparam int unsigned INDEX_BITS = PORT_BITS + LOCAL_BITS;
   localparam int unsigned WRITE_DEPTH = 4;
   localparam int unsigned WRITE_LEVEL_W = $clog2(WRITE_DEPTH + 1);
   localparam int unsigned DRAIN_DEPTH = 4;
@@ -229,34 +239,15 @@ module jm_dispatch_slice
   assign drain_room = (DRAIN_LEVEL_W'(DRAIN_DEPTH) - drain_level) >= DRAIN_LEVEL_W'(EVENT_CREDIT);
 
   // ===========================================================================
-  // Packet records and links
+  // Packet links
   // ===========================================================================
 
-  logic   desc_write;
-  index_t desc_waddr;
-  pkt_t   desc_wdata;
-  logic   desc_read;
-  index_t desc_raddr;
-  pkt_t   desc_rdata;
   logic   link_write;
   index_t link_waddr;
   index_t link_wdata;
   logic   link_read;
   index_t link_raddr;
   index_t link_rdata;
-
-  jm_ram_1r1w #(
-      .DEPTH(IDS),
-      .WIDTH($bits(pkt_t))
-  ) u_desc (
-      .clk  (clk),
-      .we   (desc_write),
-      .waddr(desc_waddr),
-      .wdata(desc_wdata),
-      .re   (desc_read),
-      .raddr(desc_raddr),
-      .rdata(desc_rdata)
-  );
 
   jm_ram_1r1w #(
       .DEPTH(IDS),
@@ -297,12 +288,15 @@ module jm_dispatch_slice
         p0.retire    = retire;
         retire_ready = 1'b1;
       end else if (arrival_valid) begin
-        p0_valid      = 1'b1;
-        p0.kind       = EV_ARRIVAL;
-        p0.line       = arrival.line;
-        p0.index      = packet_index(arrival.packet.id);
-        p0.line_valid = arrival.line_valid;
-        arrival_ready = 1'b1;
+        // An arrival waiting for store room holds back the events behind it
+        if (desc_write_ready) begin
+          p0_valid      = 1'b1;
+          p0.kind       = EV_ARRIVAL;
+          p0.line       = arrival.line;
+          p0.index      = packet_index(arrival.packet.id);
+          p0.line_valid = arrival.line_valid;
+          arrival_ready = 1'b1;
+        end
       end else if (event_valid) begin
         p0_valid    = 1'b1;
         p0.kind     = (line_event.kind == LINE_FILL_DONE) ? EV_FILL_DONE : EV_FILL_FAIL;
@@ -314,9 +308,9 @@ module jm_dispatch_slice
   end
 
   // Packet records are stored at arrival
-  assign desc_write = arrival_valid && arrival_ready;
-  assign desc_waddr = packet_index(arrival.packet.id);
-  assign desc_wdata = arrival.packet;
+  assign desc_write_valid  = arrival_valid && arrival_ready;
+  assign desc_write_index  = packet_index(arrival.packet.id);
+  assign desc_write_record = arrival.packet;
 
   // Line state RAM, read in P0 and written in P2
   line_state_t state_rdata;
@@ -503,6 +497,7 @@ module jm_dispatch_slice
   // Fill-error drain
   // ===========================================================================
 
+  logic   drain_request;
   logic   drain_read;
   index_t drain_current;
   logic   drain_emit;
@@ -525,9 +520,10 @@ module jm_dispatch_slice
       .list_tail    (drain_head.tail),
       .list_line    (drain_head.line),
       .link_busy    (p1_valid_q && p1_pop),
-      .read         (drain_read),
+      .read_request (drain_request),
+      .read_grant   (desc_read_ready),
       .read_index   (drain_current),
-      .desc_rdata   (desc_rdata),
+      .desc_rdata   (desc_read_record),
       .link_rdata   (link_rdata),
       .release_room (release_room),
       .release_valid(drain_emit),
@@ -552,10 +548,15 @@ module jm_dispatch_slice
   // Context read and hand-off staging
   // ===========================================================================
 
-  assign desc_read  = drain_read || ready_pop;
-  assign desc_raddr = drain_read ? drain_current : ready_head.index;
-  assign link_read  = (p1_valid_q && p1_pop) || drain_read;
-  assign link_raddr = (p1_valid_q && p1_pop) ? st.head : drain_current;
+  // One record read a cycle, the drain's first. The store grants it or
+  // holds it for a cycle.
+  logic pick_request;
+
+  assign desc_read_valid = drain_request || pick_request;
+  assign desc_read_index = drain_request ? drain_current : ready_head.index;
+  assign drain_read      = drain_request && desc_read_ready;
+  assign link_read       = (p1_valid_q && p1_pop) || drain_read;
+  assign link_raddr      = (p1_valid_q && p1_pop) ? st.head : drain_current;
 
   jm_dispatch_stage u_stage (
       .clk               (clk),
@@ -563,8 +564,9 @@ module jm_dispatch_slice
       .pick_valid        (ready_out_valid),
       .pick_ready        (ready_pop),
       .pick_line         (ready_head.line),
-      .desc_busy         (drain_read),
-      .desc_rdata        (desc_rdata),
+      .pick_request      (pick_request),
+      .pick_grant        (desc_read_ready && !drain_request),
+      .desc_rdata        (desc_read_record),
       .context_req_valid (context_req_valid),
       .context_req_ready (context_req_ready),
       .context_req       (context_req),

@@ -8,11 +8,12 @@ module jm_dispatch_stage
     input logic clk,
     input logic rst_n,
 
-    // Packets made ready on their lines, record read shared with the drain
+    // Packets made ready on their lines, and their record reads
     input  logic  pick_valid,
     output logic  pick_ready,
     input  line_t pick_line,
-    input  logic  desc_busy,
+    output logic  pick_request,
+    input  logic  pick_grant,
     input  pkt_t  desc_rdata,
 
     // Context reads
@@ -64,7 +65,8 @@ module jm_dispatch_stage
   assign credit        = (flight_level + stage_level) < STAGE_LEVEL_W'(STAGE_DEPTH);
   assign request_taken = context_req_valid && context_req_ready;
   assign hold_free     = !hold_valid_q || request_taken;
-  assign pick_ready    = pick_valid && hold_free && !desc_busy;
+  assign pick_request  = pick_valid && hold_free;
+  assign pick_ready    = pick_request && pick_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

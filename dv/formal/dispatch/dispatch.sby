@@ -33,6 +33,7 @@ read_slang -D FORMAL \
   jm_reg_slice.sv \
   jm_dispatch_drain.sv \
   jm_dispatch_stage.sv \
+  jm_dispatch_desc.sv \
   jm_dispatch_slice.sv \
   jm_dispatch.sv \
   jm_dispatch_shadow.sv \
@@ -61,6 +62,7 @@ rtl/common/jm_rr_arb.sv
 rtl/common/jm_reg_slice.sv
 rtl/dispatch/jm_dispatch_drain.sv
 rtl/dispatch/jm_dispatch_stage.sv
+rtl/dispatch/jm_dispatch_desc.sv
 rtl/dispatch/jm_dispatch_slice.sv
 rtl/dispatch/jm_dispatch.sv
 dv/formal/dispatch/jm_dispatch_shadow.sv

@@ -29,6 +29,11 @@ module tb_dispatch;
   localparam int unsigned FLOW_LENGTH = (ALL_IDS >= 256) ? LIST_LENGTH : 4;
   localparam int unsigned FLOW_PACKETS = 6 * NS * FLOW_LINES * FLOW_LENGTH;
 
+  // Packets of one port spread over every slice, so that the slices write
+  // and read one bank of the record store together
+  localparam int unsigned STORE_PORT = 0;
+  localparam int unsigned STORE_PACKETS = (ALL_IDS >= 256) ? 96 : IDS_PER_PORT / 2;
+
   // 4 x 100 Gb/s of 64-byte frames is 4 x 148.8 Mpps, or 1.24 packets a
   // cycle at 480 MHz. Hand-off must keep up with it.
   localparam real LINE_RATE = 1.24;
@@ -206,6 +211,7 @@ module tb_dispatch;
   // ===========================================================================
 
   int unsigned          handoff_percent = 100;
+  pkt_t                 flow_packet           [pkt_id_t];
   int unsigned          handoffs = 0;
   int unsigned          flow_handoffs = 0;
   logic                 line_held             [line_t];
@@ -242,6 +248,12 @@ module tb_dispatch;
                    ));
             end
             void'(flow_order[line].pop_front());
+            if (!flow_packet.exists(handoff[engine].packet.id)
+                || (flow_packet[handoff[engine].packet.id] != handoff[engine].packet)) begin
+              fail($sformatf("flow packet %0h handed off with other contents",
+                             handoff[engine].packet.id));
+            end
+            flow_packet.delete(handoff[engine].packet.id);
             line_held[line] = 1'b1;
             retire_queue[engine].push_back('{has_flow: 1'b1, line: line,
                                            last_seen: handoff[engine].packet.arrival_time, ctx: '0
@@ -272,6 +284,11 @@ module tb_dispatch;
   lookup_resp_t lookup_queue          [NS][$];
   line_event_t  event_queue           [NS][$];
   logic         event_together = 1'b0;
+  int unsigned  lookups_held = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) lookups_held += $countones(lookup_valid & ~lookup_ready);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -480,6 +497,7 @@ module tb_dispatch;
             arrival.line       = line;
             arrival.line_valid = 1'b1;
             flow_order[line].push_back(arrival.packet.id);
+            flow_packet[arrival.packet.id] = arrival.packet;
             lookup_queue[slice].push_back(arrival);
           end
         end
@@ -507,6 +525,53 @@ module tb_dispatch;
            ));
     end
     if (outstanding.size() != 0) fail("bypass packets left after the flow run");
+
+    // Every slice takes packets of one port at once, each on a line of its
+    // own, under hand-off back-pressure
+    begin
+      int unsigned held_before;
+      int          started;
+      held_before     = lookups_held;
+      handoff_percent = 70;
+      for (int n = 0; n < STORE_PACKETS; n++) begin
+        for (int slice = 0; slice < NS; slice++) begin
+          lookup_resp_t arrival;
+          line_t        line;
+          line = '0;
+          if (NS > 1) line[WAY_W+SET_W+:SLICE_W] = SLICE_W'(slice);
+          line[WAY_W+:SET_W] = SET_W'(n % CFG.sets_per_slice);
+          line[WAY_W-1:0]    = WAY_W'((n / CFG.sets_per_slice) % CFG.lines_per_set);
+          arrival.packet     = make_packet(STORE_PORT);
+          arrival.line       = line;
+          arrival.line_valid = 1'b1;
+          flow_order[line].push_back(arrival.packet.id);
+          flow_packet[arrival.packet.id] = arrival.packet;
+          lookup_queue[slice].push_back(arrival);
+        end
+      end
+      started = int'(cycle);
+      for (int waited = 0;
+           (waited < 20000) && (flow_handoffs < FLOW_PACKETS + NS * STORE_PACKETS);
+           waited++) begin
+        @(posedge clk);
+      end
+      handoff_percent = 100;
+      started = int'(cycle) - started;
+      for (int waited = 0; (waited < 20000) && (retires < flow_handoffs); waited++) begin
+        @(posedge clk);
+      end
+      wait_cycles(200);
+      if ((flow_handoffs != FLOW_PACKETS + NS * STORE_PACKETS) || (flow_packet.size() != 0)) begin
+        fail($sformatf("%0d of %0d packets of one port handed off",
+                       flow_handoffs - FLOW_PACKETS, NS * STORE_PACKETS));
+      end
+      if ((retires != flow_handoffs) || (retire_writes != retires) || (line_held.size() != 0)) begin
+        fail($sformatf("%0d retirements and %0d context writes for %0d flow hand-offs",
+                       retires, retire_writes, flow_handoffs));
+      end
+      $display("%0d packets of one port over %0d slices in %0d cycles, lookups held %0d cycles",
+               NS * STORE_PACKETS, NS, started, lookups_held - held_before);
+    end
 
     // Counters
     if (no_flow_counted != no_flow_expected) begin
