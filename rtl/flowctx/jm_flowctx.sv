@@ -378,8 +378,8 @@ module jm_flowctx
   // ===========================================================================
 
   // Memory requests taken from the slices and not yet answered by a fill or
-  // a write response
-  localparam int unsigned PENDING_W = $clog2(CFG.fill_entries + WRITES + 1);
+  // a write response. Write-back entries are counted for every slice.
+  localparam int unsigned PENDING_W = $clog2(CFG.fill_entries + NS * WRITES + 1);
 
   logic [PENDING_W-1:0] pending_q;
 
