@@ -2647,18 +2647,18 @@ table below gives the store of both configurations.
 
 A slice puts the record of each arrival into a write queue of its own. Each
 bank takes one write per cycle, granted round-robin among the slices whose
-oldest queued record belongs to it, so a queued record is written within as
-many cycles as there are slices. While a slice's queue is full, the slice
-takes no lookup, and the line events behind the lookup wait too, so lookups
-and events keep their order.
+oldest queued record belongs to it, so a queued record is granted within as
+many cycles as there are slices. It is written in the cycle after its grant.
+While a slice's queue is full, the slice takes no lookup, and the line events
+behind the lookup wait too, so lookups and events keep their order.
 
 A slice reads at most one record per cycle, for a hand-off or for the drain
 of a failed fill, and the drain goes first. Each bank grants up to two reads
 per cycle, round-robin, so a read waits only when three or more slices read
 one bank in the same cycle. The slice that loses asks again in the next
-cycle. A read of a record that is still in its slice's write queue is held
-until the record is written. The record is returned in the cycle after the
-grant.
+cycle. A read of a record that is queued or granted and not yet written is
+held until the record is written. The record is returned in the cycle after
+the grant.
 
 Every record is written and read by the slice that owns the packet's line,
 and a packet ID is used again only after its packet has left dispatch. Each

@@ -113,7 +113,7 @@ Unit              Cells      Registers  Area (um2)   Macros  Estimate  in2reg   
 ``jm_tcam``         632,882    119,313      101,862      32       180      828     -338      783
 ``jm_window``        17,186      3,649        4,661       8        12     -186        4    1,079
 ``jm_engine``       110,384     25,745       20,471      19       110       56     -105      342     775
-``jm_dispatch``     209,852     55,564      171,190     568         5      132   -1,349      524     104
+``jm_dispatch``     237,546     65,324      132,541     408         1      340   -1,385      560     145
 ``jm_ingress``      102,263     26,034       39,107     108        48      165     -223      411
 ``jm_capdma``       169,339     42,861       99,875     296         3      200     -189      689
 ``jm_flowctx``      486,018    127,744      254,770     852        59   -1,011   -2,374     -874     599
@@ -122,15 +122,19 @@ Unit              Cells      Registers  Area (um2)   Macros  Estimate  in2reg   
 
 Each ``jm_engine`` contains its own ``jm_window``, and the block has four
 engines. The eleven units took 8 minutes with three units at a time on two
-threads each.
+threads each. The ``jm_dispatch`` row was measured again on its own by
+``make build/pnr/synth/jm_dispatch/status`` and ``make synth-summary``.
 
-Four of the worst plain paths were traced. In ``jm_capdma`` it is the
+Five of the worst plain paths were traced. In ``jm_capdma`` it is the
 descriptor pick of the host writer, in ``jm_ingress`` the bank scheduler into
 the write window, and in ``jm_verdict`` the slot decode into the valid bits,
 an unbuffered fan-out of 28. In ``jm_pktbuf`` the worst path ends at the
 cell-list table address, which drives 64 RAM tiles unbuffered, and its logic
-arrives at 1,355 ps. The worst paths of ``jm_tcam``, ``jm_window``,
-``jm_engine``, ``jm_dispatch`` and ``jm_flowctx`` were not traced on the
+arrives at 1,355 ps. In ``jm_dispatch`` the worst plain path ends at a
+read address of a slice's link RAM, which drives 16 RAM tiles unbuffered, and
+the estimate's worst path runs from ``retire`` through the retirement
+arbitration to ``retire_ready``. The worst paths of ``jm_tcam``,
+``jm_window``, ``jm_engine`` and ``jm_flowctx`` were not traced on the
 current RTL.
 
 The whole block was synthesized once as one design at full size, with three

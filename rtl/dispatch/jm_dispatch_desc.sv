@@ -70,10 +70,10 @@ module jm_dispatch_desc
   // ===========================================================================
 
   // Two slices can write one bank in a cycle, so each slice queues its
-  // writes here. A read of an index still queued in its own slice's buffer
-  // is held back, because the record is not in the RAM yet. Every record is
-  // written and read by the slice that owns its line, so no other buffer
-  // can hold it.
+  // writes here. A read of an index still queued in its own slice's buffer,
+  // or granted and not yet written, is held back, because the record is not
+  // in the RAM yet. Every record is written and read by the slice that owns
+  // its line, so no other buffer can hold it.
   logic   [NS-1:0] head_valid;
   entry_t [NS-1:0] head;
   logic   [NS-1:0] head_pop;
@@ -81,12 +81,14 @@ module jm_dispatch_desc
 
   for (genvar slice = 0; slice < NS; slice++) begin : g_buffer
 
-    entry_t                    entry_q[BUFFER_DEPTH];
+    entry_t                    entry_q         [BUFFER_DEPTH];
     logic   [BUFFER_DEPTH-1:0] held_q;
     slot_t                     head_q;
     slot_t                     tail_q;
     logic                      push;
     logic   [BUFFER_DEPTH-1:0] match;
+    logic                      landing_q;
+    index_t                    landing_index_q;
 
     assign write_ready[slice] = !held_q[tail_q];
     assign push               = write_valid[slice] && write_ready[slice];
@@ -116,14 +118,29 @@ module jm_dispatch_desc
       end
     end
 
-    // Hazard check against the queued indexes
+    // The record granted last cycle is written to its bank in this one
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        landing_q <= 1'b0;
+      end else begin
+        landing_q <= head_pop[slice];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (head_pop[slice]) begin
+        landing_index_q <= head[slice].index;
+      end
+    end
+
+    // Hazard check against the queued and landing indexes
     always_comb begin
       for (int unsigned slot = 0; slot < BUFFER_DEPTH; slot++) begin
         match[slot] = held_q[slot] && (entry_q[slot].index == read_index[slice]);
       end
     end
 
-    assign pending[slice] = (match != '0);
+    assign pending[slice] = (match != '0) || (landing_q && (landing_index_q == read_index[slice]));
 
   end
 
@@ -136,6 +153,8 @@ module jm_dispatch_desc
   // round-robin among the slices, so a read loses only when three or more
   // slices read one bank in the same cycle.
   logic    [BANKS-1:0][    NS-1:0]         write_grant;
+  logic    [BANKS-1:0]                     bank_write;
+  index_t  [BANKS-1:0]                     bank_write_index;
   logic    [BANKS-1:0][    NS-1:0]         read_request;
   logic    [BANKS-1:0][COPIES-1:0][NS-1:0] read_grant;
   record_t [BANKS-1:0][COPIES-1:0]         copy_rdata;
@@ -145,6 +164,8 @@ module jm_dispatch_desc
     logic                  write_request_valid;
     logic   [      NS-1:0] write_request;
     entry_t                write_entry;
+    logic                  write_q;
+    entry_t                write_entry_q;
     logic   [      NS-1:0] first_request;
     logic   [      NS-1:0] first_grant;
     logic   [      NS-1:0] second_request;
@@ -185,6 +206,25 @@ module jm_dispatch_desc
         end
       end
     end
+
+    // The granted write is registered ahead of the RAM, whose address and
+    // data pins load every tile of both copies
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_q <= 1'b0;
+      end else begin
+        write_q <= write_request_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write_request_valid) begin
+        write_entry_q <= write_entry;
+      end
+    end
+
+    assign bank_write[bank]       = write_q;
+    assign bank_write_index[bank] = write_entry_q.index;
 
     // Read arbitration, the first copy's, then the second's over the others
     always_comb begin
@@ -239,9 +279,9 @@ module jm_dispatch_desc
           .WIDTH($bits(record_t))
       ) u_copy (
           .clk  (clk),
-          .we   (write_request_valid),
-          .waddr(local_of(write_entry.index)),
-          .wdata(write_entry.record),
+          .we   (write_q),
+          .waddr(local_of(write_entry_q.index)),
+          .wdata(write_entry_q.record),
           .re   (read_enable[copy]),
           .raddr(read_address[copy]),
           .rdata(copy_rdata[bank][copy])
@@ -305,7 +345,7 @@ module jm_dispatch_desc
 `ifndef SYNTHESIS
   localparam int unsigned IDS = BANKS * DEPTH;
 
-  // Records queued and not yet in the RAM, kept as a testbench-style model
+  // Records taken and not yet in the RAM, kept as a testbench-style model
   // with blocking writes
   bit queued[IDS];
 
@@ -324,10 +364,8 @@ module jm_dispatch_desc
         end
       end
       for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        for (int unsigned slice = 0; slice < NS; slice++) begin
-          if (write_grant[bank][slice]) begin
-            queued[head[slice].index] = 1'b0;
-          end
+        if (bank_write[bank]) begin
+          queued[bank_write_index[bank]] = 1'b0;
         end
       end
       for (int unsigned slice = 0; slice < NS; slice++) begin

@@ -498,11 +498,17 @@ module jm_dispatch_slice
   // ===========================================================================
 
   logic   drain_request;
+  logic   p1_may_pop;
   logic   drain_read;
   index_t drain_current;
   logic   drain_emit;
   line_t  drain_line;
   logic   release_room;
+
+  // The drain keeps off the link RAM while P1 holds an event that may pop
+  // a list. Taken from the event kind rather than from the pop itself, this
+  // keeps the line state RAM out of the record store's read arbitration.
+  assign p1_may_pop = p1_valid_q && ((p1_q.kind == EV_RETIRE) || (p1_q.kind == EV_FILL_DONE));
 
   // A release-only write waits for a free cycle of the write queue and keeps
   // the event credit clear
@@ -519,7 +525,7 @@ module jm_dispatch_slice
       .list_head    (drain_head.head),
       .list_tail    (drain_head.tail),
       .list_line    (drain_head.line),
-      .link_busy    (p1_valid_q && p1_pop),
+      .link_busy    (p1_may_pop),
       .read_request (drain_request),
       .read_grant   (desc_read_ready),
       .read_index   (drain_current),
@@ -548,12 +554,40 @@ module jm_dispatch_slice
   // Context read and hand-off staging
   // ===========================================================================
 
+  // Ready packets pass a two-entry queue on their way to the pick, so that
+  // the ready queue's pop depends on a register and not on the store's
+  // grant.
+  logic               pick_valid;
+  logic               pick_pop;
+  logic               pick_in_ready;
+  ready_entry_t       pick_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // the ready flag is used instead
+  logic         [1:0] pick_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jm_fifo #(
+      .T    (ready_entry_t),
+      .DEPTH(2)
+  ) u_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ready_out_valid),
+      .in_ready (pick_in_ready),
+      .in_data  (ready_head),
+      .out_valid(pick_valid),
+      .out_ready(pick_pop),
+      .out_data (pick_head),
+      .level    (pick_level)
+  );
+
+  assign ready_pop = ready_out_valid && pick_in_ready;
+
   // One record read a cycle, the drain's first. The store grants it or
   // holds it for a cycle.
   logic pick_request;
 
   assign desc_read_valid = drain_request || pick_request;
-  assign desc_read_index = drain_request ? drain_current : ready_head.index;
+  assign desc_read_index = drain_request ? drain_current : pick_head.index;
   assign drain_read      = drain_request && desc_read_ready;
   assign link_read       = (p1_valid_q && p1_pop) || drain_read;
   assign link_raddr      = (p1_valid_q && p1_pop) ? st.head : drain_current;
@@ -561,9 +595,9 @@ module jm_dispatch_slice
   jm_dispatch_stage u_stage (
       .clk               (clk),
       .rst_n             (rst_n),
-      .pick_valid        (ready_out_valid),
-      .pick_ready        (ready_pop),
-      .pick_line         (ready_head.line),
+      .pick_valid        (pick_valid),
+      .pick_ready        (pick_pop),
+      .pick_line         (pick_head.line),
       .pick_request      (pick_request),
       .pick_grant        (desc_read_ready && !drain_request),
       .desc_rdata        (desc_read_record),
@@ -598,6 +632,10 @@ module jm_dispatch_slice
   assert property (@(posedge clk) disable iff (!rst_n)
                    p1_valid_q && (p1_q.kind == EV_ARRIVAL) && p1_ready |-> !st.lock)
   else $error("%m: packet made ready on locked line %0d", p1_q.slot);
+
+  link_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(p1_valid_q && p1_pop && drain_read))
+  else $error("%m: drain and list pop read the link RAM together");
 
   no_queue_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -32,6 +32,10 @@ module jm_dispatch_stage
   localparam int unsigned STAGE_DEPTH = 8;
   localparam int unsigned STAGE_LEVEL_W = $clog2(STAGE_DEPTH + 1);
 
+  // One record taken, one on its way and one being picked at full rate
+  localparam int unsigned HOLD_DEPTH = 3;
+  localparam int unsigned HOLD_LEVEL_W = $clog2(HOLD_DEPTH + 1);
+
   typedef struct packed {
     pkt_t  packet;
     line_t line;
@@ -41,14 +45,16 @@ module jm_dispatch_stage
   // Record hold and context request
   // ===========================================================================
 
-  // The record arrives from the RAM a cycle after the pick, and is held
-  // until its context request is taken.
-  logic                         hold_valid_q;
-  logic                         hold_fresh_q;
-  line_t                        hold_line_q;
-  pkt_t                         hold_packet_q;
-  pkt_t                         hold_packet;
-  logic                         hold_free;
+  // The record arrives from the store a cycle after the pick and waits in
+  // the hold queue until its context request is taken. A pick is made only
+  // while the queue has room for it and for the record still on its way, so
+  // the pick depends on registers alone and not on context_req_ready.
+  logic                         fresh_q;
+  line_t                        fresh_line_q;
+  logic                         hold_valid;
+  logic                         hold_in_ready;
+  request_t                     hold_head;
+  logic     [ HOLD_LEVEL_W-1:0] hold_level;
   logic                         request_taken;
   logic                         flight_out_valid;
   request_t                     flight_head;
@@ -57,40 +63,46 @@ module jm_dispatch_stage
   logic     [STAGE_LEVEL_W-1:0] stage_level;
   logic                         stage_in_ready;
   logic                         credit;
-  request_t                     flight_entry;
 
-  assign flight_entry  = '{packet: hold_packet, line: hold_line_q};
-
-  assign hold_packet   = hold_fresh_q ? desc_rdata : hold_packet_q;
-  assign credit        = (flight_level + stage_level) < STAGE_LEVEL_W'(STAGE_DEPTH);
+  assign credit = (flight_level + stage_level) < STAGE_LEVEL_W'(STAGE_DEPTH);
   assign request_taken = context_req_valid && context_req_ready;
-  assign hold_free     = !hold_valid_q || request_taken;
-  assign pick_request  = pick_valid && hold_free;
-  assign pick_ready    = pick_request && pick_grant;
+  assign pick_request  = pick_valid
+                       && ((HOLD_LEVEL_W'(HOLD_DEPTH) - hold_level) > HOLD_LEVEL_W'(fresh_q));
+  assign pick_ready = pick_request && pick_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-      hold_fresh_q <= 1'b0;
+      fresh_q <= 1'b0;
     end else begin
-      if (hold_free) begin
-        hold_valid_q <= pick_ready;
-      end
-      hold_fresh_q <= pick_ready;
+      fresh_q <= pick_ready;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_ready) begin
-      hold_line_q <= pick_line;
+      fresh_line_q <= pick_line;
     end
-    hold_packet_q <= hold_packet;
   end
 
-  assign context_req_valid        = hold_valid_q && credit;
-  assign context_req.line         = hold_line_q;
-  assign context_req.arrival_time = hold_packet.arrival_time;
-  assign context_req.class_index  = hold_packet.parse.flow_class[9:6];
+  jm_fifo #(
+      .T    (request_t),
+      .DEPTH(HOLD_DEPTH)
+  ) u_hold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fresh_q),
+      .in_ready (hold_in_ready),
+      .in_data  ('{packet: desc_rdata, line: fresh_line_q}),
+      .out_valid(hold_valid),
+      .out_ready(request_taken),
+      .out_data (hold_head),
+      .level    (hold_level)
+  );
+
+  assign context_req_valid        = hold_valid && credit;
+  assign context_req.line         = hold_head.line;
+  assign context_req.arrival_time = hold_head.packet.arrival_time;
+  assign context_req.class_index  = hold_head.packet.parse.flow_class[9:6];
 
   // ===========================================================================
   // Requests in flight and staging
@@ -104,7 +116,7 @@ module jm_dispatch_stage
       .rst_n    (rst_n),
       .in_valid (request_taken),
       .in_ready (flight_in_ready),
-      .in_data  (flight_entry),
+      .in_data  (hold_head),
       .out_valid(flight_out_valid),
       .out_ready(context_resp_valid),
       .out_data (flight_head),
@@ -145,6 +157,10 @@ module jm_dispatch_stage
   assert property (@(posedge clk) disable iff (!rst_n)
                    context_resp_valid |-> flight_out_valid && stage_in_ready)
   else $error("%m: context response without a request");
+
+  hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh_q |-> hold_in_ready)
+  else $error("%m: record hold queue overflow");
 
   flight_room :
   assert property (@(posedge clk) disable iff (!rst_n) request_taken |-> flight_in_ready)
