@@ -119,14 +119,17 @@ module jm_capdma_desc
   ring_offset_t               assemble_group_q;
   ring_offset_t               assemble_end_q;
   desc_beat_t                 assemble_beat_q;
-  // Only the grant index is used
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [     NR-1:0] assemble_select_q;
   logic         [     NR-1:0] pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                       pick_valid;
   logic         [RING_IW-1:0] pick_index;
   logic                       pick_take;
+  logic                       gather_ready;
   logic                       gather_pop;
+  // The ring field of the queued descriptor is not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_entry_t                gather_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   ring_offset_t               gather_pos;
   logic         [        1:0] gather_lane;
   descriptor_t                gather_desc;
@@ -151,28 +154,33 @@ module jm_capdma_desc
   );
 
   assign pick_take = (assemble_q == ASSEMBLE_IDLE) && pick_valid;
-  assign assemble_cfg = ring_cfg[assemble_ring_q[RING_IW-1:0]];
-  assign gather_pos = desc_pos_q[assemble_ring_q[RING_IW-1:0]];
+
+  // The ring being gathered is selected one-hot, from the arbiter's grant,
+  // which keeps an index decode out of the queue pop and its level count.
+  always_comb begin
+    assemble_cfg = '0;
+    gather_pos   = '0;
+    gather_head  = '0;
+    gather_ready = 1'b0;
+    for (int unsigned index = 0; index < NR; index++) begin
+      assemble_cfg |= assemble_select_q[index] ? ring_cfg[index] : '0;
+      gather_pos |= assemble_select_q[index] ? desc_pos_q[index] : '0;
+      gather_head |= assemble_select_q[index] ? dq_head[index] : '0;
+      gather_ready |= assemble_select_q[index] && dq_ready[index];
+    end
+  end
+
   assign gather_lane = gather_pos[5:4];
-  assign gather_pop   = (assemble_q == ASSEMBLE_GATHER) && dq_ready[assemble_ring_q[RING_IW-1:0]]
+  assign gather_pop   = (assemble_q == ASSEMBLE_GATHER) && gather_ready
       && ((assemble_count_q == '0) || (gather_lane != 2'd0));
   assign desc_mask = 24'((32'd1 << assemble_cfg.desc_size_log2) - 1);
-
-  always_comb begin
-    dq_pop = '0;
-    dq_pop[assemble_ring_q[RING_IW-1:0]] = gather_pop;
-  end
+  assign dq_pop = gather_pop ? assemble_select_q : '0;
 
   // The phase bit starts at one and flips on every pass through the area
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    desc_entry_t entry;
-    /* verilator lint_on UNUSEDSIGNAL */
-    entry = dq_head[assemble_ring_q[RING_IW-1:0]];
-    gather_desc.data_offset   = entry.start
-        & ((32'd1 << ring_cfg[assemble_ring_q[RING_IW-1:0]].data_size_log2) - 1);
-    gather_desc.record_length = entry.length;
-    gather_desc.kind = entry.kind;
+    gather_desc.data_offset = gather_head.start & ((32'd1 << assemble_cfg.data_size_log2) - 1);
+    gather_desc.record_length = gather_head.length;
+    gather_desc.kind = gather_head.kind;
     gather_desc.phase = !gather_pos[assemble_cfg.desc_size_log2];
     gather_desc.reserved_a = '0;
     gather_desc.reserved_b = '0;
@@ -180,16 +188,18 @@ module jm_capdma_desc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      assemble_q       <= ASSEMBLE_IDLE;
-      assemble_ring_q  <= '0;
-      assemble_count_q <= '0;
+      assemble_q        <= ASSEMBLE_IDLE;
+      assemble_ring_q   <= '0;
+      assemble_select_q <= NR'(1);
+      assemble_count_q  <= '0;
     end else begin
       case (assemble_q)
         ASSEMBLE_IDLE: begin
           if (pick_valid) begin
-            assemble_q       <= ASSEMBLE_GATHER;
-            assemble_ring_q  <= ring_t'(pick_index);
-            assemble_count_q <= '0;
+            assemble_q        <= ASSEMBLE_GATHER;
+            assemble_ring_q   <= ring_t'(pick_index);
+            assemble_select_q <= pick_grant;
+            assemble_count_q  <= '0;
           end
         end
         ASSEMBLE_GATHER: begin
@@ -219,7 +229,7 @@ module jm_capdma_desc
       if (assemble_count_q == '0) begin
         assemble_group_q <= {gather_pos[31:6], 6'd0};
       end
-      assemble_end_q <= dq_head[assemble_ring_q[RING_IW-1:0]].end_offset;
+      assemble_end_q <= gather_head.end_offset;
       assemble_beat_q.data[gather_lane*DESC_BYTES*8+:DESC_BYTES*8] <= gather_desc;
       assemble_beat_q.strb[gather_lane*DESC_BYTES+:DESC_BYTES] <= '1;
     end
@@ -290,47 +300,56 @@ module jm_capdma_desc
       irq_q           <= '0;
     end else begin
       for (int unsigned index = 0; index < NR; index++) begin
+        logic [ 2:0] added;
         logic [16:0] delivered;
         logic        started;
         logic [32:0] elapsed;
         logic        count_reached;
+        logic        added_reached;
         logic        timer_expired;
-
-        // Moderation counts from the last clear
-        delivered = ring_irq_clear[index] ? '0 : 17'(irq_delivered_q[index]);
-        started   = !ring_irq_clear[index] && (irq_delivered_q[index] != '0);
-        elapsed   = started ? 33'(irq_elapsed_q[index]) + 1'b1 : '0;
 
         busy_q[index] <= busy_q[index]
             + BUSY_W'(burst_push_q && (32'(burst_push_ring_q) == index))
                         - BUSY_W'(retired_valid && !retired_desc && (32'(retired_ring) == index));
 
-        if (retired_valid && (32'(retired_ring) == index)) begin
-          if (retired_desc) begin
-            delivered = delivered + 17'(retired_count);
-          end else begin
-            durable_q[index] <= retired_end;
-          end
+        if (retired_valid && !retired_desc && (32'(retired_ring) == index)) begin
+          durable_q[index] <= retired_end;
         end
-        if (gather_pop && (32'(assemble_ring_q) == index)) begin
+        if (gather_pop && assemble_select_q[index]) begin
           desc_pos_q[index] <= desc_pos_q[index] + DESC_BYTES;
         end
+
+        // Moderation counts from the last clear. Both outcomes of a clear
+        // are formed first and the clear only picks one, because it is an
+        // input of the unit and arrives late.
+        added = (retired_valid && retired_desc && (32'(retired_ring) == index)) ?
+            retired_count : '0;
+        delivered = 17'(irq_delivered_q[index]) + 17'(added);
+        started = (irq_delivered_q[index] != '0);
+        elapsed = started ? 33'(irq_elapsed_q[index]) + 1'b1 : '0;
 
         // Pending bit
         count_reached = (ring_cfg[index].irq_count != '0)
             && (delivered >= 17'(ring_cfg[index].irq_count));
+        added_reached = (ring_cfg[index].irq_count != '0)
+            && (16'(added) >= ring_cfg[index].irq_count);
         timer_expired = (ring_cfg[index].irq_timer != '0) && started
             && (elapsed >= 33'(ring_cfg[index].irq_timer));
-        if (count_reached || timer_expired) begin
+        if (ring_irq_clear[index]) begin
+          irq_q[index] <= added_reached;
+        end else if (count_reached || timer_expired) begin
           irq_q[index] <= 1'b1;
-        end else if (ring_irq_clear[index]) begin
-          irq_q[index] <= 1'b0;
         end
 
         // Hold the count and the timer at their maximum. With moderation off
         // they run until the next clear, and a wrapped count would stop the timer.
-        irq_delivered_q[index] <= delivered[16] ? '1 : delivered[15:0];
-        irq_elapsed_q[index]   <= elapsed[32] ? '1 : elapsed[31:0];
+        if (ring_irq_clear[index]) begin
+          irq_delivered_q[index] <= 16'(added);
+          irq_elapsed_q[index]   <= '0;
+        end else begin
+          irq_delivered_q[index] <= delivered[16] ? '1 : delivered[15:0];
+          irq_elapsed_q[index]   <= elapsed[32] ? '1 : elapsed[31:0];
+        end
 
         if (ring_restart[index]) begin
           durable_q[index]  <= '0;
@@ -362,6 +381,11 @@ module jm_capdma_desc
       durable_q[assemble_ring_q[RING_IW-1:0]] - dq_head[assemble_ring_q[RING_IW-1:0]].end_offset
   ) >= 0))
   else $error("%m: descriptor before its data was acknowledged");
+
+  select_matches_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      assemble_select_q == (NR'(1) << assemble_ring_q[RING_IW-1:0]))
+  else $error("%m: one-hot ring select differs from the ring index");
 
   desc_beat_inside_area :
   assert property (@(posedge clk) disable iff (!rst_n)
