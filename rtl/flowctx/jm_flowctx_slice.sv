@@ -594,8 +594,8 @@ module jm_flowctx_slice
   // ===========================================================================
 
   // A fill entry is held from its allocation to the last pass over its
-  // bucket, and a write entry until its response, so the two counts cover a
-  // scanner visit from the register that holds it to its removals.
+  // bucket, and a write entry until its response. With the held visit and
+  // the pending age op, they cover a scanner visit from start to removal.
   assign idle = visit_idle && (fills_free == FCNT_W'(FILLS)) && (writes_free == WCNT_W'(WRITES))
       && !b_valid && !c_valid && !d_valid && !e_valid && !f_valid && (end_level == '0);
 
