@@ -110,13 +110,13 @@ Unit              Cells      Registers  Area (um2)   Macros  Estimate  in2reg   
 ``jm_csr``           48,480     11,854        8,296       0         8        1       21    1,124
 ``jm_verdict``       48,522     13,362       29,572      80        32      607      -19    1,275
 ``jm_parse``        161,943     45,765      114,870     376         1      407       78      556
-``jm_tcam``         632,882    119,313      101,862      32       180      828     -338      783
+``jm_tcam``         635,262    119,825      102,475      32       102      826      215      837
 ``jm_window``        17,186      3,649        4,661       8        12     -186        4    1,079
 ``jm_engine``       110,384     25,745       20,471      19       110       56     -105      342     775
 ``jm_dispatch``     209,852     55,564      171,190     568         5      132   -1,349      524     104
 ``jm_ingress``      102,263     26,034       39,107     108        48      165     -223      411
-``jm_capdma``       169,339     42,861       99,875     296         3      200     -189      689
-``jm_flowctx``      486,018    127,744      254,770     852        59   -1,011   -2,374     -874     599
+``jm_capdma``       172,431     42,877      100,091     296         0      397     -167      641
+``jm_flowctx``      485,196    127,808      254,857     852        67   -1,043   -2,182      340     578
 ``jm_pktbuf``       174,987     30,894      784,262     576        44      723   -1,601      941     124
 ================  =========  =========  ===========  ======  ========  =======  =======  =======  ======
 
@@ -124,20 +124,74 @@ Each ``jm_engine`` contains its own ``jm_window``, and the block has four
 engines. The eleven units took 8 minutes with three units at a time on two
 threads each.
 
-Four of the worst plain paths were traced. In ``jm_capdma`` it is the
-descriptor pick of the host writer, in ``jm_ingress`` the bank scheduler into
-the write window, and in ``jm_verdict`` the slot decode into the valid bits,
-an unbuffered fan-out of 28. In ``jm_pktbuf`` the worst path ends at the
-cell-list table address, which drives 64 RAM tiles unbuffered, and its logic
-arrives at 1,355 ps. The worst paths of ``jm_tcam``, ``jm_window``,
-``jm_engine``, ``jm_dispatch`` and ``jm_flowctx`` were not traced on the
-current RTL.
+The worst plain path of every unit with a negative group slack was traced.
+Those of ``jm_capdma``, ``jm_tcam`` and ``jm_flowctx`` were changed in the
+RTL without a change of cycle behaviour, and the others are listed as found.
+The table below gives each path with its group, its number of logic cells and
+its slack in ps. The slack before a change was measured by ``make synth`` on
+the RTL before it, and the slack after is that of the same group in the
+table above, which may be a different path. The rows of ``jm_tcam``,
+``jm_window``, ``jm_engine``, ``jm_dispatch``, ``jm_capdma`` and
+``jm_flowctx`` in that table were measured again, one unit at a time on one
+or two threads, and the other rows are from the earlier run.
+
+================  =======  =================================================  ======  ========  ========
+Unit              Group    Path                                               Levels  Before    After
+================  =======  =================================================  ======  ========  ========
+``jm_capdma``     reg2reg  Descriptor queue head of one ring, through the     31      -254      -167
+                           offset check and the descriptor pick, into the
+                           level count of the popped queue
+``jm_capdma``     in2reg   ``ring_irq_clear`` through the moderation count    25      -120      397
+                           into the ring interrupt bit
+``jm_tcam``       reg2reg  Pending update index, decoded into the load        10      -338      215
+                           enables of the entry rows (fan-out 225 and 184)
+``jm_flowctx``    reg2reg  Set of the stage C op, through the pass check and  12      -2,298    -2,182
+                           the issue choice, into the stage B op register
+``jm_flowctx``    reg2out  Set of the stage C op, through the pass check and  6       -847      340
+                           the issue choice, to ``context_write_ready``
+``jm_flowctx``    in2reg   ``cfg`` through the stage F write push into the    23      -1,057    -1,043
+                           level count of the write-back queue
+``jm_window``     in2reg   ``seek_valid`` (fan-out 63) into the beat data     20      -186
+                           registers
+``jm_engine``     reg2reg  Response tag of the window into its beat data      18      -105
+                           registers
+``jm_dispatch``   reg2reg  Stage 2 write entry of a slice into the level      28      -1,349
+                           count of its ready queue, through a carry chain
+``jm_ingress``    reg2reg  Bank scheduler into the write window                       -223
+``jm_verdict``    reg2reg  Slot decode into the valid bits (fan-out 28)               -19
+``jm_pktbuf``     reg2reg  Cell-list table address, which drives 64 RAM               -1,601
+                           tiles, logic arriving at 1,355 ps
+================  =======  =================================================  ======  ========  ========
+
+In ``jm_tcam`` the row of an update is now decoded into a register while the
+search ports drain, so that each row's load enable starts at that register
+and one write strobe. In ``jm_flowctx`` the pass check compares against its
+own copies of the stage B and C sets, which load only with a valid op so that
+synthesis does not merge them with the stage registers. The set bits of those
+registers still drive the tag and state RAM addresses and the forwarding
+compares unbuffered (fan-out 63), and that net begins the new worst path into
+stage D (42 cells). The flow cache's in2reg path after the change ends at the
+pass check copy, through the issue choice (fan-out 42), because a context write
+is an input of the unit. In ``jm_capdma`` the ring being gathered into a
+descriptor beat is selected one-hot from the arbiter's grant, and the
+interrupt moderation forms both outcomes of a clear before the clear picks
+one. The descriptor path still ends in the ripple count of the queue's
+level (32 cells). The estimate of ``jm_capdma`` was 67 ps before these
+changes, with the host writer in one module or split in two, 2 ps with the
+one-hot select alone and 0 ps with both. Each time its latest path was in
+the admission or copy stage, which the changes do not touch.
+
+The paths of ``jm_ingress``, ``jm_verdict`` and ``jm_pktbuf`` were traced
+on earlier RTL and were not measured again. The ``jm_pktbuf`` path was not
+changed. Its fan-out is that of the address pins of the tiles inside the RAM
+wrapper, so a register stage in the cell list would not remove it and would
+add a cycle to every cell-list lookup.
 
 The whole block was synthesized once as one design at full size, with three
 threads. After 37 minutes it had left word-level optimization and was in bit
 blasting at 16.6 GB of memory, and it was stopped so as not to exhaust the
 machine's 24 GB. It did not finish, so the largest pieces synthesized whole
-are the units above (``jm_tcam`` at 632,882 cells).
+are the units above (``jm_tcam`` at 635,262 cells).
 
 4 Layout results
 ================
@@ -192,8 +246,8 @@ did not run, with the best figure measured.
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
 1     Negative path-group slack before repair in   See section 3. The estimate meets the
-      nine units                                   clock on every unit, by 1 to 180 ps
-2     ``jm_capdma``, ``jm_ingress`` and            -189, -223 and -19 ps by ideal clocks, +3,
+      eight units                                  clock on every unit, by 0 to 110 ps
+2     ``jm_capdma``, ``jm_ingress`` and            -167, -223 and -19 ps by ideal clocks, 0,
       ``jm_verdict`` logic paths                   +48 and +32 ps by estimate
 3     The block is not synthesized whole at full   Stopped after 37 minutes in bit blasting
       size                                         at 16.6 GB (section 3)
