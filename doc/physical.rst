@@ -128,9 +128,9 @@ The worst plain path of every unit with a negative group slack was traced.
 Those of ``jm_capdma``, ``jm_tcam`` and ``jm_flowctx`` were changed in the
 RTL without a change of cycle behaviour, and the others are listed as found.
 The table below gives each path with its group, its logic levels (cells on
-the path) and its slack in ps. The slack before a change was measured by ``make synth`` on
-the RTL before it, and the slack after is that of the same group in the
-table above, which may be a different path. The rows of ``jm_tcam``,
+the path) and its slack in ps. The slack before a change was measured by
+``make synth`` on the RTL before it, and the slack after is that of the same
+group in the table above, which may be a different path. The rows of ``jm_tcam``,
 ``jm_window``, ``jm_engine``, ``jm_dispatch``, ``jm_capdma`` and
 ``jm_flowctx`` in that table were measured again, one unit at a time on one
 or two threads, and the other rows are from the earlier run.
