@@ -2259,8 +2259,9 @@ each.
      - Outcome
    * - Packets of one flow
      - They run one at a time in arrival order, on any ports and under any
-       stall. Each starts from the context its predecessor wrote back, or
-       from a new context when section 7.2 says so.
+       stall during which fewer than 32,768 frames arrive after the oldest
+       waiting one. Each starts from the context its predecessor wrote back,
+       or from a new context when section 7.2 says so.
    * - Last beats on two ports in one cycle
      - The lower port is earlier in arrival order.
    * - Packets of different flows

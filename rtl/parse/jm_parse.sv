@@ -68,8 +68,9 @@ module jm_parse
     stamp_t      stamp;
   } slice_out_t;
 
-  // Stamps are compared by their wrapped difference. Fewer than 2^15
-  // packets are ever in flight, so the sign is exact.
+  // Stamps are compared by their wrapped difference, whose sign is exact
+  // while fewer than 2^15 frames arrive after a queue head that waits. A
+  // head held longer than that is taken as newer than later heads.
   function automatic logic older(stamp_t first, stamp_t second);
     stamp_t difference;
     difference = first - second;
