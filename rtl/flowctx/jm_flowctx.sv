@@ -380,8 +380,9 @@ module jm_flowctx
   // ===========================================================================
 
   // Memory requests taken from the slices and not yet answered by a fill or
-  // a write response
-  localparam int unsigned PENDING_W = $clog2(CFG.fill_entries + WRITES + 1);
+  // a write response. The write-back entries are per slice.
+  localparam int unsigned PENDING_MAX = CFG.fill_entries + NS * WRITES;
+  localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
 
   logic [PENDING_W-1:0] pending_q;
 
@@ -414,6 +415,10 @@ module jm_flowctx
       (32'(pending_q) + $countones(read_valid & read_ready) + $countones(write_valid & write_ready))
       >= ($countones(fill_valid & fill_ready) + $countones(write_done_valid)))
   else $error("%m: memory answer without a request");
+
+  pending_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_q) <= PENDING_MAX)
+  else $error("%m: more memory requests out than fill and write-back entries");
 
   one_command_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) !(clear_busy && flush_busy_q))
