@@ -585,6 +585,15 @@ module tb_flowctx;
     logic              behind_zero;
     if (rst_n) begin
 
+      // Idle only with nothing out on the bus
+      if (u_flowctx.idle && (bus_reads.num() != 0 || bus_writes.size() != 0)) begin
+        fail($sformatf("idle with %0d reads and %0d writes out on the bus", bus_reads.num(),
+                       bus_writes.size()));
+      end
+      if (u_flowctx.idle && (arvalid || awvalid || wvalid)) begin
+        fail("idle with a request on the bus");
+      end
+
       // Responses first, so that a read in the cycle of a response is legal
       if (bvalid && bready) begin
         found = -1;
