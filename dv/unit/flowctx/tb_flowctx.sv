@@ -1944,6 +1944,13 @@ module tb_flowctx;
     return 1'b1;
   endfunction
 
+  // No flow-end record of slice 0 is left between the expired-context queue
+  // and the flow-end queue
+  function automatic logic ends_settled();
+    return !u_flowctx.g_slice[0].u_slice.u_issue.end_valid
+        && (u_flowctx.g_slice[0].u_slice.u_issue.late_end == '0);
+  endfunction
+
   task automatic age_stop();
     end_hold          = 1'b0;
     end_release       = 0;
@@ -1959,6 +1966,7 @@ module tb_flowctx;
     int unsigned slot;
     int unsigned continued_before;
     int unsigned new_before;
+    int unsigned waited;
     logic        seen;
 
     // The next visit of slice 0 must be a clean bucket, so the scanner steps
@@ -2011,12 +2019,23 @@ module tb_flowctx;
     // With the port held, misses on the other set fill the flow-end queue of
     // the slice, and then G's hit leaves its record waiting. A miss would
     // wait too, for its fill pass.
+    // The record of an expired context is pushed some cycles after its
+    // packet retires, so the queue is sampled only once that record is in.
+    // Sampled earlier, a full queue could be missed and the next filler's
+    // fill pass would then wait on the held port for good.
     end_hold = 1'b1;
     seen     = 1'b0;
     foreach (fillers[index]) begin
       new_packet(fillers[index]);
-      while (flows[fillers[index]].in_flight != 0) begin
+      waited = 0;
+      while ((flows[fillers[index]].in_flight != 0 || !ends_settled()) && waited < 2000) begin
         @(posedge clk);
+        waited++;
+      end
+      if (waited == 2000) begin
+        fail("age after hit: a filler or its flow-end record stuck with the port held");
+        age_stop();
+        return;
       end
       if (!u_flowctx.g_slice[0].u_slice.end_in_ready) begin
         seen = 1'b1;
