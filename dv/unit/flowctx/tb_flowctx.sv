@@ -2019,10 +2019,10 @@ module tb_flowctx;
     // With the port held, misses on the other set fill the flow-end queue of
     // the slice, and then G's hit leaves its record waiting. A miss would
     // wait too, for its fill pass.
-    // The record of an expired context is pushed some cycles after its
-    // packet retires, so the queue is sampled only once that record is in.
-    // Sampled earlier, a full queue could be missed and the next filler's
-    // fill pass would then wait on the held port for good.
+    // A filler's flow-end record can still be in the slice pipeline when its
+    // packet retires, so the queue is sampled once that record is in. Sampled
+    // earlier, a full queue is missed and the next filler's fill pass waits on
+    // the held port for good.
     end_hold = 1'b1;
     seen     = 1'b0;
     foreach (fillers[index]) begin
