@@ -2032,7 +2032,7 @@ module tb_flowctx;
         @(posedge clk);
         waited++;
       end
-      if (waited == 2000) begin
+      if (flows[fillers[index]].in_flight != 0 || !ends_settled()) begin
         fail("age after hit: a filler or its flow-end record stuck with the port held");
         age_stop();
         return;
