@@ -229,9 +229,11 @@ of cycle 17 had not finished after 3 minutes. The depth covers the first
 fills after reset only. The cover task (``flowctx.cover``) shows the first
 read in cycle 10, the first burst returned in cycle 14 and all four fill IDs
 in flight in cycle 15. Longer cover runs found the second burst returned
-in cycle 18, no fill ID read a second time by cycle 19 and no write by
-cycle 18, so neither ID reuse nor the write rule is exercised within the
-bound. The depth therefore does not
+in cycle 18, and neither a fill ID read a second time nor any write by
+cycle 25, so neither ID reuse nor the write rule is exercised within the
+bound. Fill IDs are first taken in order from a counter, so an ID is read
+a second time only after all four have been used and one has been
+released. The depth therefore does not
 stand for the behaviour of property 4 (section 7).
 
 4.2 Results
