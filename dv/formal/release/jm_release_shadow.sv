@@ -92,7 +92,8 @@ module jm_release_shadow
         list_cell(cell_head.id, cell_index_q);
     last_cell = cell_fire && (cell_index_q + 1'b1 == cell_head.cell_count);
 
-    // Packets of one cell need no lookup and are passed over, one a cycle
+    // Packets of one cell need no lookup and are passed over one a cycle,
+    // which is no slower than the lane starts them
     lookup_skip = lookup_open && (lookup_head.cell_count <= CELL_IDX_W'(1));
 
     release_well_formed = (release_req.cell_count != '0)
