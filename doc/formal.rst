@@ -319,7 +319,7 @@ The other proofs were not run again. Their results are from the earlier
      - ``smtbmc boolector``
      - 1
      - Proved, unbounded (induction)
-     - 41 to 108 s, load 20 to 24
+     - 41 to 124 s, load 20 to 24
    * - ``release.cover``
      - ``smtbmc yices``
      - 12
