@@ -8,6 +8,7 @@ module tb_flowctx_sva;
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
   localparam int unsigned LINES = CFG.num_slices * CFG.sets_per_slice * CFG.lines_per_set;
   localparam int unsigned TAGS = 4;
+  localparam int unsigned BUCKETS = 4;
   localparam int unsigned FILL_BEATS = 4;
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned DRAIN_CYCLES = 2000;
@@ -162,6 +163,11 @@ module tb_flowctx_sva;
   int unsigned live;
   bit          read_taken;
   bit          write_response_taken;
+  bit          read_before          [ TAGS];
+  int unsigned write_bucket         [ TAGS];
+  bit          bucket_written       [BUCKETS];
+  int unsigned reused;
+  int unsigned reads_after_write;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -257,13 +263,21 @@ module tb_flowctx_sva;
       if (m_mem_arvalid && m_mem_arready) begin
         read_open[m_mem_arid[1:0]] = 1'b1;
         fills++;
+        reused += int'(read_before[m_mem_arid[1:0]]);
+        reads_after_write += int'(bucket_written[m_mem_araddr[9:8]]);
+        read_before[m_mem_arid[1:0]] = 1'b1;
+        bucket_written[m_mem_araddr[9:8]] = 1'b0;
       end
       if (m_mem_rvalid && m_mem_rready && m_mem_rlast) begin
         read_open[m_mem_rid[1:0]] = 1'b0;
       end
       if (m_mem_awvalid && m_mem_awready) begin
         write_open[m_mem_awid[1:0]] = 1'b1;
+        write_bucket[m_mem_awid[1:0]] = int'(m_mem_awaddr[9:8]);
         write_addresses++;
+      end
+      if (m_mem_bvalid && m_mem_bready) begin
+        bucket_written[write_bucket[m_mem_bid[1:0]]] = 1'b1;
       end
       if (m_mem_wvalid && m_mem_wready && m_mem_wlast) begin
         write_bursts++;
@@ -308,14 +322,21 @@ module tb_flowctx_sva;
     burst_beat          = 0;
     results             = 0;
     fills               = 0;
+    reused              = 0;
+    reads_after_write   = 0;
     live                = 0;
     for (int unsigned line = 0; line < LINES; line++) begin
       refs[line]    = 0;
       filling[line] = 1'b0;
     end
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
-      read_open[tag]  = 1'b0;
-      write_open[tag] = 1'b0;
+      read_open[tag]      = 1'b0;
+      write_open[tag]     = 1'b0;
+      read_before[tag]    = 1'b0;
+      write_bucket[tag]   = 0;
+    end
+    for (int unsigned bucket = 0; bucket < BUCKETS; bucket++) begin
+      bucket_written[bucket] = 1'b0;
     end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -327,11 +348,14 @@ module tb_flowctx_sva;
     for (int unsigned line = 0; line < LINES; line++) begin
       open |= (refs[line] != 0);
     end
-    $display("results %0d, fills %0d", results, fills);
+    $display("results %0d, fills %0d, fill IDs reused %0d, writes %0d, reads after a write %0d",
+             results, fills, reused, write_addresses, reads_after_write);
     if (open) begin
       $display("FAIL: lookups or references still open after the drain");
     end else if ((results == 0) || (fills == 0)) begin
       $display("FAIL: traffic did not reach results and fills");
+    end else if ((reused == 0) || (write_addresses == 0) || (reads_after_write == 0)) begin
+      $display("FAIL: traffic did not reuse a fill ID, write a bucket and read it again");
     end else begin
       $display("PASS");
     end
