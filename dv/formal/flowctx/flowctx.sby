@@ -1,16 +1,20 @@
 [tasks]
 bmc
 cover
+reach
 
 [options]
 bmc: mode bmc
 bmc: depth 17
 cover: mode cover
 cover: depth 16
+reach: mode cover
+reach: depth 17
 
 [engines]
 bmc: smtbmc yices
 cover: smtbmc yices
+reach: smtbmc yices
 
 [script]
 read_slang -D FORMAL \
@@ -46,6 +50,8 @@ read_slang -D FORMAL \
   --top jm_flowctx_fv
 prep -top jm_flowctx_fv
 flatten
+cover: delete c:reach_*
+reach: delete c:cover_*
 # Map the RAMs to flops and split wide cells, so that the data bits that no
 # property reads are removed before the model is built
 memory_map

@@ -315,11 +315,48 @@ module jm_flowctx_fv
   // Reachability
   // ===========================================================================
 
+  // Fill IDs read before, and buckets written since their last read
+  logic [3:0] id_read_before_q;
+  logic [3:0] bucket_written_q;
+  logic [1:0] read_bucket;
+  logic [1:0] write_bucket;
+  logic [3:0] fill_waits_for_write;
+
+  assign read_bucket  = m_mem_araddr[9:8];
+  assign write_bucket = u_shadow.write_bucket_q[m_mem_bid[1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_read_before_q <= '0;
+      bucket_written_q <= '0;
+    end else begin
+      if (m_mem_bvalid && m_mem_bready) begin
+        bucket_written_q[write_bucket] <= 1'b1;
+      end
+      if (read_fire) begin
+        id_read_before_q[m_mem_arid[1:0]] <= 1'b1;
+        bucket_written_q[read_bucket]     <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < 4; entry++) begin
+      fill_waits_for_write[entry] = (u_flowctx.g_slice[0].u_slice.u_fill.fill_owed_q[entry] != '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       cover_read : cover (read_fire);
       cover_every_fill_open : cover (u_shadow.read_open_q == 4'b1111);
       cover_fill_returned : cover (m_mem_rvalid && m_mem_rready && m_mem_rlast);
+
+      // What the fill rule is about, each run by the reach task only
+      reach_fill_id_reused : cover (read_fire && id_read_before_q[m_mem_arid[1:0]]);
+      reach_write : cover (write_fire);
+      reach_fill_waits_for_write : cover (fill_waits_for_write != '0);
+      reach_read_after_write : cover (read_fire && bucket_written_q[read_bucket]);
     end
   end
 
