@@ -73,12 +73,12 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        hands off only packets that wait on that line, and ends with an error
        verdict only packets that wait on a failed line.
    * - At most one fill is outstanding per flow
-     - ``flowctx.bmc``, ``flowctx.cover``
+     - ``flowctx.bmc``, ``flowctx.cover``, ``flowctx.reach``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
        same bucket has not returned its last beat, never issues one while a
        write to the bucket waits for its response, and never reuses a fill
        ID in flight. This is proved for the first 17 cycles after reset
-       only (section 4.1).
+       only, which hold no reused fill ID and no write (section 4.1).
    * - Every accepted packet reaches exactly one verdict within a bound
      - ``verdict.known``, ``verdict.bound``, ``verdict.bmc``, ``parse.bound``
      - ``jm_verdict`` releases every packet whose verdict it took exactly
@@ -229,12 +229,36 @@ of cycle 17 had not finished after 3 minutes. The depth covers the first
 fills after reset only. The cover task (``flowctx.cover``) shows the first
 read in cycle 10, the first burst returned in cycle 14 and all four fill IDs
 in flight in cycle 15. Longer cover runs found the second burst returned
-in cycle 18, and neither a fill ID read a second time nor any write by
-cycle 25, so neither ID reuse nor the write rule is exercised within the
-bound. Fill IDs are first taken in order from a counter, so an ID is read
-a second time only after all four have been used and one has been
-released. The depth therefore does not
-stand for the behaviour of property 4 (section 7).
+in cycle 18.
+
+The reach task (``flowctx.reach``) holds covers of what property 4 is about:
+a fill ID read a second time, a write address taken, a fill entry that waits
+for a write to its bucket, and a read of a bucket after a write to it was
+answered. The task fails, because none of them is reached by cycle 17. A run
+of the same task to depth 45 had reached none of them through cycle 22 when
+its time limit of 900 s ended it in cycle 23. Cycle 21 took 83 s and cycle
+22 took 524 s. Fill IDs are first taken in order from a counter, so an ID is
+read a second time only after all four have been used and one has been
+released by the last pass of its fill. A write is issued only when a miss
+evicts a dirty line, a line becomes dirty only when a fill inserts a new
+flow (the harness's retirements are release-only), and a dirty line is
+evicted only from a set with no free or clean line. A write therefore
+follows a completed fill, its passes, the release of the line's reference
+and a further miss in the set.
+
+Other engines reach no further. ``abc bmc3`` completed cycle 16 after 128 s
+of solver time and had not completed cycle 17 when it was stopped after
+360 s, and ``abc pdr`` was at frame 9 when it was stopped after 330 s. A
+three-step induction without invariants fails in 47 s, on
+``write_id_in_range_only`` from a state that the step does not show to be
+reachable. The bound therefore does not stand for the behaviour of property
+4 (section 7). An unbounded proof needs invariants that place every fill ID
+in exactly one of the never-used range, the free list, the setup register,
+the waiting entries, the read address register, the memory, the gather
+register and the returned-bucket queue, that tie every busy write tracker
+entry to its write in the data stages, the write queue, the write job or the
+memory, and that tie every fill in flight to the pending lines of its
+bucket. These invariants are not written.
 
 4.2 Results
 -----------
@@ -257,6 +281,11 @@ starting at list entry 2, the induction step of ``release.prove`` fails on
 ``lookup_at_walk``, and a bounded run finds the counterexample in cycle 3.
 With a fill entry kept ready after its read is issued, ``flowctx.bmc`` fails
 on ``fill_id_not_in_use`` and ``at_most_one_fill_per_bucket`` in cycle 11.
+With the first write rule removed instead (a new fill counts none of the
+writes to its bucket), ``flowctx.bmc`` passes in 136 s, while
+``tb_flowctx_sva`` fails in the simulator on ``no_fill_during_bucket_write``
+and on the unit's own ``no_read_past_write``. The bound misses that fault,
+and the simulation check finds it.
 The other proofs were not run again. Their results are from the earlier
 ``make formal`` run with a time limit of 3,000 s at a load average between
 30 and 38, on the RTL of that time.
@@ -345,13 +374,19 @@ The other proofs were not run again. Their results are from the earlier
      - ``smtbmc yices``
      - 17
      - Proved to depth 17
-     - 117 to 146 s, load 20 to 24
+     - 98 to 146 s, load 16 to 24
    * - ``flowctx.cover``
      - ``smtbmc yices``
      - 16
      - Every cover reached: a read, a burst returned and all four fill IDs
        in flight, by cycle 15
-     - 128 to 144 s, load 20 to 32
+     - 99 to 144 s, load 18 to 32
+   * - ``flowctx.reach``
+     - ``smtbmc yices``
+     - 17
+     - Fails: no fill ID read a second time, no write, no fill waiting for
+       a write and no read after a write by cycle 17
+     - 80 s, load 18 to 24
 
 No proof found a counterexample, so no fault of the RTL is known from these
 runs. A PDR frame number is the depth to which that run had excluded a
@@ -397,8 +432,9 @@ of section 4.2 after their shadows changed, and passed.
      - 3,663 hand-offs, 34 error verdicts
      - PASS, 2 s
    * - ``tb_flowctx_sva``
-     - 2,723 results, 1,122 fills
-     - PASS, 4 s
+     - 2,690 results, 1,097 fills, 1,093 of them of a fill ID read before,
+       619 writes, 522 reads of a bucket after a write to it
+     - PASS, 1 s
 
 5.2 Top level
 -------------

@@ -15,7 +15,7 @@ FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
                   cells.unique cells.starve \
                   release.prove release.cover \
                   dispatch.lock dispatch.order dispatch.bmc \
-                  flowctx.bmc flowctx.cover
+                  flowctx.bmc flowctx.cover flowctx.reach
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
                   $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)
