@@ -239,12 +239,12 @@ of the same task to depth 45 had reached none of them through cycle 22 when
 its time limit of 900 s ended it in cycle 23. Cycle 21 took 83 s and cycle
 22 took 524 s. Fill IDs are first taken in order from a counter, so an ID is
 read a second time only after all four have been used and one has been
-released by the last pass of its fill. A write is issued only when a miss
-evicts a dirty line, a line becomes dirty only when a fill inserts a new
-flow (the harness's retirements are release-only), and a dirty line is
-evicted only from a set with no free or clean line. A write therefore
-follows a completed fill, its passes, the release of the line's reference
-and a further miss in the set.
+released by the last pass of its fill. In the harness, where the scanner and
+flush are off and retirements are release-only, a write is issued only when
+a miss evicts a dirty line, a line becomes dirty only when a fill inserts a
+new flow, and a dirty line is evicted only from a set with no free or clean
+line. A write therefore follows a completed fill, its passes, the release of
+the line's reference and a further miss in the set.
 
 Other engines reach no further. ``abc bmc3`` completed cycle 16 after 128 s
 of solver time and had not completed cycle 17 when it was stopped after
