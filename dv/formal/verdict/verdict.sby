@@ -2,17 +2,23 @@
 known
 bound
 bmc
+cover
 
 [options]
 known: mode prove
+known: depth 1
 bound: mode prove
+bound: depth 1
 bmc: mode bmc
 bmc: depth 16
+cover: mode cover
+cover: depth 24
 
 [engines]
-known: abc pdr
-bound: abc pdr
+known: smtbmc bitwuzla
+bound: smtbmc bitwuzla
 bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL \
@@ -37,9 +43,17 @@ read_slang -D FORMAL \
   --top jm_verdict_fv
 prep -top jm_verdict_fv
 flatten
-bmc: chformal -remove c:packet_released_within_bound
-known: chformal -remove c:packet_released_within_bound
+bmc: chformal -remove c:packet_released_within_bound c:*watched_wait_within_reach c:wait_within_bound
+known: chformal -remove c:packet_released_within_bound c:*watched_wait_within_reach c:wait_within_bound
 bound: chformal -remove c:*_packet c:one_outcome_per_packet_per_cycle
+memory_map
+opt -full
+splitcells
+splitnets -driver
+opt_clean
+opt -full
+splitcells
+opt_clean
 
 [files]
 rtl/common/macros/fakeram7_2048x39.sv
