@@ -79,7 +79,8 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        write to the bucket waits for its response, and never reuses a fill
        ID in flight.
    * - Every accepted packet reaches exactly one verdict within a bound
-     - ``verdict.known``, ``verdict.bound``, ``verdict.bmc``, ``parse.bound``
+     - ``verdict.known``, ``verdict.bound``, ``verdict.cover``,
+       ``parse.bound``
      - ``jm_verdict`` releases every packet whose verdict it took exactly
        once, on the capture lanes if kept and the release lanes if dropped,
        within 16 cycles once the verdicts of the packet and of every older
@@ -87,13 +88,15 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        cycle with every older packet of the lane's ports ahead, plus eight
        cycles of pipeline, so the checker bound into the top-level tests
        at full size, where two ports of 512 packet IDs share a lane, allows
-       1,032 cycles. That figure is not proved. ``jm_parse`` passes every arrived packet
-       to the lookup or bypass outputs within 24 cycles.
+       1,032 cycles. That figure is not proved (section 4.1). ``jm_parse``
+       passes every arrived packet to the lookup or bypass outputs within
+       24 cycles.
 
 Cycles in the bounds are counted only while every output of the unit is
 ready, so the bounds hold under any back-pressure. A bound is checked on one
-watched packet slot, held by a register that is never written and so takes
-every value in the proofs. The simulation checkers watch every slot.
+watched packet slot, held by a register that is never written (or, in the
+verdict harness, loaded from free inputs in the first cycle only) and so
+takes every value in the proofs. The simulation checkers watch every slot.
 
 3 Environment assumptions
 =========================
@@ -131,7 +134,9 @@ follows a rule of the interface specification or of the unit port lists.
        port with a local ID below 8 that no open verdict of the port holds,
        and a sequence number within 8 of the oldest packet of the port
        without an outcome. Each packet gets one verdict, and the two sources
-       never offer the same packet at once.
+       never offer the same packet at once. The proof script folds the
+       registers that only ever load the tied-off fields to zero (section
+       4.1).
    * - ``cells``
      - Ports take a cell only when their stash offers one. A return lane
        offers only a cell that a user holds and does not offer on another
@@ -169,8 +174,8 @@ follows a rule of the interface specification or of the unit port lists.
 4.1 Engines
 -----------
 
-Three engines are used. A proof by induction (``smtbmc yices``, mode
-``prove``) holds for every reachable state. Its depth is the induction
+Three engines are used. A proof by induction (``smtbmc`` with ``yices`` or
+``bitwuzla``, mode ``prove``) holds for every reachable state. Its depth is the induction
 length: the base case checks that many cycles from reset, and the step shows
 that the stated number of cycles in which every assertion holds is always
 followed by one more. Unbounded proofs by property-directed reachability use
@@ -201,6 +206,65 @@ with a cell pushes one into a bank each cycle. A wait above 8 cycles would
 need more starving cycles in a row than the six steps allow, so the step
 closes without an invariant on the wait counter.
 
+The verdict harness is proved by a one-step induction with ``smtbmc
+bitwuzla``. With ``yices`` and ``boolector`` the same step ran past 15
+minutes without a result. Its invariants place every open verdict of the
+shadow in exactly one place of ``jm_verdict``, holding the verdict's ID and
+keep bit. A verdict at or past its port's read pointer is in an input
+register, the table write stage or a valid table slot. Verdicts that have
+been read keep sequence order, so the table read and each outcome queue
+entry follow from the read pointer and the queue level, and the older ones
+are in the lane registers, found by ID. Open verdicts of a port hold
+distinct IDs, every register slice keeps its skid entry behind its output
+entry, and every FIFO keeps its write pointer at the read pointer plus its
+level, with room for a pending table read. The invariants take one port per
+lane, as at the proof size.
+
+The proof script maps the table and the outcome queues to registers and
+optimizes without keeping don't-care values, so registers that only ever
+load the tied-off fields are folded to zero. Only the ID, keep bit and
+sequence number remain of the data, 926 register bits in all. The folded
+registers hold only tied-off fields, which no property or invariant reads.
+A register that only holds its own value would be folded too, so the
+watched slot is loaded from free inputs in the first cycle.
+
+The release bound (``verdict.bound``) adds one invariant on the watched
+packet's wait counter. Each open verdict up to the watched one is given the
+most flowing cycles it can still need to leave the outcome queue, by its
+place, as listed below. The queue lets one verdict out per flowing cycle,
+so a verdict leaves within the larger of its own figure and one more than
+its predecessor's, and the watched packet leaves the lane one cycle later.
+The invariant states that the wait counter plus this figure is at most 16.
+The figure can reach 8 + 7 + 1 = 16, when the oldest of eight open verdicts
+waits in an input skid entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Place of the verdict
+     - Flowing cycles to leave the queue
+   * - Outcome queue
+     - 1, or 2 while a lane skid entry is full
+   * - Table read in flight
+     - 2
+   * - Valid table slot
+     - 3
+   * - Table write stage
+     - 4
+   * - Input register, taken this cycle or not
+     - 5 or 6
+   * - Input skid entry, its output entry taken this cycle or not
+     - 7 or 8
+
+The argument is not a proof at full size, where five sources share the port
+arbiters and two ports share a lane. Carried over, it gives 2S + 4 + L × N
+cycles for S sources, L ports a lane and N packet IDs a port, because an
+input offer can wait S - 1 cycles for its arbiter and each outcome can wait
+for one of every other port of its lane. That is 16 at the proof size and
+1,038 at full size, six more than the 1,032 cycles the top-level checker
+allows. Neither figure is proved at full size.
+
 4.2 Results
 -----------
 
@@ -210,7 +274,9 @@ proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
 average between 40 and 50 from other jobs, so the wall-clock times are
 several times those of an idle machine. That run took 192 s.
 ``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
-present RTL, in a run of 272 s. The other proofs were not run again. Their
+present RTL, in a run of 272 s. The verdict proofs were run one at a time
+by their result targets (``make $(BUILD)/formal/results/proof/<proof>.result``)
+at a load average between 19 and 22. The other proofs were not run again. Their
 results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
@@ -254,20 +320,22 @@ results are from the earlier ``make formal`` run with a time limit of
      - Proved to depth 16
      - 272 s
    * - ``verdict.known``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 8)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction)
+     - 100 s
    * - ``verdict.bound``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 12)
-     - 3,000 s (limit)
-   * - ``verdict.bmc``
-     - ``abc bmc3``
-     - 16
-     - Undecided at the limit, no counterexample in the first 11 cycles
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction)
+     - 256 s
+   * - ``verdict.cover``
+     - ``smtbmc bitwuzla``
+     - 12
+     - Every cover statement reached: a capture and a release in cycle 7,
+       a packet slot taken a second time in cycle 8, and a watched packet
+       that leaves after 8 counted cycles in cycle 10
+     - 98 s
    * - ``release.prove``
      - ``abc pdr``
      - none
@@ -300,7 +368,8 @@ results are from the earlier ``make formal`` run with a time limit of
      - 1,166 s
 
 No proof found a counterexample, so no fault of the RTL is known from these
-runs. A PDR frame number is the depth to which that run had excluded a
+runs. ``verdict.bmc`` has left ``FORMAL_PROOFS``, because ``verdict.known``
+proves the same properties unbounded. A PDR frame number is the depth to which that run had excluded a
 counterexample, and is given for information only. The bounded depths of 16
 and 12 are short of the behaviour they stand for (a full turnover of the
 eight packet slots of a port takes more than 16 cycles), so they are listed

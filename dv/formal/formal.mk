@@ -11,7 +11,7 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS    ?= 4
 FORMAL_TOOLS   := sby yosys yosys-abc
 FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
-                  verdict.known verdict.bound verdict.bmc \
+                  verdict.known verdict.bound verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.bmc \
                   dispatch.lock dispatch.order dispatch.bmc \

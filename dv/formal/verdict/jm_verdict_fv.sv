@@ -545,13 +545,14 @@ module jm_verdict_fv
   // ===========================================================================
 
   // The properties' antecedents occur: outcomes on both kinds of lane, a
-  // watched packet that leaves after a long wait, and a wrapped window
+  // watched packet that leaves after a long wait, and a packet slot taken a
+  // second time
   always_comb begin
     if (rst_n) begin
       capture_taken : cover (|capture_fire);
       release_taken : cover (|release_fire);
       watched_left_after_wait : cover (!watch_waiting && (watch_wait >= 6'd8));
-      window_wrapped : cover (u_shadow.base_q[watch_port_q] > seq_t'(IDS));
+      slot_reused : cover (source_valid[0] && source_ready[0] && (source_seq[0] >= seq_t'(IDS)));
     end
   end
 

@@ -1,7 +1,6 @@
 [tasks]
 known
 bound
-bmc
 cover
 
 [options]
@@ -9,15 +8,12 @@ known: mode prove
 known: depth 1
 bound: mode prove
 bound: depth 1
-bmc: mode bmc
-bmc: depth 16
 cover: mode cover
-cover: depth 24
+cover: depth 12
 
 [engines]
 known: smtbmc bitwuzla
 bound: smtbmc bitwuzla
-bmc: abc bmc3
 cover: smtbmc bitwuzla
 
 [script]
@@ -43,7 +39,6 @@ read_slang -D FORMAL \
   --top jm_verdict_fv
 prep -top jm_verdict_fv
 flatten
-bmc: chformal -remove c:packet_released_within_bound c:*watched_wait_within_reach c:wait_within_bound
 known: chformal -remove c:packet_released_within_bound c:*watched_wait_within_reach c:wait_within_bound
 bound: chformal -remove c:*_packet c:one_outcome_per_packet_per_cycle
 memory_map
