@@ -10,14 +10,14 @@ module jm_verdict_fv
     input logic clk,
     input logic rst_n,
 
-    input logic    [1:0] source_valid,
-    input pkt_id_t [1:0] source_id,
-    input seq_t    [1:0] source_seq,
-    input logic    [1:0] source_keep,
-    input logic [CAPTURE_LANES-1:0] capture_ready,
-    input logic [CAPTURE_LANES-1:0] release_ready,
-    input logic                     watch_port,
-    input logic [              2:0] watch_slot
+    input logic    [              1:0] source_valid,
+    input pkt_id_t [              1:0] source_id,
+    input seq_t    [              1:0] source_seq,
+    input logic    [              1:0] source_keep,
+    input logic    [CAPTURE_LANES-1:0] capture_ready,
+    input logic    [CAPTURE_LANES-1:0] release_ready,
+    input logic                        watch_port,
+    input logic    [              2:0] watch_slot
 );
 
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
@@ -228,10 +228,10 @@ module jm_verdict_fv
   logic         [SOURCES-1:0] input_slice_ok;
 
   for (genvar index = 0; index < SOURCES; index++) begin : g_input
-    assign input_valid[2*index]   = u_verdict.g_source[index].u_slice.out_valid_q;
+    assign input_valid[2*index] = u_verdict.g_source[index].u_slice.out_valid_q;
     assign input_valid[2*index+1] = u_verdict.g_source[index].u_slice.skid_valid_q;
-    assign input_item[2*index]    = u_verdict.g_source[index].u_slice.out_data_q;
-    assign input_item[2*index+1]  = u_verdict.g_source[index].u_slice.skid_data_q;
+    assign input_item[2*index] = u_verdict.g_source[index].u_slice.out_data_q;
+    assign input_item[2*index+1] = u_verdict.g_source[index].u_slice.skid_data_q;
     assign input_slice_ok[index]  = (!input_valid[2*index+1] || input_valid[2*index])
         && (u_verdict.g_source[index].u_slice.in_ready_q == !input_valid[2*index+1]);
   end
@@ -264,29 +264,29 @@ module jm_verdict_fv
   for (genvar port = 0; port < NP; port++) begin : g_port
     localparam int unsigned LANE = port % CAPTURE_LANES;
 
-    seq_t                   base;
-    seq_t                   next;
-    seq_t                   after;
-    span_t                  read_count;
-    span_t                  leaving;
-    logic                   pending;
-    logic   [          2:0] level;
-    logic   [          1:0] fifo_read;
-    logic   [          1:0] fifo_write;
-    logic   [      IDS-1:0] valid;
-    logic                   write_enable;
-    slot_t                  write_slot;
-    entry_t                 write_entry;
-    entry_t [      IDS-1:0] table_entry;
-    entry_t                 read_entry;
+    seq_t                     base;
+    seq_t                     next;
+    seq_t                     after;
+    span_t                    read_count;
+    span_t                    leaving;
+    logic                     pending;
+    logic     [          2:0] level;
+    logic     [          1:0] fifo_read;
+    logic     [          1:0] fifo_write;
+    logic     [      IDS-1:0] valid;
+    logic                     write_enable;
+    slot_t                    write_slot;
+    entry_t                   write_entry;
+    entry_t   [      IDS-1:0] table_entry;
+    entry_t                   read_entry;
     outcome_t [OUT_DEPTH-1:0] fifo_entry;
-    logic   [          3:0] lane_valid;
-    pkt_id_t [         3:0] lane_id;
-    logic                   lane_ok;
-    logic                   pipe_ok;
-    logic   [      IDS-1:0] slot_ok;
-    logic   [          3:0] lane_entry_known;
-    logic   [OUT_DEPTH-1:0] fifo_ok;
+    logic     [          3:0] lane_valid;
+    pkt_id_t  [          3:0] lane_id;
+    logic                     lane_ok;
+    logic                     pipe_ok;
+    logic     [      IDS-1:0] slot_ok;
+    logic     [          3:0] lane_entry_known;
+    logic     [OUT_DEPTH-1:0] fifo_ok;
 
     assign base         = u_shadow.base_q[port];
     assign next         = u_verdict.g_port[port].next_seq_q;
@@ -346,11 +346,11 @@ module jm_verdict_fv
         pkt_id_t id;
         logic [2:0] places;
         logic [2:0] lane_matches;
-        offset = slot_t'(slot) - base[SLOT_W-1:0];
-        read   = (span_t'(offset) < read_count);
-        open   = u_shadow.delivered_q[port][slot];
-        kept   = u_shadow.keep_q[port][slot];
-        id     = {PORT_W'(port), (LOCAL_ID_W - SLOT_W)'(0), u_shadow.id_q[port][slot]};
+        offset        = slot_t'(slot) - base[SLOT_W-1:0];
+        read          = (span_t'(offset) < read_count);
+        open          = u_shadow.delivered_q[port][slot];
+        kept          = u_shadow.keep_q[port][slot];
+        id            = {PORT_W'(port), (LOCAL_ID_W - SLOT_W)'(0), u_shadow.id_q[port][slot]};
         slot_ok[slot] = 1'b1;
 
         // Shadow bookkeeping
@@ -443,14 +443,14 @@ module jm_verdict_fv
     // larger of the verdict's own delay and one more than its predecessor's.
     // A lane skid entry can hold back the queue head for the first flowing
     // cycle.
-    logic         blocked;
-    logic [4:0]   remaining;
-    slot_t        watch_offset;
-    pkt_id_t      watch_id;
+    logic          blocked;
+    logic    [4:0] remaining;
+    slot_t         watch_offset;
+    pkt_id_t       watch_id;
 
-    assign blocked      = lane_valid[1] || lane_valid[3];
+    assign blocked = lane_valid[1] || lane_valid[3];
     assign watch_offset = watch_slot_q - base[SLOT_W-1:0];
-    assign watch_id     = {PORT_W'(port), (LOCAL_ID_W - SLOT_W)'(0), u_shadow.id_q[port][watch_slot_q]};
+    assign watch_id = {PORT_W'(port), (LOCAL_ID_W - SLOT_W)'(0), u_shadow.id_q[port][watch_slot_q]};
 
     always_comb begin
       logic [4:0] chain;
@@ -458,8 +458,8 @@ module jm_verdict_fv
       chain   = '0;
       started = 1'b0;
       for (int unsigned step = 0; step < IDS; step++) begin
-        slot_t      slot;
-        logic [4:0] delay;
+        slot_t       slot;
+        logic  [4:0] delay;
         slot  = base[SLOT_W-1:0] + slot_t'(step);
         delay = 5'd8;
         if (span_t'(step) < read_count - span_t'(pending)) begin
@@ -475,8 +475,7 @@ module jm_verdict_fv
             if (input_valid[index]
                 && (input_item[index].packet.id[PKT_ID_W-1-:PORT_W] == PORT_W'(port))
                 && (input_item[index].packet.seq[SLOT_W-1:0] == slot)) begin
-              delay = 5'd5 + 5'(index % 2 == 1) * 5'd2
-                  + 5'(!u_verdict.source_ready[index/2]);
+              delay = 5'd5 + 5'(index % 2 == 1) * 5'd2 + 5'(!u_verdict.source_ready[index/2]);
             end
           end
         end
