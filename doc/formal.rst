@@ -223,11 +223,10 @@ lane, as at the proof size.
 The proof script maps the table and the outcome queues to registers and
 optimizes without keeping don't-care values, so registers that only ever
 load the tied-off fields are folded to zero. Only the ID, keep bit and
-sequence number remain of the data, between 816 and 916 register bits
-by task. The folded
-registers hold only tied-off fields, which no property or invariant reads.
-A register that only holds its own value would be folded too, so the
-watched slot is loaded from free inputs in the first cycle.
+sequence number remain of the data, between 816 and 916 register bits by
+task. The folded registers hold only tied-off fields, which no property or
+invariant reads. A register that only holds its own value would be folded
+too, so the watched slot is loaded from free inputs in the first cycle.
 
 The release bound (``verdict.bound``) adds one invariant on the watched
 packet's wait counter. Each open verdict up to the watched one is given the
