@@ -175,15 +175,15 @@ follows a rule of the interface specification or of the unit port lists.
 -----------
 
 Three engines are used. A proof by induction (``smtbmc`` with ``yices`` or
-``bitwuzla``, mode ``prove``) holds for every reachable state. Its depth is the induction
-length: the base case checks that many cycles from reset, and the step shows
-that the stated number of cycles in which every assertion holds is always
-followed by one more. Unbounded proofs by property-directed reachability use
-``abc pdr``. Bounded proofs use ``abc bmc3`` and hold for every trace of the
-stated depth in cycles from reset. The ``bmc`` task of a harness checks its
-safety properties only, without the bounds of section 2. A proof that ends
-neither proved nor failed is undecided, and an undecided proof is a failure
-of ``make formal``.
+``bitwuzla``, mode ``prove``) holds for every reachable state. Its depth is
+the induction length: the base case checks that many cycles from reset, and
+the step shows that the stated number of cycles in which every assertion
+holds is always followed by one more. Unbounded proofs by property-directed
+reachability use ``abc pdr``. Bounded proofs use ``abc bmc3`` and hold for
+every trace of the stated depth in cycles from reset. The ``bmc`` task of a
+harness checks its safety properties only, without the bounds of section 2.
+A proof that ends neither proved nor failed is undecided, and an undecided
+proof is a failure of ``make formal``.
 
 The cell pool harness carries its own invariants, so that a one-step
 induction closes. Each of the pool's sixteen cells is held in exactly one
@@ -207,8 +207,9 @@ need more starving cycles in a row than the six steps allow, so the step
 closes without an invariant on the wait counter.
 
 The verdict harness is proved by a one-step induction with ``smtbmc
-bitwuzla``. With ``yices`` and ``boolector`` the same step ran past 15
-minutes without a result. Its invariants place every open verdict of the
+bitwuzla``. With ``yices`` and ``boolector``, on the model before the data
+registers were folded (below), the same step ran for 15 minutes without a
+result. Its invariants place every open verdict of the
 shadow in exactly one place of ``jm_verdict``, holding the verdict's ID and
 keep bit. A verdict at or past its port's read pointer is in an input
 register, the table write stage or a valid table slot. Verdicts that have
@@ -276,8 +277,8 @@ several times those of an idle machine. That run took 192 s.
 ``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
 present RTL, in a run of 272 s. The verdict proofs were run one at a time
 by their result targets (``make $(BUILD)/formal/results/proof/<proof>.result``)
-at a load average between 19 and 22. The other proofs were not run again. Their
-results are from the earlier ``make formal`` run with a time limit of
+at a load average between 19 and 22. The other proofs were not run again.
+Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
 .. list-table::
@@ -369,11 +370,12 @@ results are from the earlier ``make formal`` run with a time limit of
 
 No proof found a counterexample, so no fault of the RTL is known from these
 runs. ``verdict.bmc`` has left ``FORMAL_PROOFS``, because ``verdict.known``
-proves the same properties unbounded. A PDR frame number is the depth to which that run had excluded a
-counterexample, and is given for information only. The bounded depths of 16
-and 12 are short of the behaviour they stand for (a full turnover of the
-eight packet slots of a port takes more than 16 cycles), so they are listed
-as known issues in section 7 and not as accepted bounded proofs.
+proves the same properties unbounded. A PDR frame number is the depth to
+which that run had excluded a counterexample, and is given for information
+only. The bounded depths of 16 and 12 are short of the behaviour they stand
+for (a full turnover of the eight packet slots of a port takes more than 16
+cycles), so they are listed as known issues in section 7 and not as accepted
+bounded proofs.
 
 5 Assertion checks in simulation
 ================================
