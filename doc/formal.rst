@@ -277,7 +277,10 @@ several times those of an idle machine. That run took 192 s.
 ``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
 present RTL, in a run of 272 s. The verdict proofs were run one at a time
 by their result targets (``make $(BUILD)/formal/results/proof/<proof>.result``)
-at a load average between 19 and 22. The other proofs were not run again.
+at a load average between 19 and 22. A ``make formal`` of only these
+three proofs and the verdict simulation, with ``FORMAL_JOBS`` of 2 at a
+load average between 15 and 18, took 179 s and passed (81 s, 178 s and
+67 s). The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
