@@ -153,6 +153,317 @@ module jm_parse_fv
   end
 
   // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Each waiting packet of the shadow sits in exactly one place of the unit,
+  // found by its local ID: a parser stage, the slice or bypass queue, the
+  // table read address or data, or an output queue. Queue entries and the
+  // read address hold only the ID, so the port table must hold the packet
+  // there. The layouts below repeat the unit's local queue structures.
+  localparam int unsigned IDS = CFG.ids_per_port;
+  localparam int unsigned ID_W = $clog2(IDS);
+  localparam int unsigned STAGES = 6;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned DESC_W = $bits(lookup_req_t);
+  localparam int unsigned TILE_W = 46;
+  localparam int unsigned COLUMNS = (DESC_W + TILE_W - 1) / TILE_W;
+
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [15:0]     stamp;
+    time_t           arrival_time;
+  } entry_t;
+
+  typedef struct packed {
+    lookup_req_t request;
+    logic [15:0] stamp;
+  } slice_out_t;
+
+  // A packet of the shadow: waiting, with this port and local ID
+  function automatic logic packet_known(logic [NP-1:0][IDS-1:0] pending, logic [NP-1:0][IDS-1:0][ID_W-1:0] ids,
+                                        pkt_t packet, int unsigned port);
+    logic [ID_W-1:0] slot;
+    slot = packet.seq[ID_W-1:0];
+    return (32'(packet.id[PKT_ID_W-1-:PORT_W]) == port)
+        && (packet.id[LOCAL_ID_W-1:ID_W] == '0)
+        && pending[port][slot] && (ids[port][slot] == packet.id[ID_W-1:0]);
+  endfunction
+
+  logic [NP-1:0][IDS-1:0]           shadow_pending;
+  logic [NP-1:0][IDS-1:0][ID_W-1:0] shadow_id;
+
+  assign shadow_pending = u_shadow.pending_q;
+  assign shadow_id      = u_shadow.id_q;
+
+  // Places of one port, counted per local ID
+  logic [NP-1:0][IDS-1:0][4:0] places;
+  logic [NP-1:0][IDS-1:0]      held;
+  logic [NP-1:0]               port_ok;
+
+  // Slice output queue, shared by the ports
+  logic                        slice_out_ok;
+  logic [NP-1:0][IDS-1:0][2:0] slice_out_places;
+  logic                        slice_issue_ok;
+
+  for (genvar port = 0; port < NP; port++) begin : g_invariant_port
+    logic       [STAGES-1:0]              stage_valid;
+    pkt_t       [STAGES-1:0]              stage_packet;
+    logic       [   IDS-1:0][DESC_W-1:0]  table_word;
+    pkt_t       [   IDS-1:0]              table_packet;
+    entry_t     [   IDS-1:0]              queue_entry;
+    logic       [   IDS-1:0][  ID_W-1:0]  bypass_entry;
+    pkt_t       [OUT_DEPTH-1:0]           out_entry;
+    pkt_t                                 read_packet;
+    logic [15:0]                          ok;
+
+    assign stage_valid = {
+      u_parse.g_port[port].u_parser.s6_valid_q,
+      u_parse.g_port[port].u_parser.s5_valid_q,
+      u_parse.g_port[port].u_parser.s4_valid_q,
+      u_parse.g_port[port].u_parser.s3_valid_q,
+      u_parse.g_port[port].u_parser.s2_valid_q,
+      u_parse.g_port[port].u_parser.s1_valid_q
+    };
+    assign stage_packet = {
+      u_parse.g_port[port].u_parser.s6_desc_q.packet,
+      u_parse.g_port[port].u_parser.s5_packet_q,
+      u_parse.g_port[port].u_parser.s4_packet_q,
+      u_parse.g_port[port].u_parser.s3_packet_q,
+      u_parse.g_port[port].u_parser.s2_packet_q,
+      u_parse.g_port[port].u_parser.s1_packet_q
+    };
+
+    for (genvar index = 0; index < IDS; index++) begin : g_entry
+      logic [COLUMNS*TILE_W-1:0] padded;
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        assign padded[column*TILE_W+:TILE_W] =
+            u_parse.g_port[port].u_table.g_macro.g_row[0].g_column[column].g_32x46.u_macro.mem_q[index];
+      end
+      assign table_word[index]   = padded[DESC_W-1:0];
+      assign table_packet[index] = table_word[index][DESC_W-1-:$bits(pkt_t)];
+      assign queue_entry[index]  = u_parse.g_port[port].g_slice_queue[0].u_queue.g_flops.entry_q[index];
+      assign bypass_entry[index] = u_parse.g_port[port].u_bypass_queue.g_flops.entry_q[index];
+    end
+
+    for (genvar index = 0; index < OUT_DEPTH; index++) begin : g_out
+      assign out_entry[index] = u_parse.g_bypass[port].u_out.g_flops.entry_q[index];
+    end
+
+    assign read_packet = u_parse.table_data[port][DESC_W-1-:$bits(pkt_t)];
+
+    logic [ID_W:0] queue_level;
+    logic [ID_W-1:0] queue_read;
+    logic [ID_W-1:0] queue_write;
+    logic [ID_W:0] bypass_level;
+    logic [ID_W-1:0] bypass_read;
+    logic [ID_W-1:0] bypass_write;
+    logic [2:0] out_level;
+    logic [1:0] out_read;
+    logic [1:0] out_write;
+
+    assign queue_level  = u_parse.g_port[port].g_slice_queue[0].u_queue.g_flops.level_q;
+    assign queue_read   = u_parse.g_port[port].g_slice_queue[0].u_queue.g_flops.read_pointer_q;
+    assign queue_write  = u_parse.g_port[port].g_slice_queue[0].u_queue.g_flops.write_pointer_q;
+    assign bypass_level = u_parse.g_port[port].u_bypass_queue.g_flops.level_q;
+    assign bypass_read  = u_parse.g_port[port].u_bypass_queue.g_flops.read_pointer_q;
+    assign bypass_write = u_parse.g_port[port].u_bypass_queue.g_flops.write_pointer_q;
+    assign out_level    = u_parse.g_bypass[port].u_out.g_flops.level_q;
+    assign out_read     = u_parse.g_bypass[port].u_out.g_flops.read_pointer_q;
+    assign out_write    = u_parse.g_bypass[port].u_out.g_flops.write_pointer_q;
+
+    logic address_valid;
+    logic address_bypass;
+    logic [ID_W-1:0] address;
+    logic read_valid;
+    logic read_bypass;
+
+    assign address_valid  = u_parse.address_valid_q[port];
+    assign address_bypass = u_parse.address_owner_q[port][0];
+    assign address        = u_parse.address_q[port];
+    assign read_valid     = u_parse.read_pending_q[port];
+    assign read_bypass    = u_parse.read_owner_q[port][0];
+
+    // A table word named by a queue entry or the read address
+    logic [IDS-1:0] table_known;
+    always_comb begin
+      for (int unsigned index = 0; index < IDS; index++) begin
+        table_known[index] = (table_packet[index].id[ID_W-1:0] == ID_W'(index))
+            && packet_known(shadow_pending, shadow_id, table_packet[index], port);
+      end
+    end
+
+    always_comb begin
+      ok = '1;
+
+      // Queue bookkeeping
+      if ((queue_level > (ID_W + 1)'(IDS)) || (queue_write != queue_read + queue_level[ID_W-1:0])
+          || (u_parse.g_port[port].g_slice_queue[0].u_queue.in_ready_q
+              != (queue_level != (ID_W + 1)'(IDS)))
+          || (u_parse.g_port[port].g_slice_queue[0].occupancy_q != queue_level)) begin
+        ok[0] = 1'b0;
+      end
+      if ((bypass_level > (ID_W + 1)'(IDS)) || (bypass_write != bypass_read + bypass_level[ID_W-1:0])
+          || (u_parse.g_port[port].u_bypass_queue.in_ready_q
+              != (bypass_level != (ID_W + 1)'(IDS)))) begin
+        ok[1] = 1'b0;
+      end
+      if ((out_level > 3'(OUT_DEPTH)) || (out_write != out_read + out_level[1:0])
+          || (u_parse.g_bypass[port].u_out.in_ready_q != (out_level != 3'(OUT_DEPTH)))
+          || (32'(out_level) + 32'(address_valid && address_bypass)
+              + 32'(read_valid && read_bypass) > OUT_DEPTH)) begin
+        ok[2] = 1'b0;
+      end
+
+      // Table read data follows the read address
+      if (u_parse.g_port[port].u_table.g_macro.read_q != read_valid) begin
+        ok[3] = 1'b0;
+      end
+      if (read_valid && (u_parse.g_port[port].u_table.g_macro.row_q != '0)) begin
+        ok[4] = 1'b0;
+      end
+
+      // Every place holds a waiting packet
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        if (stage_valid[stage] && !packet_known(shadow_pending, shadow_id, stage_packet[stage], port)) begin
+          ok[5] = 1'b0;
+        end
+      end
+      for (int unsigned entry = 0; entry < IDS; entry++) begin
+        logic [ID_W-1:0] slot;
+        slot = queue_read + ID_W'(entry);
+        if ((entry < 32'(queue_level))
+            && !table_known[queue_entry[slot].id]) begin
+          ok[6] = 1'b0;
+        end
+        slot = bypass_read + ID_W'(entry);
+        if ((entry < 32'(bypass_level))
+            && !table_known[bypass_entry[slot]]) begin
+          ok[7] = 1'b0;
+        end
+      end
+      for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+        if ((entry < 32'(out_level))
+            && !packet_known(shadow_pending, shadow_id, out_entry[2'(out_read + 2'(entry))], port)) begin
+          ok[8] = 1'b0;
+        end
+      end
+      if (address_valid && !table_known[address]) begin
+        ok[9] = 1'b0;
+      end
+      if (read_valid && !packet_known(shadow_pending, shadow_id, read_packet, port)) begin
+        ok[10] = 1'b0;
+      end
+
+      // Places per local ID
+      for (int unsigned id = 0; id < IDS; id++) begin
+        places[port][id] = 5'(slice_out_places[port][id]);
+        held[port][id]   = 1'b0;
+        for (int unsigned slot = 0; slot < IDS; slot++) begin
+          if (shadow_pending[port][slot] && (shadow_id[port][slot] == ID_W'(id))) begin
+            held[port][id] = 1'b1;
+          end
+        end
+        for (int unsigned stage = 0; stage < STAGES; stage++) begin
+          if (stage_valid[stage] && (stage_packet[stage].id[ID_W-1:0] == ID_W'(id))) begin
+            places[port][id] += 5'd1;
+          end
+        end
+        for (int unsigned entry = 0; entry < IDS; entry++) begin
+          if ((entry < 32'(queue_level))
+              && (queue_entry[ID_W'(queue_read + ID_W'(entry))].id == ID_W'(id))) begin
+            places[port][id] += 5'd1;
+          end
+          if ((entry < 32'(bypass_level))
+              && (bypass_entry[ID_W'(bypass_read + ID_W'(entry))] == ID_W'(id))) begin
+            places[port][id] += 5'd1;
+          end
+        end
+        for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+          if ((entry < 32'(out_level))
+              && (out_entry[2'(out_read + 2'(entry))].id[ID_W-1:0] == ID_W'(id))) begin
+            places[port][id] += 5'd1;
+          end
+        end
+        if (address_valid && (address == ID_W'(id))) begin
+          places[port][id] += 5'd1;
+        end
+        if (read_valid && (read_packet.id[ID_W-1:0] == ID_W'(id))) begin
+          places[port][id] += 5'd1;
+        end
+        if (places[port][id] != 5'(held[port][id])) begin
+          ok[11] = 1'b0;
+        end
+      end
+
+      // Waiting packets of a port hold distinct IDs
+      for (int unsigned first = 0; first < IDS; first++) begin
+        for (int unsigned second = first + 1; second < IDS; second++) begin
+          if (shadow_pending[port][first] && shadow_pending[port][second]
+              && (shadow_id[port][first] == shadow_id[port][second])) begin
+            ok[12] = 1'b0;
+          end
+        end
+      end
+    end
+
+    assign port_ok[port] = &ok;
+  end
+
+  // Slice output queue and the table reads toward it
+  logic       [OUT_DEPTH-1:0] slice_out_valid;
+  slice_out_t [OUT_DEPTH-1:0] slice_out_entry;
+  logic       [2:0]           slice_out_level;
+  logic       [1:0]           slice_out_read;
+  logic       [1:0]           slice_out_write;
+
+  for (genvar index = 0; index < OUT_DEPTH; index++) begin : g_slice_out
+    assign slice_out_entry[index] = u_parse.g_slice_out[0].u_out.g_flops.entry_q[index];
+  end
+
+  assign slice_out_level = u_parse.g_slice_out[0].u_out.g_flops.level_q;
+  assign slice_out_read  = u_parse.g_slice_out[0].u_out.g_flops.read_pointer_q;
+  assign slice_out_write = u_parse.g_slice_out[0].u_out.g_flops.write_pointer_q;
+
+  always_comb begin
+    logic [NP-1:0] issuing;
+    logic [NP-1:0] reading;
+    slice_out_ok = (slice_out_level <= 3'(OUT_DEPTH))
+        && (slice_out_write == slice_out_read + slice_out_level[1:0])
+        && (u_parse.g_slice_out[0].u_out.in_ready_q == (slice_out_level != 3'(OUT_DEPTH)))
+        && (32'(slice_out_level) + 32'(u_parse.slice_issue_q[0]) + 32'(u_parse.slice_pending_q[0])
+            <= OUT_DEPTH);
+    slice_out_places = '0;
+    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+      pkt_t packet;
+      packet = slice_out_entry[2'(slice_out_read + 2'(entry))].request.packet;
+      if (entry < 32'(slice_out_level)) begin
+        logic [PORT_W-1:0] port;
+        port = packet.id[PKT_ID_W-1-:PORT_W];
+        if ((32'(port) >= NP) || !packet_known(shadow_pending, shadow_id, packet, 32'(port))) begin
+          slice_out_ok = 1'b0;
+        end else begin
+          slice_out_places[port[0]][packet.id[ID_W-1:0]] += 3'd1;
+        end
+      end
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      issuing[port] = u_parse.address_valid_q[port] && !u_parse.address_owner_q[port][0];
+      reading[port] = u_parse.read_pending_q[port] && !u_parse.read_owner_q[port][0];
+    end
+    slice_issue_ok = (u_parse.slice_issue_q[0] == (issuing != '0)) && ((issuing & (issuing - 1'b1)) == '0)
+        && (u_parse.slice_pending_q[0] == (reading != '0)) && ((reading & (reading - 1'b1)) == '0);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      ports_consistent : assert (&port_ok);
+      slice_output_consistent : assert (slice_out_ok);
+      slice_issue_consistent : assert (slice_issue_ok);
+    end
+  end
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -171,6 +482,22 @@ module jm_parse_fv
       if (rst_n && bypass_fire[port]) begin
         bypass_of_waiting_packet : assert (bypass_known[port]);
       end
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  // The properties' antecedents occur: a lookup, a bypass on each port, and
+  // a packet slot taken a second time and then looked up
+  always_comb begin
+    if (rst_n) begin
+      lookup_taken : cover (lookup_fire);
+      port0_bypass_taken : cover (bypass_fire[0]);
+      port1_bypass_taken : cover (bypass_fire[1]);
+      slot_reused : cover (arrival[0] && (frame_end_seq[0] >= seq_t'(IDS)));
+      reused_slot_looked_up : cover (lookup_fire && (lookup.packet.seq >= seq_t'(IDS)));
     end
   end
 

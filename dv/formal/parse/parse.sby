@@ -7,13 +7,14 @@ bmc
 [options]
 order: mode prove
 known: mode prove
+known: depth 1
 bound: mode prove
 bmc: mode bmc
 bmc: depth 16
 
 [engines]
 order: abc pdr
-known: abc pdr
+known: smtbmc bitwuzla
 bound: abc pdr
 bmc: abc bmc3
 
@@ -46,6 +47,14 @@ cutpoint w:u_parse.g_port?*?.u_parser.parse
 order: chformal -remove c:*of_waiting_packet c:packet_leaves_within_bound
 known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
 bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order
+memory_map
+opt -full
+splitcells
+splitnets -driver
+opt_clean
+opt -full
+splitcells
+opt_clean
 
 [files]
 rtl/common/macros/fakeram7_2048x39.sv
