@@ -5,9 +5,8 @@
 module jm_parse_shadow
   import jm_pkg::*;
 #(
-    parameter jm_cfg_t     CFG     = JM_CFG_PROOF,
-    parameter int unsigned STAMP_W = 6,
-    parameter int unsigned WAIT_W  = 6
+    parameter jm_cfg_t     CFG    = JM_CFG_PROOF,
+    parameter int unsigned WAIT_W = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,36 +52,31 @@ module jm_parse_shadow
   localparam int unsigned SLOT_W = $clog2(IDS);
   localparam int unsigned PORT_IW = $clog2(NP);
 
-  typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [STAMP_W-1:0] stamp_t;
+  localparam int unsigned PACKETS = NP * IDS;
 
-  function automatic logic older(stamp_t first, stamp_t second);
-    stamp_t difference;
-    difference = first - second;
-    return difference[STAMP_W-1];
-  endfunction
+  typedef logic [SLOT_W-1:0] slot_t;
 
   // ===========================================================================
   // Packets in flight, one slot per sequence number modulo the pool
   // ===========================================================================
 
-  logic   [NP-1:0][IDS-1:0] pending_q;
-  slot_t  [NP-1:0][IDS-1:0] id_q;
-  stamp_t [NP-1:0][IDS-1:0] stamp_q;
-  seq_t   [NP-1:0]          next_seq_q;
-  stamp_t                   next_stamp_q;
-  stamp_t [NP-1:0]          arrival_stamp;
-  stamp_t                   last_lookup_q;
-  logic                     last_lookup_valid_q;
+  logic  [NP-1:0][IDS-1:0] pending_q;
+  slot_t [NP-1:0][IDS-1:0] id_q;
+  seq_t  [NP-1:0]          next_seq_q;
+  logic                    last_lookup_valid_q;
 
-  // Arrival stamps rise with the port number inside one cycle
+  // Arrival order is kept as a relation between the packet slots, because
+  // wrapped stamps would misorder two lookups with many bypasses between
+  // them. before_q[a][b] is set while slot a arrived ahead of slot b, and
+  // after_last_q[a] while slot a arrived after the last lookup.
+  logic [PACKETS-1:0][PACKETS-1:0] before_q;
+  logic [PACKETS-1:0]              after_last_q;
+  logic [NP-1:0][SLOT_W-1:0]       arrival_slot;
+
   always_comb begin
-    stamp_t next;
-    next = next_stamp_q;
     for (int unsigned port = 0; port < NP; port++) begin
-      arrival[port]       = frame_end_valid[port] && frame_end[port].accepted;
-      arrival_stamp[port] = next;
-      next                = next + stamp_t'(arrival[port]);
+      arrival[port]      = frame_end_valid[port] && frame_end[port].accepted;
+      arrival_slot[port] = frame_end[port].packet.seq[SLOT_W-1:0];
     end
   end
 
@@ -116,8 +110,7 @@ module jm_parse_shadow
         && pending_q[lookup_port][lookup_slot]
         && (id_q[lookup_port][lookup_slot] == lookup_packet.id[SLOT_W-1:0])
         && (lookup_packet.id[LOCAL_ID_W-1:SLOT_W] == '0);
-    lookup_in_order = !last_lookup_valid_q ||
-        older(last_lookup_q, stamp_q[lookup_port][lookup_slot]);
+    lookup_in_order = !last_lookup_valid_q || after_last_q[32'(lookup_port)*IDS+32'(lookup_slot)];
     for (int unsigned port = 0; port < NP; port++) begin
       slot_t slot;
       slot = bypass[port].seq[SLOT_W-1:0];
@@ -133,9 +126,7 @@ module jm_parse_shadow
     if (!rst_n) begin
       pending_q           <= '0;
       next_seq_q          <= '0;
-      next_stamp_q        <= '0;
       last_lookup_valid_q <= 1'b0;
-      last_lookup_q       <= '0;
     end else begin
       for (int unsigned port = 0; port < NP; port++) begin
         if (arrival[port]) begin
@@ -149,9 +140,31 @@ module jm_parse_shadow
       if (lookup_fire) begin
         pending_q[lookup_port][lookup_slot] <= 1'b0;
         last_lookup_valid_q <= 1'b1;
-        last_lookup_q <= stamp_q[lookup_port][lookup_slot];
       end
-      next_stamp_q <= arrival_stamp[NP-1] + stamp_t'(arrival[NP-1]);
+    end
+  end
+
+  // Order relation, valid between waiting slots
+  always_ff @(posedge clk) begin
+    if (lookup_fire) begin
+      after_last_q <= before_q[32'(lookup_port)*IDS+32'(lookup_slot)];
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (arrival[port]) begin
+        for (int unsigned other = 0; other < PACKETS; other++) begin
+          logic earlier;
+          earlier = pending_q[other/IDS][other%IDS] && !(32'(arrival_slot[other/IDS]) == other % IDS
+              && arrival[other/IDS]);
+          for (int unsigned lower = 0; lower < port; lower++) begin
+            if (arrival[lower] && (32'(lower) * IDS + 32'(arrival_slot[lower]) == other)) begin
+              earlier = 1'b1;
+            end
+          end
+          before_q[other][port*IDS+32'(arrival_slot[port])] <= earlier;
+          before_q[port*IDS+32'(arrival_slot[port])][other] <= 1'b0;
+        end
+        after_last_q[port*IDS+32'(arrival_slot[port])] <= 1'b1;
+      end
     end
   end
 
@@ -159,7 +172,6 @@ module jm_parse_shadow
     for (int unsigned port = 0; port < NP; port++) begin
       if (arrival[port]) begin
         id_q[port][frame_end[port].packet.seq[SLOT_W-1:0]] <= frame_end[port].packet.id[SLOT_W-1:0];
-        stamp_q[port][frame_end[port].packet.seq[SLOT_W-1:0]] <= arrival_stamp[port];
       end
     end
   end
