@@ -1,17 +1,23 @@
 [tasks]
 lock
 order
+cover
 bmc
 
 [options]
 lock: mode prove
+lock: depth 1
 order: mode prove
+order: depth 1
+cover: mode cover
+cover: depth 24
 bmc: mode bmc
 bmc: depth 16
 
 [engines]
-lock: abc pdr
-order: abc pdr
+lock: smtbmc bitwuzla
+order: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]
@@ -40,8 +46,18 @@ read_slang -D FORMAL \
   --top jm_dispatch_fv
 prep -top jm_dispatch_fv
 flatten
-lock: chformal -remove c:handoff_in_arrival_order
-order: chformal -remove c:no_flow_held_twice
+lock: chformal -remove c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only c:no_fill_error_in_flight c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:places_complete c:ready_packets_first_on_line c:made_ready_in_arrival_order
+order: chformal -remove c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only
+bmc: chformal -remove c:fill_done_only c:queues_in_step c:packets_of_slice_lines c:staged_packets_with_flow c:start_up_walk_clear c:one_owner_per_locked_line c:no_fill_error_in_flight c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:places_complete c:ready_packets_first_on_line c:made_ready_in_arrival_order
+memory_map
+opt_clean
+bmuxmap
+pmuxtree
+demuxmap
+opt_clean
+splitcells
+splitnets
+opt_clean -purge
 
 [files]
 rtl/common/macros/fakeram7_2048x39.sv

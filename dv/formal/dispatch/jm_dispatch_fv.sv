@@ -184,6 +184,8 @@ module jm_dispatch_fv
       end
       if (line_event_valid) begin
         assume (event_well_formed);
+        // Removed by the tasks that take fill errors
+        fill_done_only : assume (line_event.kind == LINE_FILL_DONE);
       end
       if (context_resp_valid) begin
         assume (response_expected);
@@ -194,17 +196,483 @@ module jm_dispatch_fv
     end
   end
 
-  // Offers toward dispatch are held until taken
+  // Offers toward dispatch are held until taken. Only the free fields are
+  // compared, the rest being tied off.
   always_ff @(posedge clk) begin
     if (started_q && rst_n && $past(rst_n)) begin
       if ($past(lookup_valid && !lookup_ready)) begin
-        assume (lookup_valid && (lookup == $past(lookup)));
+        assume (lookup_valid && ({lookup_id, lookup_line, lookup_line_valid} ==
+                                 $past({lookup_id, lookup_line, lookup_line_valid})));
       end
       if ($past(line_event_valid && !line_event_ready)) begin
         assume (line_event_valid && (line_event == $past(line_event)));
       end
       if ($past(retire_valid && !retire_ready)) begin
-        assume (retire_valid && (retire == $past(retire)));
+        assume (retire_valid &&
+                ({retire_has_flow, retire_line} == $past({retire_has_flow, retire_line})));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // An induction needs the slice's own bookkeeping. A line has at most one
+  // packet between the ready queue and the engine or one thread holding it,
+  // and neither without its lock. Queue depths and field positions repeat
+  // those of jm_dispatch_slice and jm_dispatch_stage, and a change there
+  // fails the proof rather than passing it. Packet records are not read here.
+  localparam int unsigned SLOTS = CFG.sets_per_slice * CFG.lines_per_set;
+  localparam int unsigned SLOT_BITS = $clog2(SLOTS);
+  localparam int unsigned IDS = CFG.num_ports * CFG.ids_per_port;
+  localparam int unsigned INDEX_BITS = $clog2(IDS);
+  localparam int unsigned STAGE_DEPTH = 8;
+  localparam int unsigned READY_LEVEL_W = $clog2(IDS + 1);
+  localparam int unsigned STAGE_LEVEL_W = $clog2(STAGE_DEPTH + 1);
+  localparam int unsigned STAGE_POINTER_W = $clog2(STAGE_DEPTH);
+  localparam int unsigned LOCK_BIT = 2 * INDEX_BITS + 2;
+  localparam int unsigned READY_BASE = 0;
+  localparam int unsigned FLIGHT_BASE = READY_BASE + IDS;
+  localparam int unsigned STORE_BASE = FLIGHT_BASE + STAGE_DEPTH;
+  localparam int unsigned SINGLE_BASE = STORE_BASE + STAGE_DEPTH + 3;
+  localparam int unsigned PLACES = SINGLE_BASE + 5;
+
+  function automatic logic [SLOT_BITS-1:0] slot_of(line_t line);
+    return line[SLOT_BITS-1:0];
+  endfunction
+
+  function automatic logic line_of_slice(line_t line);
+    return (line >> SLOT_BITS) == '0;
+  endfunction
+
+  logic  [PLACES-1:0] place_used;
+  line_t [PLACES-1:0] place_line;
+  logic               init_busy;
+
+  assign init_busy = u_dispatch.g_slice[0].u_slice.init_busy_q;
+
+  // Ready queue
+  logic [READY_LEVEL_W-1:0] ready_level;
+  logic [   INDEX_BITS-1:0] ready_read;
+  logic [   INDEX_BITS-1:0] ready_write;
+  logic                     ready_in_ready;
+
+  assign ready_level    = u_dispatch.g_slice[0].u_slice.u_ready.g_flops.level_q;
+  assign ready_read     = u_dispatch.g_slice[0].u_slice.u_ready.g_flops.read_pointer_q;
+  assign ready_write    = u_dispatch.g_slice[0].u_slice.u_ready.g_flops.write_pointer_q;
+  assign ready_in_ready = u_dispatch.g_slice[0].u_slice.u_ready.in_ready_q;
+
+  for (genvar entry = 0; entry < IDS; entry++) begin : g_ready_view
+    assign place_used[READY_BASE+entry] =
+        READY_LEVEL_W'(INDEX_BITS'(entry - ready_read)) < ready_level;
+    assign place_line[READY_BASE+entry] =
+        u_dispatch.g_slice[0].u_slice.u_ready.g_flops.entry_q[entry].line;
+  end
+
+  // Context requests in flight
+  logic [  STAGE_LEVEL_W-1:0] flight_level;
+  logic [STAGE_POINTER_W-1:0] flight_read;
+  logic [STAGE_POINTER_W-1:0] flight_write;
+  logic                       flight_in_ready;
+
+  assign flight_level    = u_dispatch.g_slice[0].u_slice.u_stage.u_flight.g_flops.level_q;
+  assign flight_read     = u_dispatch.g_slice[0].u_slice.u_stage.u_flight.g_flops.read_pointer_q;
+  assign flight_write    = u_dispatch.g_slice[0].u_slice.u_stage.u_flight.g_flops.write_pointer_q;
+  assign flight_in_ready = u_dispatch.g_slice[0].u_slice.u_stage.u_flight.in_ready_q;
+
+  for (genvar entry = 0; entry < STAGE_DEPTH; entry++) begin : g_flight_view
+    assign place_used[FLIGHT_BASE+entry] =
+        STAGE_LEVEL_W'(STAGE_POINTER_W'(entry - flight_read)) < flight_level;
+    assign place_line[FLIGHT_BASE+entry] =
+        u_dispatch.g_slice[0].u_slice.u_stage.u_flight.g_flops.entry_q[entry].line;
+  end
+
+  // Staging queue: a RAM, one word in flight and a two-entry output queue
+  logic  [  STAGE_LEVEL_W-1:0] stage_level;
+  logic  [  STAGE_LEVEL_W-1:0] store_level;
+  logic  [STAGE_POINTER_W-1:0] store_read;
+  logic  [STAGE_POINTER_W-1:0] store_write;
+  logic                        store_in_flight;
+  logic                        queue_head;
+  logic  [                1:0] queue_count;
+  logic                        stage_in_ready;
+  line_t [    STAGE_DEPTH+2:0] stage_line;
+  logic  [    STAGE_DEPTH+2:0] stage_flow;
+  logic  [    STAGE_DEPTH+2:0] stage_word_used;
+
+  assign store_level     = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.stored_q;
+  assign store_read      = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.read_pointer_q;
+  assign store_write     = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.write_pointer_q;
+  assign stage_level     = u_dispatch.g_slice[0].u_slice.u_stage.stage_level;
+  assign store_in_flight = 1'(stage_level - store_level - STAGE_LEVEL_W'(queue_count));
+  assign queue_head      = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.queue_head_q;
+  assign queue_count     = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.queue_count_q;
+  assign stage_in_ready  = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.in_ready_q;
+
+  // The staging RAM is built of 32x46 register files, so a word's line and
+  // flow flag are read from the two tiles that hold them
+  localparam int unsigned TILE_WIDTH = 46;
+  localparam int unsigned LINE_LOW = $bits(context_resp_t);
+  localparam int unsigned FLOW_BIT = LINE_LOW + LINE_W;
+  localparam int unsigned LOW_TILE = LINE_LOW / TILE_WIDTH;
+  localparam int unsigned HIGH_TILE = FLOW_BIT / TILE_WIDTH;
+
+  for (genvar entry = 0; entry < STAGE_DEPTH; entry++) begin : g_store_view
+    logic [2*TILE_WIDTH-1:0] tiles;
+    logic [2*TILE_WIDTH-1:0] fields;
+
+    assign tiles[TILE_WIDTH-1:0] = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.u_ram
+        .g_macro.g_row[0].g_column[LOW_TILE].g_32x46.u_macro.mem_q[entry];
+    assign tiles[2*TILE_WIDTH-1:TILE_WIDTH] = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram
+        .u_ram.g_macro.g_row[0].g_column[HIGH_TILE].g_32x46.u_macro.mem_q[entry];
+    assign fields = tiles >> (LINE_LOW - LOW_TILE * TILE_WIDTH);
+
+    assign stage_line[entry] = fields[LINE_W-1:0];
+    assign stage_flow[entry] = fields[LINE_W];
+
+    assign stage_word_used[entry] =
+        STAGE_LEVEL_W'(STAGE_POINTER_W'(entry - store_read)) < store_level;
+  end
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_queue_view
+    assign stage_word_used[STAGE_DEPTH+entry] = (1'(entry) == queue_head) ? (queue_count != 0)
+        : (queue_count == 2);
+    handoff_t word;
+
+    assign word = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.queue_q[entry];
+    assign stage_line[STAGE_DEPTH+entry] = word.line;
+    assign stage_flow[STAGE_DEPTH+entry] = word.has_flow;
+  end
+
+  assign stage_word_used[STAGE_DEPTH+2] = store_in_flight;
+  handoff_t stage_read_word;
+
+  assign stage_read_word = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.ram_word;
+  assign stage_line[STAGE_DEPTH+2] = stage_read_word.line;
+  assign stage_flow[STAGE_DEPTH+2] = stage_read_word.has_flow;
+
+  for (genvar entry = 0; entry < STAGE_DEPTH + 3; entry++) begin : g_stage_place
+    assign place_used[STORE_BASE+entry] = stage_word_used[entry];
+    assign place_line[STORE_BASE+entry] = stage_line[entry];
+  end
+
+  // Event in stage P1, whose fields sit above the retirement it carries
+  localparam int unsigned EVENT_LINE_LOW = $bits(retire_t) + 1 + INDEX_BITS;
+
+  logic                                        event_valid;
+  logic  [                      SLOT_BITS-1:0] event_slot;
+  line_t                                       event_line;
+  logic  [EVENT_LINE_LOW+LINE_W+SLOT_BITS+1:0] event_bits;
+
+  assign event_valid = u_dispatch.g_slice[0].u_slice.p1_valid_q;
+  assign event_bits  = u_dispatch.g_slice[0].u_slice.p1_q;
+  assign event_line  = event_bits[EVENT_LINE_LOW+:LINE_W];
+  assign event_slot  = event_bits[EVENT_LINE_LOW+LINE_W+:SLOT_BITS];
+
+  // Event pipeline, record hold and the engine's register slice
+  logic     slot_out_valid;
+  logic     slot_skid_valid;
+  logic     slot_in_ready;
+  handoff_t slot_out;
+  handoff_t slot_skid;
+
+  assign slot_out_valid = u_dispatch.g_engine[0].u_slot.out_valid_q;
+  assign slot_skid_valid = u_dispatch.g_engine[0].u_slot.skid_valid_q;
+  assign slot_in_ready = u_dispatch.g_engine[0].u_slot.in_ready_q;
+  assign slot_out = u_dispatch.g_engine[0].u_slot.out_data_q;
+  assign slot_skid = u_dispatch.g_engine[0].u_slot.skid_data_q;
+
+  assign place_used[SINGLE_BASE+0] = u_dispatch.g_slice[0].u_slice.p1_valid_q
+      && u_dispatch.g_slice[0].u_slice.p1_ready;
+  assign place_line[SINGLE_BASE+0] = event_line;
+  assign place_used[SINGLE_BASE+1] = u_dispatch.g_slice[0].u_slice.p2_ready_q;
+  assign place_line[SINGLE_BASE+1] = u_dispatch.g_slice[0].u_slice.p2_ready_entry_q.line;
+  assign place_used[SINGLE_BASE+2] = u_dispatch.g_slice[0].u_slice.u_stage.hold_valid_q;
+  assign place_line[SINGLE_BASE+2] = u_dispatch.g_slice[0].u_slice.u_stage.hold_line_q;
+  assign place_used[SINGLE_BASE+3] = slot_out_valid && slot_out.has_flow;
+  assign place_line[SINGLE_BASE+3] = slot_out.line;
+  assign place_used[SINGLE_BASE+4] = slot_skid_valid && slot_skid.has_flow;
+  assign place_line[SINGLE_BASE+4] = slot_skid.line;
+
+  // Lock of each line after the events already taken
+  logic [SLOTS-1:0] line_lock;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_line_view
+    logic [2*INDEX_BITS+2:0] stored;
+
+    assign stored = u_dispatch.g_slice[0].u_slice.u_state.g_flops.mem_q[slot];
+
+    always_comb begin
+      if (event_valid && (event_slot == SLOT_BITS'(slot))) begin
+        line_lock[slot] = u_dispatch.g_slice[0].u_slice.p1_state.lock;
+      end else if (u_dispatch.g_slice[0].u_slice.p2_valid_q
+                   && (u_dispatch.g_slice[0].u_slice.p2_slot_q == SLOT_BITS'(slot))) begin
+        line_lock[slot] = u_dispatch.g_slice[0].u_slice.p2_state.lock;
+      end else begin
+        line_lock[slot] = stored[LOCK_BIT];
+      end
+    end
+  end
+
+  // Waiting lists after the events already taken. A list joined in P1 has
+  // its link written at the edge, and a list popped in P1 gets its new head
+  // from the link read, so both are applied here.
+  localparam int unsigned WAITING_BIT = 2 * INDEX_BITS;
+
+  typedef logic [INDEX_BITS-1:0] index_t;
+
+  logic   [  IDS-1:0] link_write_now;
+  index_t [  IDS-1:0] next_packet;
+  logic   [SLOTS-1:0] line_waiting;
+  index_t [SLOTS-1:0] line_head;
+  index_t [SLOTS-1:0] line_tail;
+  index_t             pop_head;
+
+  assign pop_head = u_dispatch.g_slice[0].u_slice.st.head;
+
+  for (genvar index = 0; index < IDS; index++) begin : g_link_view
+    index_t stored;
+
+    assign stored = u_dispatch.g_slice[0].u_slice.u_link.g_flops.mem_q[index];
+    assign link_write_now[index] = u_dispatch.g_slice[0].u_slice.link_write
+        && (u_dispatch.g_slice[0].u_slice.link_waddr == INDEX_BITS'(index));
+    assign next_packet[index] = link_write_now[index] ? u_dispatch.g_slice[0].u_slice.link_wdata
+        : stored;
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_list_view
+    logic [2*INDEX_BITS+2:0] stored;
+
+    assign stored = u_dispatch.g_slice[0].u_slice.u_state.g_flops.mem_q[slot];
+
+    always_comb begin
+      if (event_valid && (event_slot == SLOT_BITS'(slot))) begin
+        line_waiting[slot] = u_dispatch.g_slice[0].u_slice.p1_state.waiting;
+        line_head[slot]    = u_dispatch.g_slice[0].u_slice.p1_pop ? next_packet[pop_head]
+            : u_dispatch.g_slice[0].u_slice.p1_state.head;
+        line_tail[slot] = u_dispatch.g_slice[0].u_slice.p1_state.tail;
+      end else if (u_dispatch.g_slice[0].u_slice.p2_valid_q
+                   && (u_dispatch.g_slice[0].u_slice.p2_slot_q == SLOT_BITS'(slot))) begin
+        line_waiting[slot] = u_dispatch.g_slice[0].u_slice.p2_state.waiting;
+        line_head[slot]    = u_dispatch.g_slice[0].u_slice.p2_state.head;
+        line_tail[slot]    = u_dispatch.g_slice[0].u_slice.p2_state.tail;
+      end else begin
+        line_waiting[slot] = stored[WAITING_BIT];
+        line_head[slot]    = stored[INDEX_BITS+:INDEX_BITS];
+        line_tail[slot]    = stored[0+:INDEX_BITS];
+      end
+    end
+  end
+
+  logic [      6:0]             queue_steps;
+  logic                         queues_consistent;
+  logic                         places_of_slice;
+  logic                         stage_with_flow;
+  logic                         start_up_clear;
+  logic [SLOTS-1:0]             single_owner;
+  logic [SLOTS-1:0]             owned_line_locked;
+  logic [SLOTS-1:0]             held_line_locked;
+  logic [SLOTS-1:0][PLACES-1:0] slot_places;
+
+  always_comb begin
+    queue_steps[0] = (ready_level <= IDS) && (ready_write == INDEX_BITS'(ready_read + ready_level))
+        && (ready_in_ready == (ready_level != IDS));
+    queue_steps[1] = (flight_level <= STAGE_DEPTH) &&
+        (flight_write == STAGE_POINTER_W'(flight_read + flight_level)) &&
+        (flight_in_ready == (flight_level != STAGE_DEPTH));
+    queue_steps[2] = (32'(store_level) + 32'(store_in_flight) + 32'(queue_count) <= STAGE_DEPTH)
+        && (32'(store_in_flight) + 32'(queue_count) <= 2)
+        && (store_write == STAGE_POINTER_W'(store_read + store_level)) &&
+        (stage_in_ready == (stage_level != STAGE_DEPTH));
+    queue_steps[3] = (32'(flight_level) + 32'(stage_level) <= STAGE_DEPTH)
+        && (32'(u_shadow.flight_q) == 32'(flight_level));
+    queue_steps[4] = (!slot_skid_valid || slot_out_valid) && (slot_in_ready == !slot_skid_valid)
+        && (!u_dispatch.match_q[0][0] || (queue_count != '0))
+        && ((u_dispatch.match_q[0] == '0) || slot_in_ready);
+    queue_steps[5] = !event_valid ||
+        ((event_slot == slot_of(event_line)) && line_of_slice(event_line));
+    queue_steps[6] = !u_dispatch.g_slice[0].u_slice.p2_ready_q
+        || (u_dispatch.g_slice[0].u_slice.p2_slot_q == slot_of(place_line[SINGLE_BASE+1]));
+    queues_consistent = &queue_steps;
+
+    places_of_slice = 1'b1;
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      if (place_used[place] && !line_of_slice(place_line[place])) begin
+        places_of_slice = 1'b0;
+      end
+    end
+
+    stage_with_flow = 1'b1;
+    for (int unsigned entry = 0; entry < STAGE_DEPTH + 3; entry++) begin
+      if (stage_word_used[entry] && !stage_flow[entry]) begin
+        stage_with_flow = 1'b0;
+      end
+    end
+
+    start_up_clear = 1'b1;
+    if (init_busy) begin
+      start_up_clear = (place_used == '0) && !u_dispatch.g_slice[0].u_slice.p1_valid_q
+          && !u_dispatch.g_slice[0].u_slice.p2_valid_q && !u_dispatch.g_slice[0].u_slice.w_valid_q
+          && (u_shadow.held_q == '0) && (u_shadow.flight_q == '0) && (u_shadow.waiting_q == '0);
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (u_shadow.queued_q[slot] != '0) begin
+          start_up_clear = 1'b0;
+        end
+      end
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if ((slot < 32'(u_dispatch.g_slice[0].u_slice.init_slot_q))
+            && (line_lock[slot] || line_waiting[slot])) begin
+          start_up_clear = 1'b0;
+        end
+      end
+    end
+
+    // A line's packet between the ready queue and the engine, or the
+    // thread holding the line, needs the line's lock, and there is at most
+    // one of them. A lock without an owner is not checked: it would stall
+    // the line, which is not a safety property.
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned place = 0; place < PLACES; place++) begin
+        slot_places[slot][place] = place_used[place] &&
+            (slot_of(place_line[place]) == SLOT_BITS'(slot));
+      end
+      single_owner[slot] = init_busy || ((slot_places[slot] & (slot_places[slot] - 1'b1)) == '0);
+      owned_line_locked[slot] = init_busy || (slot_places[slot] == '0)
+          || (line_lock[slot] && !u_shadow.held_q[slot]);
+      held_line_locked[slot] = init_busy || !u_shadow.held_q[slot] || line_lock[slot];
+    end
+  end
+
+  // Packets made ready carry their index up to the ready queue
+  localparam int unsigned READY_PLACES = IDS + 2;
+
+  logic   [READY_PLACES-1:0] ready_used;
+  index_t [READY_PLACES-1:0] ready_index;
+  line_t  [READY_PLACES-1:0] ready_line;
+
+  for (genvar entry = 0; entry < IDS; entry++) begin : g_ready_index
+    assign ready_used[entry]  = place_used[READY_BASE+entry];
+    assign ready_index[entry] = u_dispatch.g_slice[0].u_slice.u_ready.g_flops.entry_q[entry].index;
+    assign ready_line[entry]  = place_line[READY_BASE+entry];
+  end
+
+  assign ready_used[IDS]    = place_used[SINGLE_BASE+0];
+  assign ready_index[IDS]   = u_dispatch.g_slice[0].u_slice.p1_ready_entry.index;
+  assign ready_line[IDS]    = place_line[SINGLE_BASE+0];
+  assign ready_used[IDS+1]  = place_used[SINGLE_BASE+1];
+  assign ready_index[IDS+1] = u_dispatch.g_slice[0].u_slice.p2_ready_entry_q.index;
+  assign ready_line[IDS+1]  = place_line[SINGLE_BASE+1];
+
+  // Fill errors are not taken by the tasks that keep these invariants, so
+  // the drain, its verdicts and the failed flags stay clear
+  logic drain_clear;
+
+  assign drain_clear = (u_dispatch.g_slice[0].u_slice.u_drain.g_flops.level_q == '0)
+      && (u_dispatch.g_slice[0].u_slice.u_drain_walk.drain_state_q == '0)
+      && (u_dispatch.g_slice[0].u_slice.u_drain_walk.u_error.g_flops.level_q == '0)
+      && !u_dispatch.u_error_slot.out_valid_q && !u_dispatch.u_error_slot.skid_valid_q
+      && !u_dispatch.g_slice[0].u_slice.p2_drain_q
+      && !(event_valid && (event_bits[$bits(
+      event_bits
+  )-1-:2] == 2'd3)) && (u_shadow.failed_q & u_shadow.waiting_q) == '0;
+
+  logic [       SLOTS-1:0]               list_consistent;
+  logic [         IDS-1:0]               link_consistent;
+  logic [         IDS-1:0]               place_distinct;
+  logic [       SLOTS-1:0][     IDS-1:0] place_taken;
+  logic [READY_PLACES-1:0]               ready_of_first_packet;
+  logic [       SLOTS-1:0][INDEX_BITS:0] queued;
+  logic [       SLOTS-1:0][INDEX_BITS:0] in_transit;
+  logic [         IDS-1:0]               live;
+
+  always_comb begin
+    for (int unsigned index = 0; index < IDS; index++) begin
+      live[index] = u_shadow.waiting_q[index] && !u_shadow.failed_q[index];
+    end
+
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      queued[slot]     = '0;
+      in_transit[slot] = (INDEX_BITS + 1)'(slot_places[slot] != '0);
+      for (int unsigned index = 0; index < IDS; index++) begin
+        queued[slot] += (INDEX_BITS + 1)'(live[index]
+            && (u_shadow.line_q[index] == SLOT_BITS'(slot)));
+      end
+      list_consistent[slot] = (u_shadow.queued_q[slot] == queued[slot])
+          && (queued[slot] >= in_transit[slot])
+          && (line_waiting[slot] == (queued[slot] > in_transit[slot]));
+      if (line_waiting[slot]) begin
+        list_consistent[slot] &= live[line_head[slot]]
+            && (u_shadow.line_q[line_head[slot]] == SLOT_BITS'(slot))
+            && ((INDEX_BITS + 1)'(u_shadow.place_q[line_head[slot]]) == in_transit[slot])
+            && live[line_tail[slot]]
+            && (u_shadow.line_q[line_tail[slot]] == SLOT_BITS'(slot))
+            && ((INDEX_BITS + 1)'(u_shadow.place_q[line_tail[slot]]) == queued[slot] - 1'b1);
+      end
+    end
+
+    // Every place below the line's count is taken, stated outright so that
+    // a hand-off finds the packet at place zero without a counting argument
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned place = 0; place < IDS; place++) begin
+        place_taken[slot][place] = (32'(queued[slot]) <= place);
+        for (int unsigned index = 0; index < IDS; index++) begin
+          if (live[index] && (u_shadow.line_q[index] == SLOT_BITS'(slot))
+              && (u_shadow.place_q[index] == INDEX_BITS'(place))) begin
+            place_taken[slot][place] = 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int unsigned index = 0; index < IDS; index++) begin
+      link_consistent[index] = 1'b1;
+      place_distinct[index]  = 1'b1;
+      if (live[index]) begin
+        place_distinct[index] = ((INDEX_BITS + 1)'(u_shadow.place_q[index])
+            < queued[u_shadow.line_q[index]]);
+        for (int unsigned other = 0; other < IDS; other++) begin
+          if ((other != index) && live[other]
+              && (u_shadow.line_q[other] == u_shadow.line_q[index])
+              && (u_shadow.place_q[other] == u_shadow.place_q[index])) begin
+            place_distinct[index] = 1'b0;
+          end
+        end
+        if (((INDEX_BITS + 1)'(u_shadow.place_q[index]) >= in_transit[u_shadow.line_q[index]])
+            && ((INDEX_BITS + 1)'(u_shadow.place_q[index]) + 1'b1
+                < queued[u_shadow.line_q[index]])) begin
+          link_consistent[index] = live[next_packet[index]]
+              && (u_shadow.line_q[next_packet[index]] == u_shadow.line_q[index])
+              && (u_shadow.place_q[next_packet[index]] == u_shadow.place_q[index] + 1'b1);
+        end
+      end
+    end
+
+    for (int unsigned entry = 0; entry < READY_PLACES; entry++) begin
+      ready_of_first_packet[entry] = !ready_used[entry] || (live[ready_index[entry]]
+          && (u_shadow.line_q[ready_index[entry]] == slot_of(ready_line[entry])) &&
+          (u_shadow.place_q[ready_index[entry]] == '0));
+    end
+  end
+
+  // Checked on the present state, unlike the clocked properties, so that a
+  // short induction can use them
+  always_comb begin
+    if (rst_n) begin
+      queues_in_step : assert (queues_consistent);
+      packets_of_slice_lines : assert (places_of_slice);
+      staged_packets_with_flow : assert (stage_with_flow);
+      start_up_walk_clear : assert (start_up_clear);
+      one_owner_per_line : assert (&single_owner);
+      owned_lines_locked : assert (&owned_line_locked);
+      held_lines_locked : assert (&held_line_locked);
+      no_fill_error_in_flight : assert (drain_clear);
+      if (!init_busy) begin
+        lists_match_arrivals : assert (&list_consistent);
+        links_match_arrivals : assert (&link_consistent);
+        places_distinct : assert (&place_distinct);
+        places_complete : assert (&place_taken);
+        ready_packets_first_on_line : assert (&ready_of_first_packet);
       end
     end
   end
@@ -223,6 +691,30 @@ module jm_dispatch_fv
       if (error_fire) begin
         error_of_waiting_packet_only : assert (error_of_waiting_packet);
       end
+      // The index the slice makes ready on a line is the line's oldest
+      // waiting packet. The hand-off carries that packet's record, read from
+      // the packet record store, which this proof does not read.
+      if (ready_used[IDS+1]) begin
+        made_ready_in_arrival_order : assert (ready_of_first_packet[IDS+1]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  // The antecedents of the properties occur: a hand-off, a retirement, a
+  // hand-off with a later packet of the line waiting, and a packet made
+  // ready from a waiting list after a retirement.
+  always_ff @(posedge clk) begin
+    if (rst_n && !init_busy) begin
+      handoff_seen : cover (handoff_fire);
+      retirement_seen : cover (retire_valid && retire_ready && retire_has_flow);
+      handoff_with_line_queue :
+      cover (handoff_fire && (u_shadow.queued_q[slot_of(handoff.line)] > 1));
+      ready_after_retirement :
+      cover (ready_used[IDS+1] && u_dispatch.g_slice[0].u_slice.p2_write_q);
     end
   end
 

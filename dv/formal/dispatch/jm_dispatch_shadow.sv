@@ -5,8 +5,7 @@
 module jm_dispatch_shadow
   import jm_pkg::*;
 #(
-    parameter jm_cfg_t     CFG     = JM_CFG_PROOF,
-    parameter int unsigned STAMP_W = 6
+    parameter jm_cfg_t CFG = JM_CFG_PROOF
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,13 +60,7 @@ module jm_dispatch_shadow
 
   typedef logic [LINE_BITS-1:0] slot_t;
   typedef logic [INDEX_BITS-1:0] index_t;
-  typedef logic [STAMP_W-1:0] stamp_t;
-
-  function automatic logic older(stamp_t first, stamp_t second);
-    stamp_t difference;
-    difference = first - second;
-    return difference[STAMP_W-1];
-  endfunction
+  typedef logic [INDEX_BITS:0] count_t;
 
   function automatic index_t index_of(pkt_id_t id);
     return index_t'({id[LOCAL_ID_W+:PORT_W], id[LOCAL_BITS-1:0]});
@@ -91,12 +84,14 @@ module jm_dispatch_shadow
   logic   [   LINES-1:0]            held_q;
   logic   [FLIGHT_W-1:0]            flight_q;
 
-  // Packets waiting for a thread or for a fill-error verdict, by packet index
+  // Packets waiting for a thread or for a fill-error verdict, by packet index.
+  // A packet's place counts the older packets waiting on its line, so the
+  // line's next hand-off is the packet at place zero.
   logic   [ PACKETS-1:0]            waiting_q;
   logic   [ PACKETS-1:0]            failed_q;
   slot_t  [ PACKETS-1:0]            line_q;
-  stamp_t [ PACKETS-1:0]            stamp_q;
-  stamp_t                           next_stamp_q;
+  index_t [ PACKETS-1:0]            place_q;
+  count_t [   LINES-1:0]            queued_q;
 
   logic                             lookup_fire;
   logic                             event_fire;
@@ -110,6 +105,7 @@ module jm_dispatch_shadow
   index_t                           lookup_index;
   index_t                           handoff_index;
   index_t                           error_index;
+  logic                             handoff_on_lookup_line;
 
   always_comb begin
     lookup_fire = lookup_valid && lookup_ready;
@@ -142,33 +138,27 @@ module jm_dispatch_shadow
     // Packets of a failed fill are left out of the order. Their references
     // can be released before their verdicts are taken, so the line may hold
     // a new flow by then.
-    // The packet scan runs only on a hand-off, to keep large builds fast.
-    handoff_in_line_order = 1'b1;
-    if (handoff_valid) begin
-      for (int unsigned index = 0; index < PACKETS; index++) begin
-        if (waiting_q[index] && !failed_q[index] && (line_q[index] == handoff_slot) && older(
-                stamp_q[index], stamp_q[handoff_index]
-            )) begin
-          handoff_in_line_order = 1'b0;
-        end
-      end
-    end
+    handoff_in_line_order = (place_q[handoff_index] == '0);
+    handoff_on_lookup_line = handoff_fire && line_in_range(handoff.line) &&
+        (handoff_slot == lookup_slot);
     error_of_waiting_packet = id_in_range(error.packet.id) && waiting_q[error_index] &&
         failed_q[error_index];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q    <= '0;
-      valid_q      <= '0;
+      pending_q <= '0;
+      valid_q   <= '0;
       for (int unsigned line = 0; line < LINES; line++) begin
         refs_q[line] <= '0;
       end
-      held_q       <= '0;
-      flight_q     <= '0;
-      waiting_q    <= '0;
-      failed_q     <= '0;
-      next_stamp_q <= '0;
+      held_q    <= '0;
+      flight_q  <= '0;
+      waiting_q <= '0;
+      failed_q  <= '0;
+      for (int unsigned line = 0; line < LINES; line++) begin
+        queued_q[line] <= '0;
+      end
     end else begin
       flight_q <= flight_q + FLIGHT_W'(context_req_valid && context_req_ready)
           - FLIGHT_W'(context_resp_valid);
@@ -187,7 +177,6 @@ module jm_dispatch_shadow
       if (lookup_fire) begin
         waiting_q[lookup_index] <= 1'b1;
         failed_q[lookup_index]  <= 1'b0;
-        next_stamp_q            <= next_stamp_q + 1'b1;
         if (!lookup.line_valid && !pending_q[lookup_slot]) begin
           pending_q[lookup_slot] <= 1'b1;
           valid_q[lookup_slot]   <= 1'b0;
@@ -198,6 +187,7 @@ module jm_dispatch_shadow
         valid_q[event_slot]   <= (line_event.kind == LINE_FILL_DONE);
       end
       if (event_fire && (line_event.kind != LINE_FILL_DONE)) begin
+        queued_q[event_slot] <= '0;
         for (int unsigned index = 0; index < PACKETS; index++) begin
           if (waiting_q[index] && (line_q[index] == event_slot)) begin
             failed_q[index] <= 1'b1;
@@ -207,9 +197,23 @@ module jm_dispatch_shadow
       if (retire_fire && retire.has_flow) begin
         held_q[retire_slot] <= 1'b0;
       end
-      if (handoff_fire) begin
-        held_q[handoff_slot]     <= 1'b1;
-        waiting_q[handoff_index] <= 1'b0;
+      // A hand-off takes the packet at place zero of its line, whichever
+      // packet it names, and moves the rest up. Arrivals and events never
+      // share a cycle, because the slice takes one a cycle.
+      if (lookup_fire && !handoff_on_lookup_line) begin
+        queued_q[lookup_slot] <= queued_q[lookup_slot] + 1'b1;
+      end
+      if (handoff_fire && line_in_range(handoff.line)) begin
+        held_q[handoff_slot] <= 1'b1;
+        if (!(lookup_fire && handoff_on_lookup_line)) begin
+          queued_q[handoff_slot] <= queued_q[handoff_slot] - 1'b1;
+        end
+        for (int unsigned index = 0; index < PACKETS; index++) begin
+          if (waiting_q[index] && !failed_q[index] && (line_q[index] == handoff_slot)
+              && (place_q[index] == '0)) begin
+            waiting_q[index] <= 1'b0;
+          end
+        end
       end
       if (error_fire) begin
         waiting_q[error_index] <= 1'b0;
@@ -218,9 +222,17 @@ module jm_dispatch_shadow
   end
 
   always_ff @(posedge clk) begin
+    if (handoff_fire && line_in_range(handoff.line)) begin
+      for (int unsigned index = 0; index < PACKETS; index++) begin
+        if (waiting_q[index] && !failed_q[index] && (line_q[index] == handoff_slot)
+            && (place_q[index] != '0)) begin
+          place_q[index] <= place_q[index] - 1'b1;
+        end
+      end
+    end
     if (lookup_fire) begin
       line_q[lookup_index]  <= lookup_slot;
-      stamp_q[lookup_index] <= next_stamp_q;
+      place_q[lookup_index] <= index_t'(queued_q[lookup_slot] - count_t'(handoff_on_lookup_line));
     end
   end
 

@@ -7,8 +7,7 @@
 module jm_dispatch_sva
   import jm_pkg::*;
 #(
-    parameter jm_cfg_t     CFG     = JM_CFG_PROOF,
-    parameter int unsigned STAMP_W = 32
+    parameter jm_cfg_t CFG = JM_CFG_PROOF
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -46,12 +45,8 @@ module jm_dispatch_sva
   logic error_fire;
   logic error_of_waiting_packet;
 
-  // Arrival stamps are compared modulo their width, so two packets waiting on
-  // one line together must be fewer than 2**(STAMP_W-1) lookups apart. The
-  // proof's six bits suffice for its depth only, not for a simulation.
   jm_dispatch_shadow #(
-      .CFG    (CFG),
-      .STAMP_W(STAMP_W)
+      .CFG(CFG)
   ) u_shadow (
       .clk                      (clk),
       .rst_n                    (rst_n),
