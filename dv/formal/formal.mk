@@ -14,7 +14,7 @@ FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
                   verdict.known verdict.bound verdict.bmc \
                   cells.unique cells.starve \
                   release.prove release.bmc \
-                  dispatch.lock dispatch.order dispatch.bmc \
+                  dispatch.lock dispatch.order dispatch.cover dispatch.bmc \
                   flowctx.bmc
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \

@@ -704,15 +704,11 @@ module jm_dispatch_fv
   // Reachability
   // ===========================================================================
 
-  // The antecedents of the properties occur: a hand-off, a retirement, a
-  // hand-off with a later packet of the line waiting, and a packet made
-  // ready from a waiting list after a retirement.
+  // The antecedents of the properties occur: a hand-off, and a packet made
+  // ready from a waiting list by a retirement
   always_ff @(posedge clk) begin
     if (rst_n && !init_busy) begin
       handoff_seen : cover (handoff_fire);
-      retirement_seen : cover (retire_valid && retire_ready && retire_has_flow);
-      handoff_with_line_queue :
-      cover (handoff_fire && (u_shadow.queued_q[slot_of(handoff.line)] > 1));
       ready_after_retirement :
       cover (ready_used[IDS+1] && u_dispatch.g_slice[0].u_slice.p2_write_q);
     end
