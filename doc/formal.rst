@@ -63,15 +63,19 @@ proof is named by its harness and its task, as ``make formal`` reports it.
    * - No flow is held by two threads
      - ``dispatch.lock``, ``dispatch.bmc``
      - ``jm_dispatch`` never hands a packet of a line to a thread while
-       another thread holds that line.
+       another thread holds that line (``dispatch.lock`` without fill
+       errors, section 3.2).
    * - Per-flow dispatch order equals arrival order
      - ``parse.order``, ``parse.known``, ``parse.bmc``, ``dispatch.order``,
        ``dispatch.bmc``
      - ``jm_parse`` issues lookups in arrival order, and each lookup or
        bypass is a packet that arrived and has not left. ``jm_dispatch``
-       hands the packets of one line to threads in the order they arrived,
-       hands off only packets that wait on that line, and ends with an error
-       verdict only packets that wait on a failed line.
+       makes the packets of one line ready for a thread in the order they
+       arrived, and only packets that wait on that line
+       (``dispatch.order``, without fill errors, not yet completed). That
+       the hand-off carries the ID of the packet made ready, and that only
+       packets waiting on a failed line get an error verdict, is checked by
+       ``dispatch.bmc`` to depth 16 and in simulation only.
    * - At most one fill is outstanding per flow
      - ``flowctx.bmc``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
@@ -149,7 +153,11 @@ follows a rule of the interface specification or of the unit port lists.
        fill of its line or starts one on a line that no packet references.
        Line events come only for lines with a fill outstanding. Context
        responses come in order, only for requests taken. Threads retire only
-       lines they hold. Bypass packets are free.
+       lines they hold. Bypass packets are free. The ``lock``, ``order`` and
+       ``cover`` tasks take only fill-done events (assumption
+       ``fill_done_only``), which is a restriction and not a rule of the
+       interface. ``dispatch.bmc`` and the simulation checker also take fill
+       errors.
    * - ``flowctx``
      - Sixteen flows (four bits of the source port) map to four buckets by
        their two low bits. At most 16 packets are in flight, one per packet
@@ -201,6 +209,36 @@ with a cell pushes one into a bank each cycle. A wait above 8 cycles would
 need more starving cycles in a row than the six steps allow, so the step
 closes without an invariant on the wait counter.
 
+The dispatch proofs (``dispatch.lock`` and ``dispatch.order``) are
+one-step inductions with ``smtbmc bitwuzla`` on invariants of the slice, of
+which only ``dispatch.lock`` completes (section 4.2). The state of each line is taken after the events already in stages P1 and
+P2, as the slice's own forwarding computes it, and the same is done for the
+link written or read in P1. A packet between the ready queue and the
+engine's register slice (ready queue, P1 and P2, record hold, context
+requests in flight, staging RAM, its word in flight and output queue, and
+the engine slot) is found by its line. Each line has at most one such packet
+or one holding thread, and neither without its lock. A lock with no owner is
+not excluded, because it would only stall the line.
+
+The shadow gives every waiting packet its place, the number of older
+packets waiting on its line, so arrival order is compared without a stamp
+that wraps. The places of a line are exactly 0 to its count minus 1. The
+waiting list of a line starts at the place after its packet in transit, each
+link steps to the next place, and the tail holds the last place. Every packet
+in the ready queue, P1 or P2 is at place zero. FIFO levels and pointers, the
+shadow's count of context requests, the start-up walk and, without fill
+errors, an empty drain complete the set.
+
+The packet record store is not in the invariants, so the order proof checks
+the index the slice makes ready (``made_ready_in_arrival_order``). The IDs
+on the hand-off and error ports are read from that store and are checked by
+``dispatch.bmc`` and in simulation only. The shadow removes, on a hand-off,
+the packet at place zero of the hand-off's line, so its state does not
+depend on those IDs. Before the engines run, memories are mapped to flops
+and the bits that no property reads are removed. ``dispatch.cover`` shows
+that a hand-off and a packet made ready from a waiting list by a retirement
+are reachable under the same assumptions.
+
 4.2 Results
 -----------
 
@@ -209,9 +247,11 @@ measured by ``make formal`` with ``FORMAL_JOBS`` of 2 and only these two
 proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
 average between 40 and 50 from other jobs, so the wall-clock times are
 several times those of an idle machine. That run took 192 s.
-``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
-present RTL, in a run of 272 s. The other proofs were not run again. Their
-results are from the earlier ``make formal`` run with a time limit of
+``parse.bmc`` was run again the same way on the present RTL, in a run of
+272 s. The dispatch proofs were run with ``sby``, at most two at once, at
+a load average between 17 and 35, and ``dispatch.lock`` again by its
+``make`` target. The other proofs were not run again. Their results are
+from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
 .. list-table::
@@ -279,20 +319,28 @@ results are from the earlier ``make formal`` run with a time limit of
      - Undecided at the limit, no counterexample in the first 13 cycles
      - 3,000 s (limit)
    * - ``dispatch.lock``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 9)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction), without fill errors
+     - 148 s
    * - ``dispatch.order``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 17)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Undecided. The base case passed, and the induction step had not
+       ended after 900 s with ``smtbmc yices`` nor after 13 minutes with
+       ``smtbmc bitwuzla``.
+     - 900 s (limit)
+   * - ``dispatch.cover``
+     - ``smtbmc yices``
+     - 24
+     - Both cover statements reached, the hand-off in cycle 19 and the
+       packet made ready by a retirement in cycle 22
+     - 113 s
    * - ``dispatch.bmc``
      - ``abc bmc3``
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
-     - 141 s
+     - 74 s
    * - ``flowctx.bmc``
      - ``abc bmc3``
      - 12
