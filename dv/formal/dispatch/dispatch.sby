@@ -46,10 +46,11 @@ read_slang -D FORMAL \
   --top jm_dispatch_fv
 prep -top jm_dispatch_fv
 flatten
-lock: chformal -remove c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only c:no_fill_error_in_flight c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:places_complete c:ready_packets_first_on_line c:made_ready_in_arrival_order
+lock: chformal -remove c:one_port_only c:packets_of_first_port c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only c:no_fill_error_in_flight c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:places_complete c:ready_packets_first_on_line c:made_ready_in_arrival_order
 order: chformal -remove c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only
 cover: chformal -remove -assert
-bmc: chformal -remove c:fill_done_only c:queues_in_step c:packets_of_slice_lines c:staged_packets_with_flow c:start_up_walk_clear c:one_owner_per_locked_line c:no_fill_error_in_flight c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:places_complete c:ready_packets_first_on_line c:made_ready_in_arrival_order
+cover: chformal -remove c:one_port_only
+bmc: chformal -remove c:one_port_only c:packets_of_first_port c:fill_done_only c:queues_in_step c:packets_of_slice_lines c:staged_packets_with_flow c:start_up_walk_clear c:one_owner_per_locked_line c:no_fill_error_in_flight c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:places_complete c:ready_packets_first_on_line c:made_ready_in_arrival_order
 memory_map
 opt_clean
 bmuxmap

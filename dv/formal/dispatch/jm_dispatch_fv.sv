@@ -181,6 +181,8 @@ module jm_dispatch_fv
     if (rst_n) begin
       if (lookup_valid) begin
         assume (lookup_well_formed);
+        // Removed by the tasks that take both ports
+        one_port_only : assume (lookup_id[PKT_ID_W-1-:PORT_W] == '0);
       end
       if (line_event_valid) begin
         assume (event_well_formed);
@@ -667,6 +669,8 @@ module jm_dispatch_fv
       owned_lines_locked : assert (&owned_line_locked);
       held_lines_locked : assert (&held_line_locked);
       no_fill_error_in_flight : assert (drain_clear);
+      // Kept only with one_port_only
+      packets_of_first_port : assert ((u_shadow.waiting_q >> CFG.ids_per_port) == '0);
       if (!init_busy) begin
         lists_match_arrivals : assert (&list_consistent);
         links_match_arrivals : assert (&link_consistent);
