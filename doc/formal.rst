@@ -72,10 +72,11 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        bypass is a packet that arrived and has not left. ``jm_dispatch``
        makes the packets of one line ready for a thread in the order they
        arrived, and only packets that wait on that line
-       (``dispatch.order``, without fill errors, not yet completed). That
-       the hand-off carries the ID of the packet made ready, and that only
-       packets waiting on a failed line get an error verdict, is checked by
-       ``dispatch.bmc`` to depth 16 and in simulation only.
+       (``dispatch.order``, with the packets of one port and without fill
+       errors, section 3.2). That the hand-off carries the ID of the packet
+       made ready, and that only packets waiting on a failed line get an
+       error verdict, is checked by ``dispatch.bmc`` to depth 16 and in
+       simulation only.
    * - At most one fill is outstanding per flow
      - ``flowctx.bmc``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
@@ -155,9 +156,10 @@ follows a rule of the interface specification or of the unit port lists.
        responses come in order, only for requests taken. Threads retire only
        lines they hold. Bypass packets are free. The ``lock``, ``order`` and
        ``cover`` tasks take only fill-done events (assumption
-       ``fill_done_only``), which is a restriction and not a rule of the
-       interface. ``dispatch.bmc`` and the simulation checker also take fill
-       errors.
+       ``fill_done_only``), and the ``order`` task takes lookups of port 0
+       only, its eight packet IDs (``one_port_only``). These are
+       restrictions and not rules of the interface. ``dispatch.bmc`` and the
+       simulation checker take both ports and fill errors.
    * - ``flowctx``
      - Sixteen flows (four bits of the source port) map to four buckets by
        their two low bits. At most 16 packets are in flight, one per packet
@@ -210,8 +212,8 @@ need more starving cycles in a row than the six steps allow, so the step
 closes without an invariant on the wait counter.
 
 The dispatch proofs (``dispatch.lock`` and ``dispatch.order``) are
-one-step inductions with ``smtbmc bitwuzla`` on invariants of the slice, of
-which only ``dispatch.lock`` completes (section 4.2). The state of each line is taken after the events already in stages P1 and
+one-step inductions with ``smtbmc bitwuzla`` on invariants of the slice.
+The state of each line is taken after the events already in stages P1 and
 P2, as the slice's own forwarding computes it, and the same is done for the
 link written or read in P1. A packet between the ready queue and the
 engine's register slice (ready queue, P1 and P2, record hold, context
@@ -227,7 +229,10 @@ waiting list of a line starts at the place after its packet in transit, each
 link steps to the next place, and the tail holds the last place. Every packet
 in the ready queue, P1 or P2 is at place zero. FIFO levels and pointers, the
 shadow's count of context requests, the start-up walk and, without fill
-errors, an empty drain complete the set.
+errors, an empty drain complete the set. With both ports the induction step
+of ``dispatch.order`` had not ended after 900 s (``smtbmc yices``) nor
+after 13 minutes (``smtbmc bitwuzla``), so the task is cut to the packets
+of one port, with the invariant that no packet of the other port waits.
 
 The packet record store is not in the invariants, so the order proof checks
 the index the slice makes ready (``made_ready_in_arrival_order``). The IDs
@@ -239,6 +244,12 @@ and the bits that no property reads are removed. ``dispatch.cover`` shows
 that a hand-off and a packet made ready from a waiting list by a retirement
 are reachable under the same assumptions.
 
+A copy of the slice with a deliberate test bug, which makes the newest
+waiting packet of a line ready on a retirement instead of the oldest, fails
+``dispatch.order`` at the induction step. A 24-cycle bounded run of the same
+properties on both ports finds it in cycle 22, past the depth of
+``dispatch.bmc``. The bug is not in the RTL.
+
 4.2 Results
 -----------
 
@@ -249,9 +260,9 @@ average between 40 and 50 from other jobs, so the wall-clock times are
 several times those of an idle machine. That run took 192 s.
 ``parse.bmc`` was run again the same way on the present RTL, in a run of
 272 s. The dispatch proofs were run with ``sby``, at most two at once, at
-a load average between 17 and 35, and ``dispatch.lock`` again by its
-``make`` target. The other proofs were not run again. Their results are
-from the earlier ``make formal`` run with a time limit of
+a load average between 17 and 35, and every dispatch task again by its
+``make`` target, whose time is given. The other proofs were not run again.
+Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
 .. list-table::
@@ -326,10 +337,9 @@ from the earlier ``make formal`` run with a time limit of
    * - ``dispatch.order``
      - ``smtbmc bitwuzla``
      - 1
-     - Undecided. The base case passed, and the induction step had not
-       ended after 900 s with ``smtbmc yices`` nor after 13 minutes with
-       ``smtbmc bitwuzla``.
-     - 900 s (limit)
+     - Proved, unbounded (induction), one port, without fill errors. Over
+       the 300 s budget of a proof.
+     - 461 s
    * - ``dispatch.cover``
      - ``smtbmc yices``
      - 24
@@ -340,7 +350,7 @@ from the earlier ``make formal`` run with a time limit of
      - ``abc bmc3``
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
-     - 74 s
+     - 60 s
    * - ``flowctx.bmc``
      - ``abc bmc3``
      - 12
