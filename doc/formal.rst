@@ -63,15 +63,20 @@ proof is named by its harness and its task, as ``make formal`` reports it.
    * - No flow is held by two threads
      - ``dispatch.lock``, ``dispatch.bmc``
      - ``jm_dispatch`` never hands a packet of a line to a thread while
-       another thread holds that line.
+       another thread holds that line (``dispatch.lock`` without fill
+       errors, section 3.2).
    * - Per-flow dispatch order equals arrival order
      - ``parse.order``, ``parse.known``, ``parse.bmc``, ``dispatch.order``,
        ``dispatch.bmc``
      - ``jm_parse`` issues lookups in arrival order, and each lookup or
        bypass is a packet that arrived and has not left. ``jm_dispatch``
-       hands the packets of one line to threads in the order they arrived,
-       hands off only packets that wait on that line, and ends with an error
-       verdict only packets that wait on a failed line.
+       makes the packets of one line ready for a thread in the order they
+       arrived, and only packets that wait on that line
+       (``dispatch.order``, with the packets of one port and without fill
+       errors, section 3.2). That the hand-off carries the ID of the packet
+       made ready, and that only packets waiting on a failed line get an
+       error verdict, is checked by ``dispatch.bmc`` to depth 16 and in
+       simulation only.
    * - At most one fill is outstanding per flow
      - ``flowctx.bmc``, ``flowctx.cover``, ``flowctx.reach``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
@@ -155,7 +160,12 @@ follows a rule of the interface specification or of the unit port lists.
        fill of its line or starts one on a line that no packet references.
        Line events come only for lines with a fill outstanding. Context
        responses come in order, only for requests taken. Threads retire only
-       lines they hold. Bypass packets are free.
+       lines they hold. Bypass packets are free. The ``lock``, ``order`` and
+       ``cover`` tasks take only fill-done events (assumption
+       ``fill_done_only``), and the ``order`` task takes lookups of port 0
+       only, its eight packet IDs (``one_port_only``). These are
+       restrictions and not rules of the interface. ``dispatch.bmc`` and the
+       simulation checker take both ports and fill errors.
    * - ``flowctx``
      - Sixteen flows (four bits of the source port) map to four buckets by
        their two low bits. At most 16 packets are in flight, one per packet
@@ -325,6 +335,45 @@ for one of every other port of its lane. That is 16 at the proof size and
 1,038 at full size, six more than the 1,032 cycles the top-level checker
 allows. Neither figure is proved at full size.
 
+The dispatch proofs (``dispatch.lock`` and ``dispatch.order``) are
+one-step inductions with ``smtbmc bitwuzla`` on invariants of the slice.
+The state of each line is taken after the events already in stages P1 and
+P2, as the slice's own forwarding computes it, and the same is done for the
+link written or read in P1. A packet between the ready queue and the
+engine's register slice (ready queue, P1 and P2, record hold, context
+requests in flight, staging RAM, its word in flight and output queue, and
+the engine slot) is found by its line. Each line has at most one such packet
+or one holding thread, and neither without its lock. A lock with no owner is
+not excluded, because it would only stall the line.
+
+The shadow gives every waiting packet its place, the number of older
+packets waiting on its line, so arrival order is compared without a stamp
+that wraps. The places of a line are exactly 0 to its count minus 1. The
+waiting list of a line starts at the place after its packet in transit, each
+link steps to the next place, and the tail holds the last place. Every packet
+in the ready queue, P1 or P2 is at place zero. FIFO levels and pointers, the
+shadow's count of context requests, the start-up walk and, without fill
+errors, an empty drain complete the set. With both ports the induction step
+of ``dispatch.order`` had not ended after 900 s (``smtbmc yices``) nor
+after 13 minutes (``smtbmc bitwuzla``), so the task is cut to the packets
+of one port, with the invariant that no packet of the other port waits.
+
+The packet record store is not in the invariants, so the order proof checks
+the index the slice makes ready (``made_ready_in_arrival_order``). The IDs
+on the hand-off and error ports are read from that store and are checked by
+``dispatch.bmc`` and in simulation only. The shadow removes, on a hand-off,
+the packet at place zero of the hand-off's line, so its state does not
+depend on those IDs. Before the engines run, memories are mapped to flops
+and the bits that no property reads are removed. ``dispatch.cover`` shows
+that a hand-off and a packet made ready from a waiting list by a retirement
+are reachable under the same assumptions.
+
+A copy of the slice with a deliberate test bug, which makes the newest
+waiting packet of a line ready on a retirement instead of the oldest, fails
+``dispatch.order`` at the induction step. A 24-cycle bounded run of the same
+properties on both ports finds it in cycle 22, past the depth of
+``dispatch.bmc``. The bug is not in the RTL.
+
 4.2 Results
 -----------
 
@@ -333,8 +382,8 @@ measured by ``make formal`` with ``FORMAL_JOBS`` of 2 and only these two
 proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
 average between 40 and 50 from other jobs, so the wall-clock times are
 several times those of an idle machine. That run took 192 s.
-``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
-present RTL, in a run of 272 s. The release lane and flow cache proofs were
+``parse.bmc`` was run again the same way on the present RTL, in a run of
+272 s. The release lane and flow cache proofs were
 run by their own ``make`` targets
 (``$(BUILD)/formal/results/proof/<proof>.result``), at most two at a time,
 at the load given in the table. ``release.bmc`` was removed, because
@@ -356,7 +405,10 @@ by their result targets (``make $(BUILD)/formal/results/proof/<proof>.result``)
 at a load average between 19 and 22. A ``make formal`` of only these
 three proofs and the verdict simulation, with ``FORMAL_JOBS`` of 2 at a
 load average between 15 and 18, took 179 s and passed (81 s, 178 s and
-67 s). The other proofs were not run again.
+67 s).
+The dispatch proofs were run with ``sby``, at most two at once, at
+a load average between 17 and 35, and every dispatch task again by its
+``make`` target, whose time is given. The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
@@ -428,20 +480,27 @@ Their results are from the earlier ``make formal`` run with a time limit of
        packet freed and the lane drained after three releases, by cycle 7
      - 2 to 4 s, load 20 to 24
    * - ``dispatch.lock``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 9)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction), without fill errors
+     - 148 s
    * - ``dispatch.order``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 17)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction), one port, without fill errors. Over
+       the 300 s budget of a proof.
+     - 461 s
+   * - ``dispatch.cover``
+     - ``smtbmc yices``
+     - 24
+     - Both cover statements reached, the hand-off in cycle 19 and the
+       packet made ready by a retirement in cycle 22
+     - 113 s
    * - ``dispatch.bmc``
      - ``abc bmc3``
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
-     - 141 s
+     - 60 s
    * - ``flowctx.bmc``
      - ``smtbmc yices``
      - 17

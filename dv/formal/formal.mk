@@ -14,7 +14,7 @@ FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
                   verdict.known verdict.bound verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.cover \
-                  dispatch.lock dispatch.order dispatch.bmc \
+                  dispatch.lock dispatch.order dispatch.cover dispatch.bmc \
                   flowctx.bmc flowctx.cover flowctx.reach
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
