@@ -65,8 +65,8 @@ proof is named by its harness and its task, as ``make formal`` reports it.
      - ``jm_dispatch`` never hands a packet of a line to a thread while
        another thread holds that line.
    * - Per-flow dispatch order equals arrival order
-     - ``parse.order``, ``parse.known``, ``parse.bmc``, ``dispatch.order``,
-       ``dispatch.bmc``
+     - ``parse.order``, ``parse.known``, ``parse.bmc``, ``parse.cover``,
+       ``dispatch.order``, ``dispatch.bmc``
      - ``jm_parse`` issues lookups in arrival order, and each lookup or
        bypass is a packet that arrived and has not left. ``jm_dispatch``
        hands the packets of one line to threads in the order they arrived,
@@ -266,6 +266,40 @@ for one of every other port of its lane. That is 16 at the proof size and
 1,038 at full size, six more than the 1,032 cycles the top-level checker
 allows. Neither figure is proved at full size.
 
+The parse harness proves ``parse.known`` by a one-step induction with
+``smtbmc bitwuzla`` on the same kind of invariants. With ``yices`` the same
+step had no result after 290 s, and it was stopped. Each waiting packet of
+the shadow is held in exactly one place of ``jm_parse``, counted by its local
+ID: a parser stage, the slice or bypass queue of its port, the table read
+address, the table read data, the bypass output queue of its port or the
+slice output queue. A place that holds a whole packet must carry the port,
+local ID and sequence slot of a waiting packet. A queue entry and the read
+address hold only the local ID, so the port table word at that ID must hold
+that packet. Every queue keeps its write pointer at the read pointer plus its
+level, its ready flag at level below depth and, for the slice queues, the
+separate occupancy count equal to the level. The output queues leave room
+for the table reads in flight toward them, a table read is in flight toward
+the slice output for at most one port, and waiting packets of a port hold
+distinct IDs. The proof script maps the memories to registers and folds
+what no property or invariant reads, as for the verdict harness. Stamps,
+times and the wait counter are not in these invariants, so ``parse.order``
+and ``parse.bound`` are not proved by them.
+
+The parse shadow keeps arrival order as a relation between its packet
+slots, set when a packet arrives, and not as stamps. Stamps compared by
+their wrapped difference misorder two lookups once enough packets arrive
+between them and are bypassed. With 6-bit stamps, the simulation checker
+failed ``lookup_in_arrival_order`` in a copy of ``tb_parse_sva`` where one
+frame in 64 carries a flow, and the relation passes that run.
+
+``jm_parse`` itself orders the slice queue heads by 16-bit stamps compared
+the same way. Read from the RTL, a head that waits behind lookup
+back-pressure while 32,768 or more packets of another port arrive and are
+bypassed would be taken as newer than a later head, so lookups would leave
+out of arrival order. This was not run, and the specification was not
+searched for a rule that bounds such a wait. While it holds, no unbounded
+proof of ``parse.order`` can complete.
+
 4.2 Results
 -----------
 
@@ -280,7 +314,9 @@ by their result targets (``make $(BUILD)/formal/results/proof/<proof>.result``)
 at a load average between 19 and 22. A ``make formal`` of only these
 three proofs and the verdict simulation, with ``FORMAL_JOBS`` of 2 at a
 load average between 15 and 18, took 179 s and passed (81 s, 178 s and
-67 s). The other proofs were not run again.
+67 s). ``parse.known``, ``parse.bmc`` and ``parse.cover`` were run
+the same way, at most two at a time, at a load average between 11 and 36.
+The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
@@ -306,23 +342,31 @@ Their results are from the earlier ``make formal`` run with a time limit of
    * - ``parse.order``
      - ``abc pdr``
      - none
-     - Undecided at the limit (PDR frame 12)
+     - Undecided at the limit (PDR frame 12), run with the stamp shadow of
+       section 4.1 and not run again
      - 3,000 s (limit)
    * - ``parse.known``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 13)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction)
+     - 170 s
    * - ``parse.bound``
      - ``abc pdr``
      - none
-     - Undecided at the limit (PDR frame 27)
+     - Undecided at the limit (PDR frame 27), not run again
      - 3,000 s (limit)
    * - ``parse.bmc``
      - ``abc bmc3``
      - 16
      - Proved to depth 16
-     - 272 s
+     - 56 s
+   * - ``parse.cover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - Every cover statement reached: a lookup and a bypass on each port in
+       cycle 11, a packet slot taken a second time in cycle 12, and a
+       lookup of a reused slot in cycle 22
+     - 168 s
    * - ``verdict.known``
      - ``smtbmc bitwuzla``
      - 1

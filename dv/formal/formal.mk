@@ -10,7 +10,7 @@ FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS    ?= 4
 FORMAL_TOOLS   := sby yosys yosys-abc
-FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
+FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc parse.cover \
                   verdict.known verdict.bound verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.bmc \

@@ -181,8 +181,9 @@ module jm_parse_fv
   } slice_out_t;
 
   // A packet of the shadow: waiting, with this port and local ID
-  function automatic logic packet_known(logic [NP-1:0][IDS-1:0] pending, logic [NP-1:0][IDS-1:0][ID_W-1:0] ids,
-                                        pkt_t packet, int unsigned port);
+  function automatic logic packet_known(logic [NP-1:0][IDS-1:0] pending,
+                                        logic [NP-1:0][IDS-1:0][ID_W-1:0] ids, pkt_t packet,
+                                        int unsigned port);
     logic [ID_W-1:0] slot;
     slot = packet.seq[ID_W-1:0];
     return (32'(packet.id[PKT_ID_W-1-:PORT_W]) == port)
@@ -207,15 +208,15 @@ module jm_parse_fv
   logic                        slice_issue_ok;
 
   for (genvar port = 0; port < NP; port++) begin : g_invariant_port
-    logic       [STAGES-1:0]              stage_valid;
-    pkt_t       [STAGES-1:0]              stage_packet;
-    logic       [   IDS-1:0][DESC_W-1:0]  table_word;
-    pkt_t       [   IDS-1:0]              table_packet;
-    entry_t     [   IDS-1:0]              queue_entry;
-    logic       [   IDS-1:0][  ID_W-1:0]  bypass_entry;
-    pkt_t       [OUT_DEPTH-1:0]           out_entry;
-    pkt_t                                 read_packet;
-    logic [15:0]                          ok;
+    logic   [   STAGES-1:0]             stage_valid;
+    pkt_t   [   STAGES-1:0]             stage_packet;
+    logic   [      IDS-1:0][DESC_W-1:0] table_word;
+    pkt_t   [      IDS-1:0]             table_packet;
+    entry_t [      IDS-1:0]             queue_entry;
+    logic   [      IDS-1:0][  ID_W-1:0] bypass_entry;
+    pkt_t   [OUT_DEPTH-1:0]             out_entry;
+    pkt_t                               read_packet;
+    logic   [         15:0]             ok;
 
     assign stage_valid = {
       u_parse.g_port[port].u_parser.s6_valid_q,
@@ -240,7 +241,7 @@ module jm_parse_fv
         assign padded[column*TILE_W+:TILE_W] =
             u_parse.g_port[port].u_table.g_macro.g_row[0].g_column[column].g_32x46.u_macro.mem_q[index];
       end
-      assign table_word[index]   = padded[DESC_W-1:0];
+      assign table_word[index] = padded[DESC_W-1:0];
       assign table_packet[index] = table_word[index][DESC_W-1-:$bits(pkt_t)];
       assign queue_entry[index]  = u_parse.g_port[port].g_slice_queue[0].u_queue.g_flops.entry_q[index];
       assign bypass_entry[index] = u_parse.g_port[port].u_bypass_queue.g_flops.entry_q[index];
@@ -288,8 +289,8 @@ module jm_parse_fv
     logic [IDS-1:0] table_known;
     always_comb begin
       for (int unsigned index = 0; index < IDS; index++) begin
-        table_known[index] = (table_packet[index].id[ID_W-1:0] == ID_W'(index))
-            && packet_known(shadow_pending, shadow_id, table_packet[index], port);
+        table_known[index] = (table_packet[index].id[ID_W-1:0] == ID_W'(index)) &&
+            packet_known(shadow_pending, shadow_id, table_packet[index], port);
       end
     end
 
@@ -325,26 +326,27 @@ module jm_parse_fv
 
       // Every place holds a waiting packet
       for (int unsigned stage = 0; stage < STAGES; stage++) begin
-        if (stage_valid[stage] && !packet_known(shadow_pending, shadow_id, stage_packet[stage], port)) begin
+        if (stage_valid[stage] && !packet_known(
+                shadow_pending, shadow_id, stage_packet[stage], port
+            )) begin
           ok[5] = 1'b0;
         end
       end
       for (int unsigned entry = 0; entry < IDS; entry++) begin
         logic [ID_W-1:0] slot;
         slot = queue_read + ID_W'(entry);
-        if ((entry < 32'(queue_level))
-            && !table_known[queue_entry[slot].id]) begin
+        if ((entry < 32'(queue_level)) && !table_known[queue_entry[slot].id]) begin
           ok[6] = 1'b0;
         end
         slot = bypass_read + ID_W'(entry);
-        if ((entry < 32'(bypass_level))
-            && !table_known[bypass_entry[slot]]) begin
+        if ((entry < 32'(bypass_level)) && !table_known[bypass_entry[slot]]) begin
           ok[7] = 1'b0;
         end
       end
       for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
-        if ((entry < 32'(out_level))
-            && !packet_known(shadow_pending, shadow_id, out_entry[2'(out_read + 2'(entry))], port)) begin
+        if ((entry < 32'(out_level)) && !packet_known(
+                shadow_pending, shadow_id, out_entry[2'(out_read+2'(entry))], port
+            )) begin
           ok[8] = 1'b0;
         end
       end
@@ -413,9 +415,9 @@ module jm_parse_fv
   // Slice output queue and the table reads toward it
   logic       [OUT_DEPTH-1:0] slice_out_valid;
   slice_out_t [OUT_DEPTH-1:0] slice_out_entry;
-  logic       [2:0]           slice_out_level;
-  logic       [1:0]           slice_out_read;
-  logic       [1:0]           slice_out_write;
+  logic       [          2:0] slice_out_level;
+  logic       [          1:0] slice_out_read;
+  logic       [          1:0] slice_out_write;
 
   for (genvar index = 0; index < OUT_DEPTH; index++) begin : g_slice_out
     assign slice_out_entry[index] = u_parse.g_slice_out[0].u_out.g_flops.entry_q[index];
@@ -436,7 +438,7 @@ module jm_parse_fv
     slice_out_places = '0;
     for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
       pkt_t packet;
-      packet = slice_out_entry[2'(slice_out_read + 2'(entry))].request.packet;
+      packet = slice_out_entry[2'(slice_out_read+2'(entry))].request.packet;
       if (entry < 32'(slice_out_level)) begin
         logic [PORT_W-1:0] port;
         port = packet.id[PKT_ID_W-1-:PORT_W];

@@ -60,18 +60,18 @@ module jm_parse_shadow
   // Packets in flight, one slot per sequence number modulo the pool
   // ===========================================================================
 
-  logic  [NP-1:0][IDS-1:0] pending_q;
-  slot_t [NP-1:0][IDS-1:0] id_q;
-  seq_t  [NP-1:0]          next_seq_q;
-  logic                    last_lookup_valid_q;
+  logic  [     NP-1:0][    IDS-1:0] pending_q;
+  slot_t [     NP-1:0][    IDS-1:0] id_q;
+  seq_t  [     NP-1:0]              next_seq_q;
+  logic                             last_lookup_valid_q;
 
   // Arrival order is kept as a relation between the packet slots, because
   // wrapped stamps would misorder two lookups with many bypasses between
   // them. before_q[a][b] is set while slot a arrived ahead of slot b, and
   // after_last_q[a] while slot a arrived after the last lookup.
-  logic [PACKETS-1:0][PACKETS-1:0] before_q;
-  logic [PACKETS-1:0]              after_last_q;
-  logic [NP-1:0][SLOT_W-1:0]       arrival_slot;
+  logic  [PACKETS-1:0][PACKETS-1:0] before_q;
+  logic  [PACKETS-1:0]              after_last_q;
+  logic  [     NP-1:0][ SLOT_W-1:0] arrival_slot;
 
   always_comb begin
     for (int unsigned port = 0; port < NP; port++) begin

@@ -3,6 +3,7 @@ order
 known
 bound
 bmc
+cover
 
 [options]
 order: mode prove
@@ -11,12 +12,15 @@ known: depth 1
 bound: mode prove
 bmc: mode bmc
 bmc: depth 16
+cover: mode cover
+cover: depth 24
 
 [engines]
 order: abc pdr
 known: smtbmc bitwuzla
 bound: abc pdr
 bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL \
@@ -42,11 +46,12 @@ read_slang -D FORMAL \
   --top jm_parse_fv
 prep -top jm_parse_fv
 flatten
-bmc: chformal -remove c:packet_leaves_within_bound
+bmc: chformal -remove c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
 cutpoint w:u_parse.g_port?*?.u_parser.parse
-order: chformal -remove c:*of_waiting_packet c:packet_leaves_within_bound
+order: chformal -remove c:*of_waiting_packet c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
 known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
-bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order
+bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
+cover: chformal -remove -assert
 memory_map
 opt -full
 splitcells
