@@ -349,7 +349,7 @@ Their results are from the earlier ``make formal`` run with a time limit of
      - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction)
-     - 170 s
+     - 193 s
    * - ``parse.bound``
      - ``abc pdr``
      - none
@@ -359,14 +359,14 @@ Their results are from the earlier ``make formal`` run with a time limit of
      - ``abc bmc3``
      - 16
      - Proved to depth 16
-     - 56 s
+     - 54 s
    * - ``parse.cover``
      - ``smtbmc bitwuzla``
      - 24
      - Every cover statement reached: a lookup and a bypass on each port in
        cycle 11, a packet slot taken a second time in cycle 12, and a
        lookup of a reused slot in cycle 22
-     - 168 s
+     - 171 s
    * - ``verdict.known``
      - ``smtbmc bitwuzla``
      - 1
