@@ -669,26 +669,27 @@ folder and log beside it, with the counterexample trace of a failed proof.
 7 Known issues and what is not proved
 =====================================
 
-The known issues are the proofs that have not completed:
+The proofs that do not complete, and the limits of those that do, are
+these:
 
-- Only the cell pool (``cells.unique`` and ``cells.starve``) is proved
-  unbounded. Every ``abc pdr`` task of the other harnesses ran to the time
-  limit without a result, so ``make formal`` fails.
-- An eight-step induction of ``parse.order`` and of ``dispatch.lock`` (the
-  latter also with only ``no_flow_held_twice`` kept) was tried. The base
-  case passed to depth 8, and the induction step failed from a state that
-  the step does not show to be reachable. Like the cell pool, these
-  harnesses need invariants that tie the unit's queues and line state to
-  the shadow before an induction can close.
-- ``verdict.bmc`` and ``release.bmc`` did not reach their depth of 16, so
-  property 5 and the release half of property 1 have no completed proof.
-  Only the simulation checks cover them.
-- Properties 2 and 3 are proved only to depth 16 on ``jm_dispatch`` and
-  ``jm_parse``, and property 4 only to depth 12 on ``jm_flowctx``, without
-  their bounds of property 5. These depths do not cover a full turnover of
-  the packet slots.
-- With ``FORMAL_TIMEOUT`` at 600 s and four jobs, the undecided tasks alone
-  keep ``make formal`` past its budget of about ten minutes.
+- ``parse.order`` cannot complete while ``jm_parse`` orders its queue heads
+  by 16-bit stamps compared by their wrapped difference (section 4.1), and
+  ``parse.bound`` is undecided at the time limit for want of an invariant on
+  the wait counter. The parse part of properties 3 and 5 therefore rests on
+  ``parse.bmc`` (depth 16) and the simulation checks. Both proofs are listed
+  as known issues, so they fail without failing ``make formal``.
+- Property 4 is proved only to depth 17 (``flowctx.bmc``), within which no
+  fill ID is used twice and no write is issued. ``flowctx.reach`` holds the
+  covers of that behaviour and fails, and is listed as a known issue. A
+  planted fault of the write rule passes ``flowctx.bmc`` and is caught only
+  by the simulation checker.
+- The dispatch proofs run without fill errors, so the error drain of
+  property 3 is covered by ``dispatch.bmc`` and the simulation checks only,
+  and ``dispatch.order`` takes the packets of one port.
+- The verdict invariants take one port per lane, as at the proof size. The
+  full-size release bound is not proved.
+- ``parse.bmc`` and ``dispatch.bmc`` are bounded checks kept beside the
+  proofs. Their depth of 16 is not accepted as a proof of the behaviour.
 
 The proofs cover single units. The paths between them, the top level and
 the units not named in section 2 are not proved. In particular:
