@@ -63,24 +63,30 @@ proof is named by its harness and its task, as ``make formal`` reports it.
    * - No flow is held by two threads
      - ``dispatch.lock``, ``dispatch.bmc``
      - ``jm_dispatch`` never hands a packet of a line to a thread while
-       another thread holds that line.
+       another thread holds that line (``dispatch.lock`` without fill
+       errors, section 3.2).
    * - Per-flow dispatch order equals arrival order
-     - ``parse.order``, ``parse.known``, ``parse.bmc``, ``dispatch.order``,
-       ``dispatch.bmc``
+     - ``parse.order``, ``parse.known``, ``parse.bmc``, ``parse.cover``,
+       ``dispatch.order``, ``dispatch.bmc``
      - ``jm_parse`` issues lookups in arrival order, and each lookup or
        bypass is a packet that arrived and has not left. ``jm_dispatch``
-       hands the packets of one line to threads in the order they arrived,
-       hands off only packets that wait on that line, and ends with an error
-       verdict only packets that wait on a failed line.
+       makes the packets of one line ready for a thread in the order they
+       arrived, and only packets that wait on that line
+       (``dispatch.order``, with the packets of one port and without fill
+       errors, section 3.2). That the hand-off carries the ID of the packet
+       made ready, and that only packets waiting on a failed line get an
+       error verdict, is checked by ``dispatch.bmc`` to depth 16 and in
+       simulation only.
    * - At most one fill is outstanding per flow
-     - ``flowctx.bmc``, ``flowctx.cover``
+     - ``flowctx.bmc``, ``flowctx.cover``, ``flowctx.reach``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
        same bucket has not returned its last beat, never issues one while a
        write to the bucket waits for its response, and never reuses a fill
        ID in flight. This is proved for the first 17 cycles after reset
-       only (section 4.1).
+       only, which hold no reused fill ID and no write (section 4.1).
    * - Every accepted packet reaches exactly one verdict within a bound
-     - ``verdict.known``, ``verdict.bound``, ``verdict.bmc``, ``parse.bound``
+     - ``verdict.known``, ``verdict.bound``, ``verdict.cover``,
+       ``parse.bound``
      - ``jm_verdict`` releases every packet whose verdict it took exactly
        once, on the capture lanes if kept and the release lanes if dropped,
        within 16 cycles once the verdicts of the packet and of every older
@@ -88,13 +94,15 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        cycle with every older packet of the lane's ports ahead, plus eight
        cycles of pipeline, so the checker bound into the top-level tests
        at full size, where two ports of 512 packet IDs share a lane, allows
-       1,032 cycles. That figure is not proved. ``jm_parse`` passes every arrived packet
-       to the lookup or bypass outputs within 24 cycles.
+       1,032 cycles. That figure is not proved (section 4.1). ``jm_parse``
+       passes every arrived packet to the lookup or bypass outputs within
+       24 cycles.
 
 Cycles in the bounds are counted only while every output of the unit is
 ready, so the bounds hold under any back-pressure. A bound is checked on one
-watched packet slot, held by a register that is never written and so takes
-every value in the proofs. The simulation checkers watch every slot.
+watched packet slot, held by a register that is never written (or, in the
+verdict harness, loaded from free inputs in the first cycle only) and so
+takes every value in the proofs. The simulation checkers watch every slot.
 
 3 Environment assumptions
 =========================
@@ -132,7 +140,9 @@ follows a rule of the interface specification or of the unit port lists.
        port with a local ID below 8 that no open verdict of the port holds,
        and a sequence number within 8 of the oldest packet of the port
        without an outcome. Each packet gets one verdict, and the two sources
-       never offer the same packet at once.
+       never offer the same packet at once. The proof script folds the
+       registers that only ever load the tied-off fields to zero (section
+       4.1).
    * - ``cells``
      - Ports take a cell only when their stash offers one. A return lane
        offers only a cell that a user holds and does not offer on another
@@ -150,7 +160,12 @@ follows a rule of the interface specification or of the unit port lists.
        fill of its line or starts one on a line that no packet references.
        Line events come only for lines with a fill outstanding. Context
        responses come in order, only for requests taken. Threads retire only
-       lines they hold. Bypass packets are free.
+       lines they hold. Bypass packets are free. The ``lock``, ``order`` and
+       ``cover`` tasks take only fill-done events (assumption
+       ``fill_done_only``), and the ``order`` task takes lookups of port 0
+       only, its eight packet IDs (``one_port_only``). These are
+       restrictions and not rules of the interface. ``dispatch.bmc`` and the
+       simulation checker take both ports and fill errors.
    * - ``flowctx``
      - Sixteen flows (four bits of the source port) map to four buckets by
        their two low bits. At most 16 packets are in flight, one per packet
@@ -170,16 +185,16 @@ follows a rule of the interface specification or of the unit port lists.
 4.1 Engines
 -----------
 
-Three engines are used. A proof by induction (``smtbmc yices``, mode
-``prove``) holds for every reachable state. Its depth is the induction
-length: the base case checks that many cycles from reset, and the step shows
-that the stated number of cycles in which every assertion holds is always
-followed by one more. Unbounded proofs by property-directed reachability use
-``abc pdr``. Bounded proofs use ``abc bmc3`` and hold for every trace of the
-stated depth in cycles from reset. The ``bmc`` task of a harness checks its
-safety properties only, without the bounds of section 2. A proof that ends
-neither proved nor failed is undecided, and an undecided proof is a failure
-of ``make formal``.
+Three engines are used. A proof by induction (``smtbmc`` with ``yices`` or
+``bitwuzla``, mode ``prove``) holds for every reachable state. Its depth is
+the induction length: the base case checks that many cycles from reset, and
+the step shows that the stated number of cycles in which every assertion
+holds is always followed by one more. Unbounded proofs by property-directed
+reachability use ``abc pdr``. Bounded proofs use ``abc bmc3`` and hold for
+every trace of the stated depth in cycles from reset. The ``bmc`` task of a
+harness checks its safety properties only, without the bounds of section 2.
+A proof that ends neither proved nor failed is undecided, and an undecided
+proof is a failure of ``make formal``.
 
 The cell pool harness carries its own invariants, so that a one-step
 induction closes. Each of the pool's sixteen cells is held in exactly one
@@ -229,10 +244,169 @@ of cycle 17 had not finished after 3 minutes. The depth covers the first
 fills after reset only. The cover task (``flowctx.cover``) shows the first
 read in cycle 10, the first burst returned in cycle 14 and all four fill IDs
 in flight in cycle 15. Longer cover runs found the second burst returned
-in cycle 18, no fill ID read a second time by cycle 19 and no write by
-cycle 18, so neither ID reuse nor the write rule is exercised within the
-bound. The depth therefore does not
-stand for the behaviour of property 4 (section 7).
+in cycle 18.
+
+The reach task (``flowctx.reach``) holds covers of what property 4 is about:
+a fill ID read a second time, a write address taken, a fill entry that waits
+for a write to its bucket, and a read of a bucket after a write to it was
+answered. The task fails, because none of them is reached by cycle 17. A run
+of the same task to depth 45 had reached none of them through cycle 22 when
+its time limit of 900 s ended it in cycle 23. Cycle 21 took 83 s and cycle
+22 took 524 s. Fill IDs are first taken in order from a counter, so an ID is
+read a second time only after all four have been used and one has been
+released by the last pass of its fill. In the harness, where the scanner and
+flush are off and retirements are release-only, a write is issued only when
+a miss evicts a dirty line, a line becomes dirty only when a fill inserts a
+new flow, and a dirty line is evicted only from a set with no free or clean
+line. A write therefore follows a completed fill, its passes, the release of
+the line's reference and a further miss in the set.
+
+Other engines reach no further. ``abc bmc3`` completed cycle 16 after 128 s
+of solver time and had not completed cycle 17 when it was stopped after
+360 s, and ``abc pdr`` was at frame 9 when it was stopped after 330 s. A
+three-step induction without invariants fails in 47 s, on
+``write_id_in_range_only`` from a state that the step does not show to be
+reachable. The bound therefore does not stand for the behaviour of property
+4 (section 7). An unbounded proof needs invariants that place every fill ID
+in exactly one of the never-used range, the free list, the setup register,
+the waiting entries, the read address register, the memory, the gather
+register and the returned-bucket queue, that tie every busy write tracker
+entry to its write in the data stages, the write queue, the write job or the
+memory, and that tie every fill in flight to the pending lines of its
+bucket. These invariants are not written.
+
+The verdict harness is proved by a one-step induction with ``smtbmc
+bitwuzla``. With ``yices`` and ``boolector``, on the model before the data
+registers were folded (below), the same step ran for 15 minutes without a
+result. Its invariants place every open verdict of the
+shadow in exactly one place of ``jm_verdict``, holding the verdict's ID and
+keep bit. A verdict at or past its port's read pointer is in an input
+register, the table write stage or a valid table slot. Verdicts that have
+been read keep sequence order, so the table read and each outcome queue
+entry follow from the read pointer and the queue level, and the older ones
+are in the lane registers, found by ID. Open verdicts of a port hold
+distinct IDs, every register slice keeps its skid entry behind its output
+entry, and every FIFO keeps its write pointer at the read pointer plus its
+level, with room for a pending table read. The invariants take one port per
+lane, as at the proof size.
+
+The proof script maps the table and the outcome queues to registers and
+optimizes without keeping don't-care values, so registers that only ever
+load the tied-off fields are folded to zero. Only the ID, keep bit and
+sequence number remain of the data, between 816 and 916 register bits by
+task. The folded registers hold only tied-off fields, which no property or
+invariant reads. A register that only holds its own value would be folded
+too, so the watched slot is loaded from free inputs in the first cycle.
+
+The release bound (``verdict.bound``) adds one invariant on the watched
+packet's wait counter. Each open verdict up to the watched one is given the
+most flowing cycles it can still need to leave the outcome queue, by its
+place, as listed below. The queue lets one verdict out per flowing cycle,
+so a verdict leaves within the larger of its own figure and one more than
+its predecessor's, and the watched packet leaves the lane one cycle later.
+The invariant states that the wait counter plus this figure is at most 16.
+The figure can reach 8 + 7 + 1 = 16, when the oldest of eight open verdicts
+waits in an input skid entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Place of the verdict
+     - Flowing cycles to leave the queue
+   * - Outcome queue
+     - 1, or 2 while a lane skid entry is full
+   * - Table read in flight
+     - 2
+   * - Valid table slot
+     - 3
+   * - Table write stage
+     - 4
+   * - Input register, taken this cycle or not
+     - 5 or 6
+   * - Input skid entry, its output entry taken this cycle or not
+     - 7 or 8
+
+The argument is not a proof at full size, where five sources share the port
+arbiters and two ports share a lane. Carried over, it gives 2S + 4 + L × N
+cycles for S sources, L ports a lane and N packet IDs a port, because an
+input offer can wait S - 1 cycles for its arbiter and each outcome can wait
+for one of every other port of its lane. That is 16 at the proof size and
+1,038 at full size, six more than the 1,032 cycles the top-level checker
+allows. Neither figure is proved at full size.
+
+The dispatch proofs (``dispatch.lock`` and ``dispatch.order``) are
+one-step inductions with ``smtbmc bitwuzla`` on invariants of the slice.
+The state of each line is taken after the events already in stages P1 and
+P2, as the slice's own forwarding computes it, and the same is done for the
+link written or read in P1. A packet between the ready queue and the
+engine's register slice (ready queue, P1 and P2, record hold, context
+requests in flight, staging RAM, its word in flight and output queue, and
+the engine slot) is found by its line. Each line has at most one such packet
+or one holding thread, and neither without its lock. A lock with no owner is
+not excluded, because it would only stall the line.
+
+The shadow gives every waiting packet its place, the number of older
+packets waiting on its line, so arrival order is compared without a stamp
+that wraps. The places of a line are exactly 0 to its count minus 1. The
+waiting list of a line starts at the place after its packet in transit, each
+link steps to the next place, and the tail holds the last place. Every packet
+in the ready queue, P1 or P2 is at place zero. FIFO levels and pointers, the
+shadow's count of context requests, the start-up walk and, without fill
+errors, an empty drain complete the set. With both ports the induction step
+of ``dispatch.order`` had not ended after 900 s (``smtbmc yices``) nor
+after 13 minutes (``smtbmc bitwuzla``), so the task is cut to the packets
+of one port, with the invariant that no packet of the other port waits.
+
+The packet record store is not in the invariants, so the order proof checks
+the index the slice makes ready (``made_ready_in_arrival_order``). The IDs
+on the hand-off and error ports are read from that store and are checked by
+``dispatch.bmc`` and in simulation only. The shadow removes, on a hand-off,
+the packet at place zero of the hand-off's line, so its state does not
+depend on those IDs. Before the engines run, memories are mapped to flops
+and the bits that no property reads are removed. ``dispatch.cover`` shows
+that a hand-off and a packet made ready from a waiting list by a retirement
+are reachable under the same assumptions.
+
+A copy of the slice with a deliberate test bug, which makes the newest
+waiting packet of a line ready on a retirement instead of the oldest, fails
+``dispatch.order`` at the induction step. A 24-cycle bounded run of the same
+properties on both ports finds it in cycle 22, past the depth of
+``dispatch.bmc``. The bug is not in the RTL.
+
+The parse harness proves ``parse.known`` by a one-step induction with
+``smtbmc bitwuzla`` on the same kind of invariants. With ``yices`` the same
+step had no result after 290 s, and it was stopped. Each waiting packet of
+the shadow is held in exactly one place of ``jm_parse``, counted by its local
+ID: a parser stage, the slice or bypass queue of its port, the table read
+address, the table read data, the bypass output queue of its port or the
+slice output queue. A place that holds a whole packet must carry the port,
+local ID and sequence slot of a waiting packet. A queue entry and the read
+address hold only the local ID, so the port table word at that ID must hold
+that packet. Every queue keeps its write pointer at the read pointer plus its
+level, its ready flag at level below depth and, for the slice queues, the
+separate occupancy count equal to the level. The output queues leave room
+for the table reads in flight toward them, a table read is in flight toward
+the slice output for at most one port, and waiting packets of a port hold
+distinct IDs. The proof script maps the memories to registers and folds
+what no property or invariant reads, as for the verdict harness. Stamps,
+times and the wait counter are not in these invariants, so ``parse.order``
+and ``parse.bound`` are not proved by them.
+
+The parse shadow keeps arrival order as a relation between its packet
+slots, set when a packet arrives, and not as stamps. Stamps compared by
+their wrapped difference misorder two lookups once enough packets arrive
+between them and are bypassed. With 6-bit stamps, the simulation checker
+failed ``lookup_in_arrival_order`` in a copy of ``tb_parse_sva`` where one
+frame in 64 carries a flow, and the relation passes that run.
+
+``jm_parse`` itself orders the slice queue heads by 16-bit stamps compared
+the same way. Read from the RTL, a head that waits behind lookup
+back-pressure while 32,768 or more packets of another port arrive and are
+bypassed would be taken as newer than a later head, so lookups would leave
+out of arrival order. This was not run, and the specification was not
+searched for a rule that bounds such a wait. While it holds, no unbounded
+proof of ``parse.order`` can complete.
 
 4.2 Results
 -----------
@@ -242,8 +416,8 @@ measured by ``make formal`` with ``FORMAL_JOBS`` of 2 and only these two
 proofs in ``FORMAL_PROOFS``, on the shared eight-core machine with a load
 average between 40 and 50 from other jobs, so the wall-clock times are
 several times those of an idle machine. That run took 192 s.
-``dispatch.bmc`` and ``parse.bmc`` were run again the same way on the
-present RTL, in a run of 272 s. The release lane and flow cache proofs were
+``parse.bmc`` was run again the same way on the present RTL, in a run of
+272 s. The release lane and flow cache proofs were
 run by their own ``make`` targets
 (``$(BUILD)/formal/results/proof/<proof>.result``), at most two at a time,
 at the load given in the table. ``release.bmc`` was removed, because
@@ -255,9 +429,25 @@ starting at list entry 2, the induction step of ``release.prove`` fails on
 ``lookup_at_walk``, and a bounded run finds the counterexample in cycle 3.
 With a fill entry kept ready after its read is issued, ``flowctx.bmc`` fails
 on ``fill_id_not_in_use`` and ``at_most_one_fill_per_bucket`` in cycle 11.
-The other proofs were not run again. Their results are from the earlier
-``make formal`` run with a time limit of 3,000 s at a load average between
-30 and 38, on the RTL of that time.
+With the first write rule removed instead (a new fill counts none of the
+writes to its bucket), ``flowctx.bmc`` passes in 136 s, while
+``tb_flowctx_sva`` fails in the simulator on ``no_fill_during_bucket_write``
+and on the unit's own ``no_read_past_write``. The bound misses that fault,
+and the simulation check finds it.
+The verdict proofs were run one at a time
+by their result targets (``make $(BUILD)/formal/results/proof/<proof>.result``)
+at a load average between 19 and 22. A ``make formal`` of only these
+three proofs and the verdict simulation, with ``FORMAL_JOBS`` of 2 at a
+load average between 15 and 18, took 179 s and passed (81 s, 178 s and
+67 s).
+The dispatch proofs were run with ``sby``, at most two at once, at
+a load average between 17 and 35, and every dispatch task again by its
+``make`` target, whose time is given.
+``parse.known``, ``parse.bmc`` and ``parse.cover`` were run
+the same way, at most two at a time, at a load average between 11 and 36.
+The other proofs were not run again.
+Their results are from the earlier ``make formal`` run with a time limit of
+3,000 s at a load average between 30 and 38, on the RTL of that time.
 
 .. list-table::
    :header-rows: 1
@@ -281,43 +471,53 @@ The other proofs were not run again. Their results are from the earlier
    * - ``parse.order``
      - ``abc pdr``
      - none
-     - Undecided at the limit (PDR frame 12)
+     - Undecided at the limit (PDR frame 12), run with the stamp shadow of
+       section 4.1 and not run again
      - 3,000 s (limit)
    * - ``parse.known``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 13)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction)
+     - 193 s
    * - ``parse.bound``
      - ``abc pdr``
      - none
-     - Undecided at the limit (PDR frame 27)
+     - Undecided at the limit (PDR frame 27), not run again
      - 3,000 s (limit)
    * - ``parse.bmc``
      - ``abc bmc3``
      - 16
      - Proved to depth 16
-     - 272 s
+     - 54 s
+   * - ``parse.cover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - Every cover statement reached: a lookup and a bypass on each port in
+       cycle 11, a packet slot taken a second time in cycle 12, and a
+       lookup of a reused slot in cycle 22
+     - 171 s
    * - ``verdict.known``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 8)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction)
+     - 100 s
    * - ``verdict.bound``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 12)
-     - 3,000 s (limit)
-   * - ``verdict.bmc``
-     - ``abc bmc3``
-     - 16
-     - Undecided at the limit, no counterexample in the first 11 cycles
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction)
+     - 256 s
+   * - ``verdict.cover``
+     - ``smtbmc bitwuzla``
+     - 12
+     - Every cover statement reached: a capture and a release in cycle 7,
+       a packet slot taken a second time in cycle 8, and a watched packet
+       that leaves after 8 counted cycles in cycle 10
+     - 98 s
    * - ``release.prove``
      - ``smtbmc boolector``
      - 1
      - Proved, unbounded (induction)
-     - 41 to 108 s, load 20 to 24
+     - 41 to 124 s, load 20 to 24
    * - ``release.cover``
      - ``smtbmc yices``
      - 12
@@ -325,38 +525,53 @@ The other proofs were not run again. Their results are from the earlier
        packet freed and the lane drained after three releases, by cycle 7
      - 2 to 4 s, load 20 to 24
    * - ``dispatch.lock``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 9)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction), without fill errors
+     - 148 s
    * - ``dispatch.order``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 17)
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction), one port, without fill errors. Over
+       the 300 s budget of a proof.
+     - 461 s
+   * - ``dispatch.cover``
+     - ``smtbmc yices``
+     - 24
+     - Both cover statements reached, the hand-off in cycle 19 and the
+       packet made ready by a retirement in cycle 22
+     - 113 s
    * - ``dispatch.bmc``
      - ``abc bmc3``
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
-     - 141 s
+     - 60 s
    * - ``flowctx.bmc``
      - ``smtbmc yices``
      - 17
      - Proved to depth 17
-     - 117 to 146 s, load 20 to 24
+     - 98 to 146 s, load 16 to 24
    * - ``flowctx.cover``
      - ``smtbmc yices``
      - 16
      - Every cover reached: a read, a burst returned and all four fill IDs
        in flight, by cycle 15
-     - 128 to 144 s, load 20 to 32
+     - 99 to 144 s, load 18 to 32
+   * - ``flowctx.reach``
+     - ``smtbmc yices``
+     - 17
+     - Fails: no fill ID read a second time, no write, no fill waiting for
+       a write and no read after a write by cycle 17
+     - 80 s, load 18 to 24
 
 No proof found a counterexample, so no fault of the RTL is known from these
-runs. A PDR frame number is the depth to which that run had excluded a
-counterexample, and is given for information only. The bounded depths of 16
-and 17 are short of the behaviour they stand for (a full turnover of the
-eight packet slots of a port takes more than 16 cycles), so they are listed
-as known issues in section 7 and not as accepted bounded proofs.
+runs. ``verdict.bmc`` has left ``FORMAL_PROOFS``, because ``verdict.known``
+proves the same properties unbounded. A PDR frame number is the depth to
+which that run had excluded a counterexample, and is given for information
+only. The bounded depths of 16 and 17 are short of the behaviour they stand
+for (a full turnover of the eight packet slots of a port takes more than 16
+cycles), so they are listed as known issues in section 7 and not as accepted
+bounded proofs.
 
 5 Assertion checks in simulation
 ================================
@@ -395,8 +610,9 @@ of section 4.2 after their shadows changed, and passed.
      - 3,663 hand-offs, 34 error verdicts
      - PASS, 2 s
    * - ``tb_flowctx_sva``
-     - 2,723 results, 1,122 fills
-     - PASS, 4 s
+     - 2,690 results, 1,097 fills, 1,093 of them of a fill ID read before,
+       619 writes, 522 reads of a bucket after a write to it
+     - PASS, 1 s
 
 5.2 Top level
 -------------
@@ -453,26 +669,27 @@ folder and log beside it, with the counterexample trace of a failed proof.
 7 Known issues and what is not proved
 =====================================
 
-The known issues are the proofs that have not completed:
+The proofs that do not complete, and the limits of those that do, are
+these:
 
-- Only the cell pool (``cells.unique`` and ``cells.starve``) is proved
-  unbounded. Every ``abc pdr`` task of the other harnesses ran to the time
-  limit without a result, so ``make formal`` fails.
-- An eight-step induction of ``parse.order`` and of ``dispatch.lock`` (the
-  latter also with only ``no_flow_held_twice`` kept) was tried. The base
-  case passed to depth 8, and the induction step failed from a state that
-  the step does not show to be reachable. Like the cell pool, these
-  harnesses need invariants that tie the unit's queues and line state to
-  the shadow before an induction can close.
-- ``verdict.bmc`` and ``release.bmc`` did not reach their depth of 16, so
-  property 5 and the release half of property 1 have no completed proof.
-  Only the simulation checks cover them.
-- Properties 2 and 3 are proved only to depth 16 on ``jm_dispatch`` and
-  ``jm_parse``, and property 4 only to depth 12 on ``jm_flowctx``, without
-  their bounds of property 5. These depths do not cover a full turnover of
-  the packet slots.
-- With ``FORMAL_TIMEOUT`` at 600 s and four jobs, the undecided tasks alone
-  keep ``make formal`` past its budget of about ten minutes.
+- ``parse.order`` cannot complete while ``jm_parse`` orders its queue heads
+  by 16-bit stamps compared by their wrapped difference (section 4.1), and
+  ``parse.bound`` is undecided at the time limit for want of an invariant on
+  the wait counter. The parse part of properties 3 and 5 therefore rests on
+  ``parse.bmc`` (depth 16) and the simulation checks. Both proofs are listed
+  as known issues, so they fail without failing ``make formal``.
+- Property 4 is proved only to depth 17 (``flowctx.bmc``), within which no
+  fill ID is used twice and no write is issued. ``flowctx.reach`` holds the
+  covers of that behaviour and fails, and is listed as a known issue. A
+  planted fault of the write rule passes ``flowctx.bmc`` and is caught only
+  by the simulation checker.
+- The dispatch proofs run without fill errors, so the error drain of
+  property 3 is covered by ``dispatch.bmc`` and the simulation checks only,
+  and ``dispatch.order`` takes the packets of one port.
+- The verdict invariants take one port per lane, as at the proof size. The
+  full-size release bound is not proved.
+- ``parse.bmc`` and ``dispatch.bmc`` are bounded checks kept beside the
+  proofs. Their depth of 16 is not accepted as a proof of the behaviour.
 
 The proofs cover single units. The paths between them, the top level and
 the units not named in section 2 are not proved. In particular:

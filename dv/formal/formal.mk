@@ -10,12 +10,12 @@ FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS    ?= 4
 FORMAL_TOOLS   := sby yosys yosys-abc
-FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc \
-                  verdict.known verdict.bound verdict.bmc \
+FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc parse.cover \
+                  verdict.known verdict.bound verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.cover \
-                  dispatch.lock dispatch.order dispatch.bmc \
-                  flowctx.bmc flowctx.cover
+                  dispatch.lock dispatch.order dispatch.cover dispatch.bmc \
+                  flowctx.bmc flowctx.cover flowctx.reach
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
                   $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)

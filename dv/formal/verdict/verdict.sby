@@ -1,18 +1,20 @@
 [tasks]
 known
 bound
-bmc
+cover
 
 [options]
 known: mode prove
+known: depth 1
 bound: mode prove
-bmc: mode bmc
-bmc: depth 16
+bound: depth 1
+cover: mode cover
+cover: depth 12
 
 [engines]
-known: abc pdr
-bound: abc pdr
-bmc: abc bmc3
+known: smtbmc bitwuzla
+bound: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL \
@@ -37,9 +39,16 @@ read_slang -D FORMAL \
   --top jm_verdict_fv
 prep -top jm_verdict_fv
 flatten
-bmc: chformal -remove c:packet_released_within_bound
-known: chformal -remove c:packet_released_within_bound
+known: chformal -remove c:packet_released_within_bound c:*watched_wait_within_reach c:wait_within_bound
 bound: chformal -remove c:*_packet c:one_outcome_per_packet_per_cycle
+memory_map
+opt -full
+splitcells
+splitnets -driver
+opt_clean
+opt -full
+splitcells
+opt_clean
 
 [files]
 rtl/common/macros/fakeram7_2048x39.sv
