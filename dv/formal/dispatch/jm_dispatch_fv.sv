@@ -237,7 +237,11 @@ module jm_dispatch_fv
   localparam int unsigned READY_BASE = 0;
   localparam int unsigned FLIGHT_BASE = READY_BASE + IDS;
   localparam int unsigned STORE_BASE = FLIGHT_BASE + STAGE_DEPTH;
-  localparam int unsigned SINGLE_BASE = STORE_BASE + STAGE_DEPTH + 3;
+  localparam int unsigned PICK_DEPTH = 2;
+  localparam int unsigned HOLD_DEPTH = 3;
+  localparam int unsigned PICK_BASE = STORE_BASE + STAGE_DEPTH + 3;
+  localparam int unsigned HOLD_BASE = PICK_BASE + PICK_DEPTH;
+  localparam int unsigned SINGLE_BASE = HOLD_BASE + HOLD_DEPTH;
   localparam int unsigned PLACES = SINGLE_BASE + 5;
 
   function automatic logic [SLOT_BITS-1:0] slot_of(line_t line);
@@ -359,6 +363,46 @@ module jm_dispatch_fv
     assign place_line[STORE_BASE+entry] = stage_line[entry];
   end
 
+  // Pick queue between the ready queue and the record read
+  logic [1:0] pick_level;
+  logic       pick_read;
+  logic       pick_write;
+  logic       pick_in_ready;
+
+  assign pick_level    = u_dispatch.g_slice[0].u_slice.u_pick.g_flops.level_q;
+  assign pick_read     = u_dispatch.g_slice[0].u_slice.u_pick.g_flops.read_pointer_q;
+  assign pick_write    = u_dispatch.g_slice[0].u_slice.u_pick.g_flops.write_pointer_q;
+  assign pick_in_ready = u_dispatch.g_slice[0].u_slice.u_pick.in_ready_q;
+
+  for (genvar entry = 0; entry < PICK_DEPTH; entry++) begin : g_pick_view
+    assign place_used[PICK_BASE+entry] = 2'(1'(entry - pick_read)) < pick_level;
+    assign place_line[PICK_BASE+entry] =
+        u_dispatch.g_slice[0].u_slice.u_pick.g_flops.entry_q[entry].line;
+  end
+
+  // Record hold queue, three entries, so its pointers wrap at two
+  logic [1:0] hold_level;
+  logic [1:0] hold_read;
+  logic [1:0] hold_write;
+  logic       hold_in_ready;
+  logic       hold_fresh;
+
+  assign hold_level    = u_dispatch.g_slice[0].u_slice.u_stage.u_hold.g_flops.level_q;
+  assign hold_read     = u_dispatch.g_slice[0].u_slice.u_stage.u_hold.g_flops.read_pointer_q;
+  assign hold_write    = u_dispatch.g_slice[0].u_slice.u_stage.u_hold.g_flops.write_pointer_q;
+  assign hold_in_ready = u_dispatch.g_slice[0].u_slice.u_stage.u_hold.in_ready_q;
+  assign hold_fresh    = u_dispatch.g_slice[0].u_slice.u_stage.fresh_q;
+
+  for (genvar entry = 0; entry < HOLD_DEPTH; entry++) begin : g_hold_view
+    logic [1:0] offset;
+
+    assign offset = (2'(entry) >= hold_read) ? 2'(entry) - hold_read
+        : 2'(entry + HOLD_DEPTH) - hold_read;
+    assign place_used[HOLD_BASE+entry] = offset < hold_level;
+    assign place_line[HOLD_BASE+entry] =
+        u_dispatch.g_slice[0].u_slice.u_stage.u_hold.g_flops.entry_q[entry].line;
+  end
+
   // Event in stage P1, whose fields sit above the retirement it carries
   localparam int unsigned EVENT_LINE_LOW = $bits(retire_t) + 1 + INDEX_BITS;
 
@@ -390,8 +434,8 @@ module jm_dispatch_fv
   assign place_line[SINGLE_BASE+0] = event_line;
   assign place_used[SINGLE_BASE+1] = u_dispatch.g_slice[0].u_slice.p2_ready_q;
   assign place_line[SINGLE_BASE+1] = u_dispatch.g_slice[0].u_slice.p2_ready_entry_q.line;
-  assign place_used[SINGLE_BASE+2] = u_dispatch.g_slice[0].u_slice.u_stage.hold_valid_q;
-  assign place_line[SINGLE_BASE+2] = u_dispatch.g_slice[0].u_slice.u_stage.hold_line_q;
+  assign place_used[SINGLE_BASE+2] = u_dispatch.g_slice[0].u_slice.u_stage.fresh_q;
+  assign place_line[SINGLE_BASE+2] = u_dispatch.g_slice[0].u_slice.u_stage.fresh_line_q;
   assign place_used[SINGLE_BASE+3] = slot_out_valid && slot_out.has_flow;
   assign place_line[SINGLE_BASE+3] = slot_out.line;
   assign place_used[SINGLE_BASE+4] = slot_skid_valid && slot_skid.has_flow;
@@ -467,7 +511,7 @@ module jm_dispatch_fv
     end
   end
 
-  logic [      6:0]             queue_steps;
+  logic [      8:0]             queue_steps;
   logic                         queues_consistent;
   logic                         places_of_slice;
   logic                         stage_with_flow;
@@ -496,6 +540,13 @@ module jm_dispatch_fv
         ((event_slot == slot_of(event_line)) && line_of_slice(event_line));
     queue_steps[6] = !u_dispatch.g_slice[0].u_slice.p2_ready_q
         || (u_dispatch.g_slice[0].u_slice.p2_slot_q == slot_of(place_line[SINGLE_BASE+1]));
+    queue_steps[7] = (pick_level <= PICK_DEPTH) && (pick_write == 1'(pick_read + pick_level))
+        && (pick_in_ready == (pick_level != PICK_DEPTH));
+    queue_steps[8] = (hold_read < HOLD_DEPTH) && (hold_write < HOLD_DEPTH)
+        && (32'(hold_level) + 32'(hold_fresh) <= HOLD_DEPTH)
+        && ((3'(hold_write) == 3'(hold_read) + 3'(hold_level))
+            || (3'(hold_write) + 3'(HOLD_DEPTH) == 3'(hold_read) + 3'(hold_level)))
+        && (hold_in_ready == (hold_level != HOLD_DEPTH));
     queues_consistent = &queue_steps;
 
     places_of_slice = 1'b1;
@@ -547,7 +598,7 @@ module jm_dispatch_fv
   end
 
   // Packets made ready carry their index up to the ready queue
-  localparam int unsigned READY_PLACES = IDS + 2;
+  localparam int unsigned READY_PLACES = IDS + 2 + PICK_DEPTH;
 
   logic   [READY_PLACES-1:0] ready_used;
   index_t [READY_PLACES-1:0] ready_index;
@@ -565,6 +616,13 @@ module jm_dispatch_fv
   assign ready_used[IDS+1]  = place_used[SINGLE_BASE+1];
   assign ready_index[IDS+1] = u_dispatch.g_slice[0].u_slice.p2_ready_entry_q.index;
   assign ready_line[IDS+1]  = place_line[SINGLE_BASE+1];
+
+  for (genvar entry = 0; entry < PICK_DEPTH; entry++) begin : g_pick_index
+    assign ready_used[IDS+2+entry] = place_used[PICK_BASE+entry];
+    assign ready_index[IDS+2+entry] =
+        u_dispatch.g_slice[0].u_slice.u_pick.g_flops.entry_q[entry].index;
+    assign ready_line[IDS+2+entry] = place_line[PICK_BASE+entry];
+  end
 
   // Fill errors are not taken by the tasks that keep these invariants, so
   // the drain, its verdicts and the failed flags stay clear
