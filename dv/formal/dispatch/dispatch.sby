@@ -10,7 +10,7 @@ lock: depth 1
 order: mode prove
 order: depth 1
 cover: mode cover
-cover: depth 24
+cover: depth 30
 bmc: mode bmc
 bmc: depth 16
 
