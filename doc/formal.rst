@@ -340,7 +340,8 @@ one-step inductions with ``smtbmc bitwuzla`` on invariants of the slice.
 The state of each line is taken after the events already in stages P1 and
 P2, as the slice's own forwarding computes it, and the same is done for the
 link written or read in P1. A packet between the ready queue and the
-engine's register slice (ready queue, P1 and P2, record hold, context
+engine's register slice (ready queue, P1 and P2, the two-entry pick queue,
+the record read in flight, the three-entry record hold queue, context
 requests in flight, staging RAM, its word in flight and output queue, and
 the engine slot) is found by its line. Each line has at most one such packet
 or one holding thread, and neither without its lock. A lock with no owner is
@@ -351,17 +352,21 @@ packets waiting on its line, so arrival order is compared without a stamp
 that wraps. The places of a line are exactly 0 to its count minus 1. The
 waiting list of a line starts at the place after its packet in transit, each
 link steps to the next place, and the tail holds the last place. Every packet
-in the ready queue, P1 or P2 is at place zero. FIFO levels and pointers, the
-shadow's count of context requests, the start-up walk and, without fill
-errors, an empty drain complete the set. With both ports the induction step
+in the ready queue, P1, P2 or the pick queue is at place zero. FIFO levels
+and pointers (the hold queue's wrap at three entries included), room in the
+hold queue for the record in flight, the shadow's count of context
+requests, the start-up walk and, without fill errors, an empty drain
+complete the set. With both ports the induction step
 of ``dispatch.order`` had not ended after 900 s (``smtbmc yices``) nor
 after 13 minutes (``smtbmc bitwuzla``), so the task is cut to the packets
 of one port, with the invariant that no packet of the other port waits.
 
-The packet record store is not in the invariants, so the order proof checks
-the index the slice makes ready (``made_ready_in_arrival_order``). The IDs
-on the hand-off and error ports are read from that store and are checked by
-``dispatch.bmc`` and in simulation only. The shadow removes, on a hand-off,
+The packet record store shared by the slices (write queues, banks and
+read copies) is not in the invariants, so the order proof checks the index
+the slice makes ready (``made_ready_in_arrival_order``). The IDs on the
+hand-off and error ports are read from that store and are checked by
+``dispatch.bmc`` and in simulation only. An invariant that the store holds
+each live packet's ID at its index was not written. The shadow removes, on a hand-off,
 the packet at place zero of the hand-off's line, so its state does not
 depend on those IDs. Before the engines run, memories are mapped to flops
 and the bits that no property reads are removed. ``dispatch.cover`` shows
@@ -370,9 +375,12 @@ are reachable under the same assumptions.
 
 A copy of the slice with a deliberate test bug, which makes the newest
 waiting packet of a line ready on a retirement instead of the oldest, fails
-``dispatch.order`` at the induction step. A 24-cycle bounded run of the same
-properties on both ports finds it in cycle 22, past the depth of
-``dispatch.bmc``. The bug is not in the RTL.
+``dispatch.order`` at the induction step on
+``ready_packets_first_on_line``. This was run again on the RTL with the
+shared record store. A 24-cycle bounded run of the same properties on both
+ports found it in cycle 22 on the RTL before the shared store, past the
+depth of ``dispatch.bmc``, and was not run again. The bug is not in the
+RTL.
 
 4.2 Results
 -----------
@@ -406,9 +414,9 @@ at a load average between 19 and 22. A ``make formal`` of only these
 three proofs and the verdict simulation, with ``FORMAL_JOBS`` of 2 at a
 load average between 15 and 18, took 179 s and passed (81 s, 178 s and
 67 s).
-The dispatch proofs were run with ``sby``, at most two at once, at
-a load average between 17 and 35, and every dispatch task again by its
-``make`` target, whose time is given. The other proofs were not run again.
+The dispatch proofs were run on the RTL with the shared packet record
+store by their ``make`` targets, at most two at once, at a load average
+between 7 and 36, and the table gives their times. The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
@@ -483,24 +491,24 @@ Their results are from the earlier ``make formal`` run with a time limit of
      - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction), without fill errors
-     - 148 s
+     - 95 s
    * - ``dispatch.order``
      - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction), one port, without fill errors. Over
        the 300 s budget of a proof.
-     - 461 s
+     - 506 s
    * - ``dispatch.cover``
      - ``smtbmc yices``
-     - 24
-     - Both cover statements reached, the hand-off in cycle 19 and the
-       packet made ready by a retirement in cycle 22
-     - 113 s
+     - 30
+     - Both cover statements reached, the hand-off in cycle 21 and the
+       packet made ready by a retirement in cycle 24
+     - 108 s
    * - ``dispatch.bmc``
      - ``abc bmc3``
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
-     - 60 s
+     - 79 s
    * - ``flowctx.bmc``
      - ``smtbmc yices``
      - 17
