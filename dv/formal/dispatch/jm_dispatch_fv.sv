@@ -380,7 +380,7 @@ module jm_dispatch_fv
         u_dispatch.g_slice[0].u_slice.u_pick.g_flops.entry_q[entry].line;
   end
 
-  // Record hold queue, three entries, so its pointers wrap at two
+  // Record hold queue of three entries, whose pointers wrap after entry 2
   logic [1:0] hold_level;
   logic [1:0] hold_read;
   logic [1:0] hold_write;
@@ -416,7 +416,7 @@ module jm_dispatch_fv
   assign event_line  = event_bits[EVENT_LINE_LOW+:LINE_W];
   assign event_slot  = event_bits[EVENT_LINE_LOW+LINE_W+:SLOT_BITS];
 
-  // Event pipeline, record hold and the engine's register slice
+  // Event pipeline, record read in flight and the engine's register slice
   logic     slot_out_valid;
   logic     slot_skid_valid;
   logic     slot_in_ready;
@@ -597,7 +597,7 @@ module jm_dispatch_fv
     end
   end
 
-  // Packets made ready carry their index up to the ready queue
+  // Packets made ready carry their index up to the pick queue
   localparam int unsigned READY_PLACES = IDS + 2 + PICK_DEPTH;
 
   logic   [READY_PLACES-1:0] ready_used;
