@@ -495,9 +495,12 @@ Their results are from the earlier ``make formal`` run with a time limit of
    * - ``dispatch.order``
      - ``smtbmc bitwuzla``
      - 1
-     - Proved, unbounded (induction), one port, without fill errors. Over
-       the 300 s budget of a proof.
-     - 506 s
+     - Proved, unbounded (induction), one port, without fill errors, in the
+       first of two runs. The second run, at a load average between 5 and
+       8, was undecided at the 600 s limit and fails the target. Over the
+       300 s budget of a proof. ``smtbmc yices`` was also undecided after
+       600 s.
+     - 506 s, then over 600 s
    * - ``dispatch.cover``
      - ``smtbmc yices``
      - 30
