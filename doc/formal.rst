@@ -416,7 +416,7 @@ load average between 15 and 18, took 179 s and passed (81 s, 178 s and
 67 s).
 The dispatch proofs were run on the RTL with the shared packet record
 store by their ``make`` targets, at most two at once, at a load average
-between 7 and 36, and the table gives their times. The other proofs were not run again.
+between 5 and 36, and the table gives their times. The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
