@@ -695,7 +695,12 @@ these:
   by the simulation checker.
 - The dispatch proofs run without fill errors, so the error drain of
   property 3 is covered by ``dispatch.bmc`` and the simulation checks only,
-  and ``dispatch.order`` takes the packets of one port.
+  and ``dispatch.order`` takes the packets of one port. ``dispatch.order``
+  passed in 506 s in one run and was undecided at the 600 s limit in
+  another, so it is listed as a known issue. The shared packet record store
+  has no invariant, so the ID on the hand-off port is checked only by
+  ``dispatch.bmc`` and in simulation, and the proofs hold for the index that
+  the slice makes ready.
 - The verdict invariants take one port per lane, as at the proof size. The
   full-size release bound is not proved.
 - ``parse.bmc`` and ``dispatch.bmc`` are bounded checks kept beside the
