@@ -9,12 +9,14 @@
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS    ?= 4
-FORMAL_TOOLS   := sby yosys yosys-abc
-FORMAL_PROOFS  := parse.order parse.known parse.bound parse.bmc parse.cover \
-                  verdict.known verdict.bound verdict.cover \
+FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2 boolector bitwuzla
+# The longest proofs come first, so that they start first under -j
+FORMAL_PROOFS  := dispatch.order parse.order parse.bound verdict.bound \
+                  parse.known parse.cover parse.bmc \
+                  verdict.known verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.cover \
-                  dispatch.lock dispatch.order dispatch.cover dispatch.bmc \
+                  dispatch.lock dispatch.cover dispatch.bmc \
                   flowctx.bmc flowctx.cover flowctx.reach
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
