@@ -63,8 +63,12 @@ block runs on one 480 MHz clock.
 The checks that CI runs, from `.ci/run`:
 
 ```
-make -k lint test elab coverage mutants
+make ci
 ```
+
+`make ci` runs the six checks below. `lint` and `elab` come first, `formal`
+(three jobs) and `mutants` (two jobs) then run beside `test`, and `coverage`
+follows `test`. Every check runs whatever the others give.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
@@ -76,15 +80,17 @@ combinational loops, undriven and multiply driven nets. `coverage` merges the
 data that the Verilator runs of `make test` left, prints line and branch
 coverage by unit and every cover point with its hit count, and fails below
 90% or on a cover point never hit. Its exclusions, each with a reason, are in
-`dv/cover/waivers.txt`. `mutants` applies each row of `dv/mutants/mutants.tsv`
-(deliberate test bugs) to a copy of the RTL and runs the row's unit test on it
-in the simulator.
+`dv/cover/waivers.txt`. `formal` runs the proofs at proof size (section 2
+of `doc/formal.rst`) and the simulation checks of their properties, and fails
+on a proof that fails, times out or ends undecided. `mutants` applies each row
+of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the RTL and
+runs the row's unit test on it in the simulator, and for a row that is proved
+equivalent runs its equivalence proof as well.
 
 Tests, proofs, mutants and cover points listed in `dv/known_issues.txt` are
 run and reported but do not fail their target.
 
-Other targets, outside CI: `make formal` (proofs at proof size, see the known
-issues), `make model` (Murphi models of the flow cache protocol), `make synth`
+Other targets, outside CI: `make model` (Murphi models of the flow cache protocol), `make synth`
 and `make pnr` (synthesis and layout). The tools that run each step and their
 versions are listed in `tools/README.rst`.
 
@@ -98,15 +104,15 @@ are the requirements' figures.
 | Ingress drops, 4 x 100 Gb/s of 64-byte frames, two-search paths, 10% misses, 400 ns memory | none | 0 frames | `make test` (`top/target_64b`) |
 | The same with 40% of the packets on one flow cache slice | none | 0 frames | `make test` (`top/target_64b_skew`) |
 | Ingress drops, 4 x 100 Gb/s of 512-byte frames, 16-search paths, 40% misses | none | 0 frames | `make test` (`top/target_512b`) |
-| Kept 1,500-byte frames offered on four ports above the host bus, 1 us write response | 200 Gb/s delivered at 90% write-data utilization | 233.94 Gb/s at 100.00% (simulator), 232.74 Gb/s at 100.00% (Verilator) | `make test` (`top/target_capture`) |
+| Kept 1,500-byte frames offered on four ports above the host bus, 1 us write response | 200 Gb/s delivered at 90% write-data utilization | 234.24 Gb/s at 99.62% (simulator), 234.24 Gb/s at 99.64% (Verilator) | `make test` (`top/target_capture`) |
 | Kept 1,500-byte frames at 200 Gb/s on the wire, two ports | no drop | no drop, 197.22 Gb/s of frame bytes delivered | `make test` (`top/capture_200g`) |
 | Capture unit alone, 400 Gb/s of kept 1,500-byte frames offered into four rings | 90% write-data utilization | 100.0%, 236.9 Gb/s delivered | `make test` (`unit/capdma`) |
 | Capture reads of the packet buffer with ingress at line rate | 0.95 beat pairs per cycle | 0.972 (simulator), 0.969 (Verilator) | `make test` (`unit/pktbuf`) |
 | Search to the same thread's next search, window in the first cell or prefetch | at most 12 cycles | 12 cycles (unit), 9.59 cycles mean over a 410-search packet (top) | `make test` (`unit/engine`, `top/search_loop`) |
-| The same under full ingress and capture load | at most 12 cycles | 12 to 15 cycles, depending on the bus models' timing (listed) | `make test` (`top/far_seek_load`) |
+| The same under full ingress and capture load | at most 12 cycles | 11 cycles at most (simulator and Verilator) | `make test` (`top/far_seek_load`) |
 | Search to next search after a far seek, unit packet-buffer model | stated | 24 cycles | `make test` (`unit/engine`) |
-| The same under full ingress and capture load | stated | 21.9 cycles mean, 52 at most (simulator) | `make test` (`top/far_seek_load`) |
-| Window read latency of the packet buffer, stated bound 5 to 47 cycles | at most 47 cycles | 26 cycles at line rate, 31 over the whole test | `make test` (`unit/pktbuf`) |
+| The same under full ingress and capture load | stated | 22.08 cycles mean, 56 at most (simulator), 21.85 and 56 (Verilator) | `make test` (`top/far_seek_load`) |
+| Window read latency of the packet buffer, stated bound 5 to 47 cycles | at most 47 cycles | 31 cycles at most (simulator), 27 (Verilator) | `make test` (`unit/pktbuf`) |
 | Program store search latency | at most 6 cycles | 5 cycles | `make test` (`unit/tcam`) |
 | Flow packets per cycle per flow cache slice, all hits | 0.45 | 0.500 | `make test` (`unit/flowctx`) |
 | Hand-offs to threads with every source offering | 1.24 per cycle | 2.00 per cycle | `make test` (`unit/dispatch`) |
@@ -128,20 +134,23 @@ Failing tests, surviving mutants and cover points never hit are listed with
 their reasons in `dv/known_issues.txt`; they run and are reported. The other
 known issues are:
 
-- Formal: `make formal` fails and is not part of CI. Property 1 is proved
-  unbounded for the cell pool (`cells.unique`, `cells.starve`), but its
-  release lane is undecided. Properties 2 (no flow held twice), 3 (dispatch
-  order) and 4 (one fill per flow) pass only bounded runs of depth 16 and 12,
-  which do not cover a full turnover of the packet slots, and the induction
-  proofs of 2 and 3 fail at the induction step for want of invariants. Property 5
-  (verdict bound) has no completed proof. Undecided proofs run to their
-  600-second limit, which would take the CI run past its time.
+- Formal: properties 1 (cell pool and release lane), 2 (flow lock in
+  dispatch) and 5 (verdict unit) are proved unbounded by induction, and
+  property 3 is proved unbounded in dispatch for one port and in the parser
+  for the packets it holds (`parse.known`), not for their order. The
+  dispatch proofs leave out fill errors and the packet IDs read from the
+  shared record store. `parse.order`, `parse.bound`, `dispatch.order` (which
+  can run past its time limit) and `flowctx.reach` are listed in
+  `dv/known_issues.txt`. Property 4 is proved only to depth 17, which
+  reaches no reuse of a fill ID and no write. `doc/formal.rst` section 7
+  gives the rest.
 - Timing at 480 MHz: every unit meets the clock in the synthesis estimate,
-  but the plain reports before repair show negative slack in nine units
-  (`doc/physical.rst`). Those of `jm_capdma` (descriptor pick in the host
-  writer), `jm_pktbuf` (the cell-list address fan-out), `jm_ingress` (the
-  bank scheduler) and `jm_verdict` (slot decode fan-out) were traced; the
-  worst paths of the others were not traced on the current RTL.
+  but the plain reports before repair show negative slack in eight units.
+  The worst plain path of each was traced (`doc/physical.rst`), and those of
+  `jm_tcam`, `jm_capdma` and `jm_flowctx` were shortened in the RTL. The
+  largest left are in `jm_flowctx` (-2,182 ps, the stage C set fan-out into
+  stage B), `jm_pktbuf` (-1,601 ps, the cell-list address fan-out to 64 RAM
+  tiles) and `jm_dispatch` (-1,385 ps, a slice's link RAM address).
 - The whole block was started once in synthesis as one design at full size.
   After 37 minutes with three threads it was in bit blasting at 16.6 GB of
   memory and was stopped to keep the 24 GB machine usable. Units are
@@ -150,18 +159,29 @@ known issues are:
   DRC violations at the register-file macro pins after two attempts, and the
   other units were not laid out.
 - The release bound of the verdict unit that the top-level checker uses at
-  full size (1,032 cycles once a packet's verdict and every older one are
-  in) is derived as the proof size's 16 cycles are, but is not proved.
+  full size is 1,032 cycles once a packet's verdict and every older one are
+  in. It held in every top-level test, but is not proved. Carried over from
+  the invariants of the proof-size proof, the argument gives 1,038 cycles
+  (`doc/formal.rst`, section 4.1), six more than the checker allows.
+- The parser orders the heads of its slice queues by 16-bit arrival stamps.
+  A flow packet that waits at a queue head while 32,768 or more later frames
+  arrive is taken as newer than later heads, so a later packet of its flow
+  on another port could be looked up first. The specification states the
+  limit. It was found by reading the RTL and not run.
+- Near exhaustion of the free cells, a port dropped a one-cell frame as
+  `no_cell` about 100 cycles after its own `no_cell` drop, while the
+  testbench counted 21 cells free. The cause was not traced. The
+  specification leaves frames near the limit free and gives no figure for
+  how many cells can be out of reach. `top/exhaustion` settles such frames
+  from the counters, and does not compare with the model the records dropped
+  as `overload` when the held packets are released at once.
+- The engine issues a thread whose window was just refilled ahead of the
+  round robin, and gives the round robin a cycle after eight such issues in
+  a row. No test reaches that limit.
 - The 24-cycle bank wait of a window read assumes that ingress writes of one
   port return to a bank only with a new cell. A run of cells that the free
   list hands out against one bank could exceed it, and the design does not
   prevent that. An assertion reports it.
-- `STATUS.READY` can read 1 for a few cycles while a scanner visit is held
-  in a slice before its fill is allocated, or in the pass after its fill
-  returns.
-- A slice of the dispatch unit keeps a descriptor RAM indexed by every
-  packet ID, so three quarters of each copy is empty. An attempt to size it
-  by what a slice holds deadlocked and was withdrawn.
 - CI (`.ci/run`, `make -k lint test elab coverage mutants`) took 28 min
   3 s on this machine with 8 cores and nothing else running, within its
   30-minute aim but without `make formal`. A machine with two cores will
