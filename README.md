@@ -119,9 +119,9 @@ are the requirements' figures.
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | property 1 (cell pool) proved unbounded by induction, properties 2 and 3 to depth 16 and 4 to depth 12 (not accepted as bounded proofs), 5 undecided | `make formal` |
-| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 25 killed, 2 waived, 3 survive (listed) | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.4% of lines, 97.0% of branches, 84 of 97 cover points hit (13 listed) | `make coverage` |
+| Proofs at proof size | unbounded | 21 of 25 tasks pass: properties 1, 2 and 5 proved unbounded, 3 unbounded in dispatch (one port) and for the parser's held packets, 4 only to depth 17; 4 tasks listed (`parse.order`, `parse.bound`, `dispatch.order` undecided at 600 s, `flowctx.reach` failed) | `make formal` |
+| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.4% of lines, 97.2% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | see `doc/physical.rst` | `make synth` |
 | Layout of `jm_csr` | routed, no DRC, no negative slack | 0 DRC, +55.9/+59.3 ps setup/hold (WC), +784.8/+16.4 ps (BC), equivalent | `make pnr` |
 
@@ -182,7 +182,10 @@ known issues are:
   port return to a bank only with a new cell. A run of cells that the free
   list hands out against one bank could exceed it, and the design does not
   prevent that. An assertion reports it.
-- CI (`.ci/run`, `make -k lint test elab coverage mutants`) took 28 min
-  3 s on this machine with 8 cores and nothing else running, within its
-  30-minute aim but without `make formal`. A machine with two cores will
-  take several times as long, and this was not measured.
+- CI (`.ci/run`, `make ci`) took 34 min 10 s on this machine with 8 cores
+  and nothing else running, past its 30-minute aim. `make test` gave 80
+  passed and 0 failed. The proofs run beside the tests, and under that load
+  `parse.known` took 572 s and `parse.cover` 549 s of their 600-second
+  limit, so a slower machine can fail them on time. The three undecided
+  tasks run to the limit. A machine with two cores will take several times
+  as long, and this was not measured.
