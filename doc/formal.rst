@@ -456,6 +456,18 @@ between 11 and 36. The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
+The last CI run (``make ci``) ran every task beside ``make test`` on the
+eight-core machine, three at a time, at a load average near 30. It gave
+these times: ``cells.unique`` 98 s, ``cells.starve`` 137 s,
+``release.prove`` 65 s, ``release.cover`` 3 s, ``verdict.known`` 75 s,
+``verdict.bound`` 439 s, ``verdict.cover`` 61 s, ``parse.known`` 572 s,
+``parse.cover`` 549 s, ``parse.bmc`` 97 s, ``dispatch.lock`` 167 s,
+``dispatch.cover`` 131 s, ``dispatch.bmc`` 106 s, ``flowctx.bmc`` 118 s and
+``flowctx.cover`` 76 s, all passed. ``dispatch.order``, ``parse.order`` and
+``parse.bound`` were undecided at the 600 s limit and ``flowctx.reach``
+failed in 70 s, all four listed as known issues. The table below gives the
+times of the separate runs described above.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 14 10 38 20
