@@ -243,7 +243,9 @@ coverage:
 
 # The six checks of CI. The proofs and the mutants are long runs of one or two
 # threads each, so they run beside make test on a few jobs, and their output
-# follows that of make coverage. Every check runs whatever the others give.
+# follows that of make coverage. The tests run at a lower priority, because a
+# proof has a hard time limit and a test has ample time. Every check runs
+# whatever the others give.
 CI_FORMAL_JOBS ?= 3
 CI_MUTANT_JOBS ?= 2
 
@@ -253,7 +255,7 @@ ci:
 	$(MAKE) --no-print-directory elab || status=1; \
 	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) > $(BUILD)/ci_formal.log 2>&1 & formal=$$!; \
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
-	$(MAKE) --no-print-directory test || status=1; \
+	nice -n 10 $(MAKE) --no-print-directory test || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	wait $$formal || status=1; \
 	cat $(BUILD)/ci_formal.log; \
