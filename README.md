@@ -67,8 +67,9 @@ make ci
 ```
 
 `make ci` runs the six checks below. `lint` and `elab` come first, `formal`
-(three jobs) and `mutants` (two jobs) then run beside `test`, and `coverage`
-follows `test`. Every check runs whatever the others give.
+(three jobs) and `mutants` (two jobs) then run beside `test`, which runs at a
+lower priority, and `coverage` follows `test`. Every check runs whatever the
+others give.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
@@ -183,9 +184,13 @@ known issues are:
   list hands out against one bank could exceed it, and the design does not
   prevent that. An assertion reports it.
 - CI (`.ci/run`, `make ci`) took 34 min 10 s on this machine with 8 cores
-  and nothing else running, past its 30-minute aim. `make test` gave 80
-  passed and 0 failed. The proofs run beside the tests, and under that load
-  `parse.known` took 572 s and `parse.cover` 549 s of their 600-second
-  limit, so a slower machine can fail them on time. The three undecided
-  tasks run to the limit. A machine with two cores will take several times
-  as long, and this was not measured.
+  and nothing else running, past its 30-minute aim, with the tests at the
+  same priority as the proofs. `make test` gave 80 passed and 0 failed.
+  Under that load `parse.known` took 572 s and `parse.cover` 549 s of their
+  600-second limit, so the tests now run at a lower priority. A second run
+  in that form was stopped after 35 minutes with 75 of 80 test results in,
+  all passed, `make formal` and `make mutants` done as in the table
+  (`parse.known` 224 s, `parse.cover` 215 s), and five long Verilator
+  top-level tests still running, so its total time is not known. The three
+  undecided tasks run to the limit. A machine with two cores will take
+  several times as long, and this was not measured.
