@@ -191,6 +191,6 @@ known issues are:
   in that form was stopped after 35 minutes with 75 of 80 test results in,
   all passed, `make formal` and `make mutants` done as in the table
   (`parse.known` 224 s, `parse.cover` 215 s), and five long Verilator
-  top-level tests still running, so its total time is not known. The three
+  top-level tests still running, so its total time is not known. The
   undecided tasks run to the limit. A machine with two cores will take
   several times as long, and this was not measured.
