@@ -2258,10 +2258,10 @@ each.
    * - Case
      - Outcome
    * - Packets of one flow
-     - They run one at a time in arrival order, on any ports and under any
-       stall during which fewer than 32,768 frames arrive after the oldest
-       waiting one. Each starts from the context its predecessor wrote back,
-       or from a new context when section 7.2 says so.
+     - They run one at a time in arrival order, on any ports, under any stall
+       and however many frames arrive while one of them waits. Each starts
+       from the context its predecessor wrote back, or from a new context
+       when section 7.2 says so.
    * - Last beats on two ports in one cycle
      - The lower port is earlier in arrival order.
    * - Packets of different flows

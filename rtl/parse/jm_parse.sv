@@ -45,11 +45,11 @@ module jm_parse
   localparam int unsigned IDS = CFG.ids_per_port;
   localparam int unsigned ID_W = (IDS > 1) ? $clog2(IDS) : 1;
   localparam int unsigned SLICE_BITS = (NS > 1) ? $clog2(NS) : 1;
-  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned STAGE_W = 3;
+  localparam int unsigned STAMP_W = $clog2(NP * IDS) + 1;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned QUEUE_LEVEL_W = $clog2(IDS + 1);
-  localparam int unsigned PORT_COUNT_W = $clog2(NP + 1);
   localparam int unsigned REQUESTERS = NS + 1;
   localparam int unsigned REQ_IW = (REQUESTERS > 1) ? $clog2(REQUESTERS) : 1;
   localparam int unsigned DESC_W = $bits(lookup_req_t);
@@ -63,22 +63,20 @@ module jm_parse
     time_t           arrival_time;
   } entry_t;
 
-  typedef struct packed {
-    lookup_req_t request;
-    stamp_t      stamp;
-  } slice_out_t;
-
-  // Stamps are compared by their wrapped difference, whose sign is exact
-  // while fewer than 2^15 frames arrive after a queue head that waits. A
-  // head held longer than that is taken as newer than later heads.
+  // A slice counts the cycles in which it takes a packet, and the count is
+  // the stamp of the packets taken. Bypassed frames are not counted. No later
+  // packet of the slice leaves while an older one waits, so the stamps in the
+  // slice's queues span fewer than NP * IDS counts, and the sign of a wrapped
+  // difference is exact.
   function automatic logic older(stamp_t first, stamp_t second);
     stamp_t difference;
     difference = first - second;
     return difference[STAMP_W-1];
   endfunction
 
-  // One-hot oldest of the valid stamps, ties to the lower port. Every pair
-  // is compared at once, so the depth is one compare and not a chain.
+  // One-hot oldest of the valid stamps, ties to the lower port, which took
+  // its last beat first. Every pair is compared at once, so the depth is one
+  // compare and not a chain.
   function automatic logic [NP-1:0] oldest_of(logic [NP-1:0] valid, stamp_t [NP-1:0] stamps);
     logic [NP-1:0] win;
     for (int unsigned port = 0; port < NP; port++) begin
@@ -94,41 +92,22 @@ module jm_parse
     return win;
   endfunction
 
-  // ===========================================================================
-  // Arrival stamps
-  // ===========================================================================
-
-  stamp_t                                      stamp_q;
-  logic   [PORT_COUNT_W-1:0]                   ended_q;
-  stamp_t                                      stamp_base;
-  logic   [          NP-1:0][PORT_COUNT_W-1:0] stamp_rank;
-  logic   [          NP-1:0]                   accepted_end;
-  logic   [PORT_COUNT_W-1:0]                   ended;
-
-  // A frame's stamp is the count of frames ended before its cycle plus its
-  // rank among the ports ending a frame in the same cycle. The ports add the
-  // two a cycle later, and the count takes this cycle's frames in the next,
-  // so the frame end inputs only reach small counts.
-  assign stamp_base = stamp_q + stamp_t'(ended_q);
-
-  always_comb begin
-    ended = '0;
+  // One-hot deepest of the busy parse stages, ties to the lower port
+  function automatic logic [NP-1:0] deepest_of(logic [NP-1:0] valid,
+                                               logic [NP-1:0][STAGE_W-1:0] stages);
+    logic [NP-1:0] win;
     for (int unsigned port = 0; port < NP; port++) begin
-      accepted_end[port] = frame_end_valid[port] && frame_end[port].accepted;
-      stamp_rank[port]   = ended;
-      ended              = ended + PORT_COUNT_W'(accepted_end[port]);
+      win[port] = valid[port];
+      for (int unsigned other = 0; other < NP; other++) begin
+        if (other < port) begin
+          win[port] &= !valid[other] || (stages[port] > stages[other]);
+        end else if (other > port) begin
+          win[port] &= !valid[other] || (stages[port] >= stages[other]);
+        end
+      end
     end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stamp_q <= '0;
-      ended_q <= '0;
-    end else begin
-      stamp_q <= stamp_base;
-      ended_q <= ended;
-    end
-  end
+    return win;
+  endfunction
 
   // ===========================================================================
   // Parsers, port tables and queues
@@ -136,11 +115,13 @@ module jm_parse
 
   logic        [NP-1:0]                            desc_valid;
   lookup_req_t [NP-1:0]                            desc;
-  stamp_t      [NP-1:0]                            desc_stamp;
   logic        [NP-1:0]                            pipe_arriving;
   logic        [NP-1:0]                            pipe_busy;
-  stamp_t      [NP-1:0]                            pipe_stamp;
+  logic        [NP-1:0][    STAGE_W-1:0]           pipe_stage;
   time_t       [NP-1:0]                            pipe_time;
+  stamp_t      [NS-1:0]                            stamp_q;
+  logic        [NS-1:0]                            slice_taken;
+  logic        [NP-1:0][         NS-1:0]           queue_push;
   logic        [NP-1:0][         NS-1:0]           queue_valid;
   logic        [NP-1:0][         NS-1:0]           queue_pop;
   entry_t      [NP-1:0][         NS-1:0]           queue_head;
@@ -168,14 +149,14 @@ module jm_parse
   for (genvar port = 0; port < NP; port++) begin : g_port
 
     logic   [SLICE_BITS-1:0] slice;
+    stamp_t                  stamp;
     entry_t                  entry;
     logic                    grant_valid;
 
     jm_parse_port #(
         .end_t          (end_t),
-        .STAMP_W        (STAMP_W),
         .FRAME_END_DELAY(frame_end_delay(CFG.num_ports)),
-        .RANK_W         (PORT_COUNT_W)
+        .STAGE_W        (STAGE_W)
     ) u_parser (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -183,21 +164,27 @@ module jm_parse
         .header         (header[port]),
         .frame_end_valid(frame_end_valid[port]),
         .frame_end      (frame_end[port]),
-        .stamp_base     (stamp_base),
-        .stamp_rank     (stamp_rank[port]),
         .desc_valid     (desc_valid[port]),
         .desc           (desc[port]),
-        .desc_stamp     (desc_stamp[port]),
         .arriving       (pipe_arriving[port]),
         .busy           (pipe_busy[port]),
-        .busy_stamp     (pipe_stamp[port]),
+        .busy_stage     (pipe_stage[port]),
         .busy_time      (pipe_time[port])
     );
 
     assign slice = (NS > 1) ? SLICE_BITS'(desc[port].packet.parse.table_hash) : '0;
+
+    always_comb begin
+      stamp = stamp_q[0];
+      for (int unsigned index = 1; index < NS; index++) begin
+        if (32'(slice) == index) begin
+          stamp = stamp_q[index];
+        end
+      end
+    end
     assign entry = '{
             id: desc[port].packet.id[ID_W-1:0],
-            stamp: desc_stamp[port],
+            stamp: stamp,
             arrival_time: desc[port].packet.arrival_time
         };
 
@@ -208,6 +195,7 @@ module jm_parse
       logic [QUEUE_LEVEL_W-1:0] occupancy_q;
 
       assign push = desc_valid[port] && desc[port].packet.parse.flow_valid && (32'(slice) == index);
+      assign queue_push[port][index] = push;
 
       jm_fifo #(
           .T    (entry_t),
@@ -338,25 +326,48 @@ module jm_parse
   end
 
   // ===========================================================================
+  // Arrival stamps
+  // ===========================================================================
+
+  // Packets taken in one cycle share a stamp, and the lower port is older.
+  // The parse latency is the same on every port, so this is arrival order.
+  always_comb begin
+    for (int unsigned index = 0; index < NS; index++) begin
+      slice_taken[index] = 1'b0;
+      for (int unsigned port = 0; port < NP; port++) begin
+        slice_taken[index] |= queue_push[port][index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NS; index++) begin
+        if (slice_taken[index]) begin
+          stamp_q[index] <= stamp_q[index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Slice merge: oldest head first
   // ===========================================================================
 
-  logic       [NS-1:0]                  slice_out_in_ready;
-  logic       [NS-1:0]                  slice_out_push;
-  slice_out_t [NS-1:0]                  slice_out_in;
-  logic       [NS-1:0][OUT_LEVEL_W-1:0] slice_out_level;
-  slice_out_t [NS-1:0]                  slice_out_head;
-  logic       [NS-1:0]                  slice_issue_q;
-  time_t      [NS-1:0]                  slice_issue_time_q;
-  stamp_t     [NS-1:0]                  slice_issue_stamp_q;
-  logic       [NS-1:0]                  slice_pending_q;
-  time_t      [NS-1:0]                  slice_pending_time_q;
-  stamp_t     [NS-1:0]                  slice_pending_stamp_q;
-  logic       [NS-1:0]                  slice_pick_valid;
-  logic       [NS-1:0][         NP-1:0] slice_pick;
-  logic       [NS-1:0]                  slice_blocked;
-  time_t      [NP-1:0][         NS-1:0] popped_time_q;
-  stamp_t     [NP-1:0][         NS-1:0] popped_stamp_q;
+  logic        [NS-1:0]                  slice_out_in_ready;
+  logic        [NS-1:0]                  slice_out_push;
+  lookup_req_t [NS-1:0]                  slice_out_in;
+  logic        [NS-1:0][OUT_LEVEL_W-1:0] slice_out_level;
+  logic        [NS-1:0]                  slice_issue_q;
+  time_t       [NS-1:0]                  slice_issue_time_q;
+  logic        [NS-1:0]                  slice_pending_q;
+  time_t       [NS-1:0]                  slice_pending_time_q;
+  logic        [NS-1:0]                  slice_pick_valid;
+  logic        [NS-1:0][         NP-1:0] slice_pick;
+  logic        [NS-1:0]                  slice_blocked;
+  time_t       [NP-1:0][         NS-1:0] popped_time_q;
 
   always_comb begin
     for (int unsigned index = 0; index < NS; index++) begin
@@ -394,20 +405,16 @@ module jm_parse
       slice_issue_q   <= '0;
       slice_pending_q <= '0;
       popped_time_q   <= '0;
-      popped_stamp_q  <= '0;
     end else begin
       for (int unsigned index = 0; index < NS; index++) begin
-        slice_issue_q[index]         <= 1'b0;
-        slice_pending_q[index]       <= slice_issue_q[index];
-        slice_pending_time_q[index]  <= slice_issue_time_q[index];
-        slice_pending_stamp_q[index] <= slice_issue_stamp_q[index];
+        slice_issue_q[index]        <= 1'b0;
+        slice_pending_q[index]      <= slice_issue_q[index];
+        slice_pending_time_q[index] <= slice_issue_time_q[index];
         for (int unsigned port = 0; port < NP; port++) begin
           if (queue_pop[port][index]) begin
-            slice_issue_q[index]        <= 1'b1;
-            slice_issue_time_q[index]   <= queue_head[port][index].arrival_time;
-            slice_issue_stamp_q[index]  <= queue_head[port][index].stamp;
-            popped_time_q[port][index]  <= queue_head[port][index].arrival_time;
-            popped_stamp_q[port][index] <= queue_head[port][index].stamp;
+            slice_issue_q[index]       <= 1'b1;
+            slice_issue_time_q[index]  <= queue_head[port][index].arrival_time;
+            popped_time_q[port][index] <= queue_head[port][index].arrival_time;
           end
         end
       end
@@ -421,19 +428,16 @@ module jm_parse
       slice_out_in[index]   = '0;
       for (int unsigned port = 0; port < NP; port++) begin
         if (read_pending_q[port] && (32'(read_owner_q[port]) == index)) begin
-          slice_out_push[index]       = 1'b1;
-          slice_out_in[index].request = table_data[port];
+          slice_out_push[index] = 1'b1;
+          slice_out_in[index]   = table_data[port];
         end
       end
-      slice_out_in[index].stamp = slice_pending_stamp_q[index];
     end
   end
 
   for (genvar index = 0; index < NS; index++) begin : g_slice_out
-    logic out_valid;
-
     jm_fifo #(
-        .T    (slice_out_t),
+        .T    (lookup_req_t),
         .DEPTH(OUT_DEPTH)
     ) u_out (
         .clk      (clk),
@@ -441,37 +445,13 @@ module jm_parse
         .in_valid (slice_out_push[index]),
         .in_ready (slice_out_in_ready[index]),
         .in_data  (slice_out_in[index]),
-        .out_valid(out_valid),
+        .out_valid(lookup_valid[index]),
         .out_ready(lookup_ready[index]),
-        .out_data (slice_out_head[index]),
+        .out_data (lookup[index]),
         .level    (slice_out_level[index])
     );
 
-    assign lookup_valid[index] = out_valid;
-    assign lookup[index]       = slice_out_head[index].request;
-
 `ifndef SYNTHESIS
-    stamp_t last_stamp_q;
-    logic   last_valid_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        last_valid_q <= 1'b0;
-        last_stamp_q <= '0;
-      end else if (lookup_valid[index] && lookup_ready[index]) begin
-        last_valid_q <= 1'b1;
-        last_stamp_q <= slice_out_head[index].stamp;
-      end
-    end
-
-    lookups_in_arrival_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        lookup_valid[index] && lookup_ready[index] && last_valid_q
-        |-> older(
-        last_stamp_q, slice_out_head[index].stamp
-    ))
-    else $error("%m: slice %0d lookups out of arrival order", index);
-
     slice_output_never_full :
     assert property (@(posedge clk) disable iff (!rst_n)
         slice_out_push[index] |-> slice_out_in_ready[index])
@@ -533,9 +513,11 @@ module jm_parse
 
   // In age order: the slice output, table reads in flight, the queue heads,
   // the parse pipelines, then frames ending now. A hidden queue head is stood
-  // in for by the last entry taken from that queue, which is older. The queue
-  // heads and pipelines are searched a cycle ahead. A packet that moves on
-  // in that cycle is then seen twice, which can only give an older time.
+  // in for by the last entry taken from that queue. That entry was the oldest
+  // of the slice when it was taken, and the slice takes no other entry until
+  // the head shows, so it needs no compare. The queue heads and pipelines are
+  // searched a cycle ahead. A packet that moves on in that cycle is then seen
+  // twice, which can only give an older time.
   logic           scan_pipe_found_q;
   time_t          scan_pipe_time_q;
   logic  [NS-1:0] scan_queue_found_q;
@@ -552,7 +534,7 @@ module jm_parse
     end else begin
       logic  [NP-1:0] pipe_win;
       time_t          pipe_best_time;
-      pipe_win       = oldest_of(pipe_busy, pipe_stamp);
+      pipe_win       = deepest_of(pipe_busy, pipe_stage);
       pipe_best_time = '0;
       for (int unsigned port = 0; port < NP; port++) begin
         pipe_best_time |= pipe_win[port] ? pipe_time[port] : '0;
@@ -562,30 +544,32 @@ module jm_parse
 
       for (int unsigned index = 0; index < NS; index++) begin
         logic   [NP-1:0] valid;
+        logic   [NP-1:0] hidden;
         stamp_t [NP-1:0] stamps;
-        time_t  [NP-1:0] times;
         logic   [NP-1:0] win;
         time_t           queue_best_time;
         for (int unsigned port = 0; port < NP; port++) begin
-          valid[port] = queue_valid[port][index] || queue_hidden[port][index];
-          stamps[port] = queue_valid[port][index] ? queue_head[port][index].stamp
-              : popped_stamp_q[port][index];
-          times[port]  = queue_valid[port][index] ? queue_head[port][index].arrival_time
-              : popped_time_q[port][index];
+          valid[port]  = queue_valid[port][index];
+          hidden[port] = queue_hidden[port][index];
+          stamps[port] = queue_head[port][index].stamp;
         end
-        win             = oldest_of(valid, stamps);
+        win = oldest_of(valid, stamps);
         queue_best_time = '0;
         for (int unsigned port = 0; port < NP; port++) begin
-          queue_best_time |= win[port] ? times[port] : '0;
+          queue_best_time |= win[port] ? queue_head[port][index].arrival_time : '0;
         end
-        scan_queue_found_q[index] <= (valid != '0);
+        for (int unsigned port = NP; port > 0; port--) begin
+          if (hidden[port-1]) begin
+            queue_best_time = popped_time_q[port-1][index];
+          end
+        end
+        scan_queue_found_q[index] <= (valid != '0) || (hidden != '0);
         scan_queue_time_q[index]  <= queue_best_time;
       end
     end
   end
 
-  // Frames ending now carry stamps that rise with the port number, so the
-  // lowest port is the oldest of them without a stamp compare.
+  // Of the frames ending now, the lowest port is the oldest
   always_comb begin
     arriving_found = (pipe_arriving != '0);
     arriving_time  = '0;
@@ -636,6 +620,108 @@ module jm_parse
     assert ((NS & (NS - 1)) == 0)
     else $fatal(1, "%m: slice count %0d is not a power of two", NS);
   end
+
+  // Hidden heads follow a pop, and a slice pops nothing while one is hidden
+  logic [NS-1:0][NP-1:0] hidden_heads;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NS; index++) begin
+      for (int unsigned port = 0; port < NP; port++) begin
+        hidden_heads[index][port] = queue_hidden[port][index];
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NS; index++) begin : g_hidden_checks
+    one_hidden_head :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hidden_heads[index]))
+    else $error("%m: slice %0d has %b hidden heads", index, hidden_heads[index]);
+  end
+
+  // A head's stamp trails its slice's count by at most the queue capacity
+  for (genvar port = 0; port < NP; port++) begin : g_stamp_port
+    for (genvar index = 0; index < NS; index++) begin : g_stamp_slice
+      stamp_t age;
+
+      assign age = stamp_q[index] - queue_head[port][index].stamp;
+
+      stamp_within_queues :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          queue_valid[port][index] |-> (age != '0) && (32'(age) <= NP * IDS))
+      else $error("%m: head stamp %0d counts behind the slice", age);
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
+`ifndef FORMAL
+  // ===========================================================================
+  // Arrival order of lookups
+  // ===========================================================================
+
+  // Every accepted frame end is numbered in arrival order, and a slice's
+  // lookups must carry rising numbers. The count is 64 bits wide, so it does
+  // not wrap in any simulation. It is left out of proofs, whose harness checks
+  // the order by a relation between waiting packets instead.
+  typedef logic [63:0] arrival_number_t;
+
+  arrival_number_t          arrival_count_q;
+  arrival_number_t [NP-1:0] arrival_rank;
+  arrival_number_t          arrival_ended;
+  arrival_number_t          arrival_q            [NP*IDS];
+  arrival_number_t [NS-1:0] last_arrival_q;
+  logic            [NS-1:0] last_arrival_valid_q;
+
+  always_comb begin
+    arrival_ended = '0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      arrival_rank[port] = arrival_count_q + arrival_ended;
+      arrival_ended += arrival_number_t'(frame_end_valid[port] && frame_end[port].accepted);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_count_q <= '0;
+    end else begin
+      arrival_count_q <= arrival_count_q + arrival_ended;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (frame_end_valid[port] && frame_end[port].accepted) begin
+        arrival_q[port*IDS+32'(frame_end[port].packet.id[ID_W-1:0])] <= arrival_rank[port];
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NS; index++) begin : g_order_checks
+    int unsigned     lookup_port;
+    arrival_number_t lookup_arrival;
+    logic            lookup_fire;
+
+    assign lookup_fire = lookup_valid[index] && lookup_ready[index];
+    assign lookup_port = 32'(lookup[index].packet.id[PKT_ID_W-1-:PORT_W]);
+    assign lookup_arrival = (lookup_port < NP)
+        ? arrival_q[lookup_port*IDS+32'(lookup[index].packet.id[ID_W-1:0])] : '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_arrival_valid_q[index] <= 1'b0;
+        last_arrival_q[index]       <= '0;
+      end else if (lookup_fire) begin
+        last_arrival_valid_q[index] <= 1'b1;
+        last_arrival_q[index]       <= lookup_arrival;
+      end
+    end
+
+    lookups_in_arrival_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_fire && last_arrival_valid_q[index] |-> (lookup_arrival > last_arrival_q[index]))
+    else $error("%m: slice %0d lookup out of arrival order", index);
+  end
+`endif
 `endif
 
 endmodule

@@ -6,30 +6,26 @@ module jm_parse_port
   import jm_pkg::*;
 #(
     parameter type         end_t           = frame_end_t,
-    parameter int unsigned STAMP_W         = 16,
     parameter int unsigned FRAME_END_DELAY = frame_end_delay(MAX_PORTS),
-    parameter int unsigned RANK_W          = 3
+    parameter int unsigned STAGE_W         = 3
 ) (
     input logic clk,
     input logic rst_n,
 
     // From ingress
-    input logic                       header_valid,
-    input header_beat_t               header,
-    input logic                       frame_end_valid,
-    input end_t                       frame_end,
-    input logic         [STAMP_W-1:0] stamp_base,
-    input logic         [ RANK_W-1:0] stamp_rank,
+    input logic         header_valid,
+    input header_beat_t header,
+    input logic         frame_end_valid,
+    input end_t         frame_end,
 
     // Descriptor, six cycles after the frame end
-    output logic                      desc_valid,
-    output lookup_req_t               desc,
-    output logic        [STAMP_W-1:0] desc_stamp,
+    output logic        desc_valid,
+    output lookup_req_t desc,
 
     // Oldest packet in the pipeline, and a frame end accepted now
     output logic                arriving,
     output logic                busy,
-    output logic  [STAMP_W-1:0] busy_stamp,
+    output logic  [STAGE_W-1:0] busy_stage,
     output time_t               busy_time
 );
 
@@ -110,11 +106,8 @@ module jm_parse_port
   // Stage 1: frame end
   // ===========================================================================
 
-  logic               s1_valid_q;
-  pkt_t               s1_packet_q;
-  logic [STAMP_W-1:0] s1_stamp_base_q;
-  logic [ RANK_W-1:0] s1_stamp_rank_q;
-  logic [STAMP_W-1:0] s1_stamp;
+  logic s1_valid_q;
+  pkt_t s1_packet_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,13 +119,7 @@ module jm_parse_port
 
   always_ff @(posedge clk) begin
     s1_packet_q <= frame_end.packet;
-    s1_stamp_base_q <= stamp_base;
-    s1_stamp_rank_q <= stamp_rank;
   end
-
-  // The stamp is the base plus the frame's rank among the ports ending a
-  // frame in the same cycle, added here to keep the add off the input path
-  assign s1_stamp = s1_stamp_base_q + STAMP_W'(s1_stamp_rank_q);
 
   // ===========================================================================
   // Stage 2: VLAN tags and L3 window
@@ -140,7 +127,6 @@ module jm_parse_port
 
   logic                                  s2_valid_q;
   pkt_t                                  s2_packet_q;
-  logic          [     STAMP_W-1:0]      s2_stamp_q;
   header_bytes_t                         s2_header_q;
   l2_type_e                              s2_l2_q;
   logic          [            15:0]      s2_ethertype_q;
@@ -169,7 +155,6 @@ module jm_parse_port
 
   always_ff @(posedge clk) begin
     s2_packet_q    <= s1_packet_q;
-    s2_stamp_q     <= s1_stamp;
     s2_header_q    <= s1_header_q;
     s2_l2_q        <= l2_type_e'(tags);
     s2_ethertype_q <= {s1_header_q[12+4*tags], s1_header_q[13+4*tags]};
@@ -185,7 +170,6 @@ module jm_parse_port
 
   logic                             s3_valid_q;
   pkt_t                             s3_packet_q;
-  logic          [     STAMP_W-1:0] s3_stamp_q;
   header_bytes_t                    s3_header_q;
   l2_type_e                         s3_l2_q;
   l3_type_e                         s3_l3_q;
@@ -241,7 +225,6 @@ module jm_parse_port
 
   always_ff @(posedge clk) begin
     s3_packet_q         <= s2_packet_q;
-    s3_stamp_q          <= s2_stamp_q;
     s3_header_q         <= s2_header_q;
     s3_l2_q             <= s2_l2_q;
     s3_l3_q             <= l3;
@@ -278,7 +261,6 @@ module jm_parse_port
 
   logic                              s4_valid_q;
   pkt_t                              s4_packet_q;
-  logic        [   STAMP_W-1:0]      s4_stamp_q;
   flow_key_t                         s4_key_q;
 
   logic        [           3:0][7:0] l4_bytes;
@@ -378,7 +360,6 @@ module jm_parse_port
   always_ff @(posedge clk) begin
     s4_packet_q       <= s3_packet_q;
     s4_packet_q.parse <= parse;
-    s4_stamp_q        <= s3_stamp_q;
     s4_key_q          <= key;
   end
 
@@ -388,7 +369,6 @@ module jm_parse_port
 
   logic                        s5_valid_q;
   pkt_t                        s5_packet_q;
-  logic      [    STAMP_W-1:0] s5_stamp_q;
   flow_key_t                   s5_key_q;
   logic      [KEY_BYTES*8-1:0] s5_table_bytes_q;
   logic      [KEY_BYTES*8-1:0] s5_sym_bytes_q;
@@ -406,7 +386,6 @@ module jm_parse_port
 
   always_ff @(posedge clk) begin
     s5_packet_q <= s4_packet_q;
-    s5_stamp_q <= s4_stamp_q;
     s5_key_q <= s4_key_q;
     s5_table_bytes_q <= {
       s4_key_q.src_addr,
@@ -440,11 +419,10 @@ module jm_parse_port
   // Stage 6: hashes
   // ===========================================================================
 
-  logic                      s6_valid_q;
-  lookup_req_t               s6_desc_q;
-  logic        [STAMP_W-1:0] s6_stamp_q;
-  logic        [       31:0] table_hash;
-  logic        [       31:0] sym_hash;
+  logic               s6_valid_q;
+  lookup_req_t        s6_desc_q;
+  logic        [31:0] table_hash;
+  logic        [31:0] sym_hash;
 
   jm_crc32c #(
       .BYTES(KEY_BYTES)
@@ -473,12 +451,10 @@ module jm_parse_port
     s6_desc_q.packet.parse.table_hash <= table_hash;
     s6_desc_q.packet.parse.sym_hash   <= sym_hash;
     s6_desc_q.key                     <= s5_key_q;
-    s6_stamp_q                        <= s5_stamp_q;
   end
 
   assign desc_valid = s6_valid_q;
   assign desc       = s6_desc_q;
-  assign desc_stamp = s6_stamp_q;
 
   // ===========================================================================
   // Oldest packet in flight
@@ -486,32 +462,31 @@ module jm_parse_port
 
   assign arriving   = frame_end_valid && frame_end.accepted;
 
+  // Every port has the same latency, so the deepest busy stage of all the
+  // ports holds the oldest packet
   always_comb begin
-    busy       = 1'b0;
-    busy_stamp = s1_stamp;
+    busy       = 1'b1;
+    busy_stage = '0;
     busy_time  = s1_packet_q.arrival_time;
     if (s6_valid_q) begin
-      busy       = 1'b1;
-      busy_stamp = s6_stamp_q;
+      busy_stage = STAGE_W'(6);
       busy_time  = s6_desc_q.packet.arrival_time;
     end else if (s5_valid_q) begin
-      busy       = 1'b1;
-      busy_stamp = s5_stamp_q;
+      busy_stage = STAGE_W'(5);
       busy_time  = s5_packet_q.arrival_time;
     end else if (s4_valid_q) begin
-      busy       = 1'b1;
-      busy_stamp = s4_stamp_q;
+      busy_stage = STAGE_W'(4);
       busy_time  = s4_packet_q.arrival_time;
     end else if (s3_valid_q) begin
-      busy       = 1'b1;
-      busy_stamp = s3_stamp_q;
+      busy_stage = STAGE_W'(3);
       busy_time  = s3_packet_q.arrival_time;
     end else if (s2_valid_q) begin
-      busy       = 1'b1;
-      busy_stamp = s2_stamp_q;
+      busy_stage = STAGE_W'(2);
       busy_time  = s2_packet_q.arrival_time;
     end else if (s1_valid_q) begin
-      busy = 1'b1;
+      busy_stage = STAGE_W'(1);
+    end else begin
+      busy = 1'b0;
     end
   end
 
@@ -520,6 +495,11 @@ module jm_parse_port
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (STAGE_W >= 3)
+    else $fatal(1, "%m: stage width %0d cannot number six stages", STAGE_W);
+  end
+
   frame_end_has_header :
   assert property (@(posedge clk) disable iff (!rst_n) frame_end_valid |-> (open_q != '0))
   else $error("%m: frame end without a header");
