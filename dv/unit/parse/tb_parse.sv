@@ -24,6 +24,12 @@ module tb_parse;
   localparam int unsigned FRAMES = 20000;
   localparam int unsigned END_DELAY = 3;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned HELD_FLOW_FRAMES = 6;
+  localparam int unsigned LATE_FLOW_FRAMES = 2;
+  localparam int unsigned PASSING_FRAMES = 40000;
+  localparam int unsigned HELD_WATCHDOG_CYCLES = 200000;
+  localparam logic [159:0] HELD_IPV4 = 160'h4500002E_12344000_40060000_0A010203_0A040506;
+  localparam logic [159:0] HELD_TCP = 160'hC35001BB_00000001_00000000_5010FFFF_00000000;
 
   // ===========================================================================
   // Signals
@@ -325,6 +331,21 @@ module tb_parse;
     while (frame.size() < 96 || frame.size() < length) frame.push_back(8'($urandom()));
   endfunction
 
+  // One TCP flow, and frames of no flow, both of the minimum length
+  function automatic void build_held_frame(output byte unsigned frame[$],
+                                           output int unsigned length, input bit flow);
+    frame.delete();
+    length = 60;
+    for (int index = 0; index < 12; index++) frame.push_back(8'(index + 1));
+    frame.push_back(8'h08);
+    frame.push_back(flow ? 8'h00 : 8'h06);
+    if (flow) begin
+      for (int index = 19; index >= 0; index--) frame.push_back(HELD_IPV4[8*index+:8]);
+      for (int index = 19; index >= 0; index--) frame.push_back(HELD_TCP[8*index+:8]);
+    end
+    while (frame.size() < 96) frame.push_back(8'h00);
+  endfunction
+
   // ===========================================================================
   // Port drivers
   // ===========================================================================
@@ -336,16 +357,23 @@ module tb_parse;
     longint unsigned order;
   } pending_t;
 
-  pending_t        slice_expect      [NS] [  $];
-  pending_t        bypass_expect     [NP] [  $];
-  bit              id_busy           [NP] [IDS];
-  int unsigned     seq_next          [NP];
+  pending_t        slice_expect        [NS] [  $];
+  pending_t        bypass_expect       [NP] [  $];
+  bit              id_busy             [NP] [IDS];
+  int unsigned     seq_next            [NP];
   int unsigned     frames_sent = 0;
   int unsigned     frames_done = 0;
   int unsigned     lookups_seen = 0;
   int unsigned     bypass_seen = 0;
   bit              traffic_on = 1'b0;
   longint unsigned order_next = 0;
+
+  // Held-flow case: frames queued per port (1 for the flow), lookups seen
+  bit              held_queue          [NP] [  $];
+  bit              held_frame          [NP];
+  bit              hold_lookups = 1'b0;
+  bit              held_on = 1'b0;
+  pkt_id_t         held_seen           [ $];
 
   // Per port: beats of the current frame, and frame ends in flight
   typedef struct {
@@ -362,7 +390,15 @@ module tb_parse;
   int unsigned  beats_total   [NP];
   bit           in_frame      [NP];
 
+  function automatic int free_id(int unsigned port);
+    for (int id = 0; id < IDS; id++) begin
+      if (!id_busy[port][id]) return id;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
+    bit id_wait;
     if (!rst_n) begin
       header_valid    <= '0;
       frame_end_valid <= '0;
@@ -390,16 +426,26 @@ module tb_parse;
         end
 
         // Beats
-        if (!in_frame[port] && traffic_on && frames_sent < FRAMES && $urandom_range(
+        if (!in_frame[port] && held_queue[port].size() != 0) begin
+          build_held_frame(current[port], current_length[port], held_queue[port].pop_front());
+          in_frame[port]    = 1'b1;
+          held_frame[port]  = 1'b1;
+          beat_index[port]  = 0;
+          beats_total[port] = (current_length[port] + 31) / 32;
+        end else if (!in_frame[port] && traffic_on && frames_sent < FRAMES && $urandom_range(
                 0, 2
             ) != 0) begin
           build_frame(current[port], current_length[port]);
           in_frame[port]    = 1'b1;
+          held_frame[port]  = 1'b0;
           beat_index[port]  = 0;
           beats_total[port] = (current_length[port] + 31) / 32;
           frames_sent++;
         end
-        if (in_frame[port] && $urandom_range(0, 7) != 0) begin
+        // A held-case frame ends only with a free ID, and is always accepted
+        id_wait = held_frame[port] && (beat_index[port] + 1 == beats_total[port]) &&
+            (free_id(port) < 0);
+        if (in_frame[port] && !id_wait && (held_frame[port] || $urandom_range(0, 7) != 0)) begin
           if (beat_index[port] < 3) begin
             logic [BEAT_W-1:0] data;
             for (int index = 0; index < 32; index++) begin
@@ -416,11 +462,15 @@ module tb_parse;
             int unsigned id;
             bit          found;
             found = 1'b0;
+            if (held_frame[port]) begin
+              id    = free_id(port);
+              found = 1'b1;
+            end
             for (int step = 0; step < 16 && !found; step++) begin
               id = $urandom_range(0, IDS - 1);
               if (!id_busy[port][id]) found = 1'b1;
             end
-            item.accepted = found && ($urandom_range(0, 9) != 0);
+            item.accepted = found && (held_frame[port] || ($urandom_range(0, 9) != 0));
             packet = '0;
             packet.id = pkt_id_t'((port << LOCAL_ID_W) | id);
             packet.seq = seq_t'(seq_next[port]);
@@ -470,11 +520,13 @@ module tb_parse;
                  entry.wanted
                  ));
           id_busy[entry.wanted.packet.id >> LOCAL_ID_W][entry.wanted.packet.id[LOCAL_ID_W-1:0]] = 1'b0;
+          if (held_on) held_seen.push_back(entry.wanted.packet.id);
           lookups_seen++;
           frames_done++;
         end
         // Long stalls on one slice fill its queues
-        if ((cycle / 3000) % 4 == 1 && slice == stall_slice) lookup_ready[slice] <= 1'b0;
+        if (hold_lookups) lookup_ready[slice] <= 1'b0;
+        else if ((cycle / 3000) % 4 == 1 && slice == stall_slice) lookup_ready[slice] <= 1'b0;
         else lookup_ready[slice] <= ($urandom_range(0, 3) != 0);
       end
       for (int port = 0; port < NP; port++) begin
@@ -525,10 +577,76 @@ module tb_parse;
   // Sequence
   // ===========================================================================
 
+  int unsigned watchdog_limit = WATCHDOG_CYCLES;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) fail("watchdog: cycle limit reached");
+    if (cycle > watchdog_limit) fail("watchdog: cycle limit reached");
   end
+
+  task automatic wait_ports_idle();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int port = 0; port < NP; port++) begin
+        busy |= (held_queue[port].size() != 0) || in_frame[port] || (ends[port].size() != 0)
+            || (bypass_expect[port].size() != 0);
+      end
+    end while (busy);
+    repeat (20) @(posedge clk);
+  endtask
+
+  // A flow packet of port 0 waits at a queue head behind held lookups while
+  // more than 2^15 frames of no flow pass on the other ports. A later packet
+  // of the flow on port 1 must still be looked up after it.
+  task automatic run_held_flow();
+    lookup_req_t  wanted;
+    byte unsigned frame  [$];
+    int unsigned  length;
+    int unsigned  slice;
+    int unsigned  start;
+
+    watchdog_limit = cycle + HELD_WATCHDOG_CYCLES;
+    start = cycle;
+    build_held_frame(frame, length, 1'b1);
+    wanted = reference(frame, length, '0);
+    if (!wanted.packet.parse.flow_valid) fail("held case: the flow frame has no flow");
+    slice = (NS > 1) ? (wanted.packet.parse.table_hash % NS) : 0;
+    held_seen.delete();
+    held_on = 1'b1;
+    hold_lookups = 1'b1;
+    repeat (2) @(posedge clk);
+
+    repeat (HELD_FLOW_FRAMES) held_queue[0].push_back(1'b1);
+    wait_ports_idle();
+    for (int frame_index = 0; frame_index < PASSING_FRAMES; frame_index++) begin
+      held_queue[1+frame_index%(NP-1)].push_back(1'b0);
+    end
+    wait_ports_idle();
+    repeat (LATE_FLOW_FRAMES) held_queue[1].push_back(1'b1);
+    wait_ports_idle();
+
+    if (held_seen.size() != 0) fail("held case: a lookup was taken while held");
+    if (slice_expect[slice].size() != HELD_FLOW_FRAMES + LATE_FLOW_FRAMES)
+      fail($sformatf("held case: %0d flow packets waiting", slice_expect[slice].size()));
+    hold_lookups = 1'b0;
+    while (slice_expect[slice].size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    held_on = 1'b0;
+
+    // Arrival order from this testbench's own record: every port 0 packet first
+    if (held_seen.size() != HELD_FLOW_FRAMES + LATE_FLOW_FRAMES)
+      fail($sformatf("held case: %0d lookups", held_seen.size()));
+    foreach (held_seen[index]) begin
+      int unsigned port;
+      port = 32'(held_seen[index] >> LOCAL_ID_W);
+      if (port != ((index < HELD_FLOW_FRAMES) ? 0 : 1))
+        fail($sformatf("held case: lookup %0d is from port %0d", index, port));
+    end
+    $display("parse held case: %0d frames passed a waiting flow packet in %0d cycles",
+             PASSING_FRAMES, cycle - start);
+  endtask
 
   initial begin
     int unsigned accepted;
@@ -555,7 +673,9 @@ module tb_parse;
       if (kind_count[kind] == 0) fail($sformatf("frame kind %0d never built", kind));
     end
     if (lookups_seen == 0 || bypass_seen == 0) fail("no lookups or no bypass packets");
-    $display("parse: %0d frames, %0d lookups, %0d bypass", frames_sent, lookups_seen, bypass_seen);
+    $display("parse: %0d frames, %0d lookups, %0d bypass in %0d cycles", frames_sent, lookups_seen,
+             bypass_seen, cycle);
+    run_held_flow();
     $display("PASS");
     $finish;
   end
