@@ -6,6 +6,7 @@
 
 module jm_verdict
   import jm_pkg::*;
+  import jm_verdict_pkg::*;
 #(
     parameter jm_cfg_t CFG           = JM_CFG_FULL,
     parameter type     msg_t         = verdict_msg_t,
@@ -50,23 +51,7 @@ module jm_verdict
   localparam int unsigned OUT_LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned LANE_PORTS = (NP + CAPTURE_LANES - 1) / CAPTURE_LANES;
 
-  // Stored per packet, only what the trailer and release need
-  typedef struct packed {
-    pkt_id_t                       id;
-    cell_t                         first_cell;
-    logic [CELL_IDX_W-1:0]         cell_count;
-    len_t                          length;
-    time_t                         mac_time;
-    logic                          flow_valid;
-    logic [RING_W-1:0]             hash_ring;
-    verdict_t                      verdict;
-    flow_index_t                   flow_index;
-    logic                          new_flow;
-    logic                          transient;
-    reg_t [NUM_PACKET_GLOBALS-1:0] globals;
-  } entry_t;
-
-  localparam int unsigned STORE_W = $bits(entry_t);
+  localparam int unsigned STORE_W = $bits(verdict_entry_t);
 
   // One released packet, kept or dropped
   typedef struct packed {
@@ -141,29 +126,29 @@ module jm_verdict
 
   for (genvar port = 0; port < NP; port++) begin : g_port
 
-    logic   [SOURCES-1:0] grant;
-    msg_t                 granted;
-    entry_t               write_entry;
-    logic   [ SLOT_W-1:0] write_slot;
-    logic                 write_enable;
-    entry_t               write_entry_q;
-    logic   [ SLOT_W-1:0] write_slot_q;
-    logic                 write_enable_q;
-    seq_t                 write_seq_q;
-    logic   [    IDS-1:0] valid_q;
-    seq_t                 next_seq_q;
-    seq_t                 after_seq_q;
-    logic                 head_valid_q;
-    logic                 head_valid_next;
-    logic   [ SLOT_W-1:0] read_slot;
-    logic   [ SLOT_W-1:0] after_slot;
-    logic                 read_fire;
-    logic                 read_pending_q;
-    logic   [STORE_W-1:0] read_word;
-    entry_t               read_entry;
-    logic                 out_ready;
-    len_t                 captured_length;
-    ring_t                ring;
+    logic           [SOURCES-1:0] grant;
+    msg_t                         granted;
+    verdict_entry_t               write_entry;
+    logic           [ SLOT_W-1:0] write_slot;
+    logic                         write_enable;
+    verdict_entry_t               write_entry_q;
+    logic           [ SLOT_W-1:0] write_slot_q;
+    logic                         write_enable_q;
+    seq_t                         write_seq_q;
+    logic           [    IDS-1:0] valid_q;
+    seq_t                         next_seq_q;
+    seq_t                         after_seq_q;
+    logic                         head_valid_q;
+    logic                         head_valid_next;
+    logic           [ SLOT_W-1:0] read_slot;
+    logic           [ SLOT_W-1:0] after_slot;
+    logic                         read_fire;
+    logic                         read_pending_q;
+    logic           [STORE_W-1:0] read_word;
+    verdict_entry_t               read_entry;
+    logic                         out_ready;
+    len_t                         captured_length;
+    ring_t                        ring;
 
     jm_rr_arb #(
         .N(SOURCES)
@@ -275,7 +260,7 @@ module jm_verdict
     end
 
     // Outcome
-    assign read_entry = entry_t'(read_word);
+    assign read_entry = verdict_entry_t'(read_word);
     assign captured_length = (read_entry.verdict.snap_length < read_entry.length)
         ? read_entry.verdict.snap_length : read_entry.length;
     assign ring = read_entry.verdict.ring_from_hash

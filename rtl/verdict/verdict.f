@@ -1,1 +1,2 @@
+rtl/verdict/jm_verdict_pkg.sv
 rtl/verdict/jm_verdict.sv

@@ -4,6 +4,7 @@
 
 module jm_verdict_fv
   import jm_pkg::*;
+  import jm_verdict_pkg::*;
 #(
     parameter int unsigned BOUND = 16
 ) (
@@ -188,27 +189,9 @@ module jm_verdict_fv
   // number is at or past the read pointer, and the table read, the outcome
   // queue or a lane register once it has been read. Places before the read
   // pointer keep sequence order, so their slots follow from the pointer.
-  // The layouts below repeat the unit's local table and outcome structures.
-  typedef struct packed {
-    pkt_id_t                       id;
-    cell_t                         first_cell;
-    logic [CELL_IDX_W-1:0]         cell_count;
-    len_t                          length;
-    time_t                         mac_time;
-    logic                          flow_valid;
-    logic [RING_W-1:0]             hash_ring;
-    verdict_t                      verdict;
-    flow_index_t                   flow_index;
-    logic                          new_flow;
-    logic                          transient;
-    reg_t [NUM_PACKET_GLOBALS-1:0] globals;
-  } entry_t;
-
-  typedef struct packed {
-    logic         keep;
-    capture_req_t capture;
-    release_t     release_item;
-  } outcome_t;
+  // Table words are decoded with the unit's own entry type, and queue
+  // entries are read field by field through the hierarchy, so a change of
+  // either layout reaches these checks.
 
   localparam int unsigned IDS = CFG.ids_per_port;
   localparam int unsigned SLOT_W = $clog2(IDS);
@@ -264,29 +247,31 @@ module jm_verdict_fv
   for (genvar port = 0; port < NP; port++) begin : g_port
     localparam int unsigned LANE = port % CAPTURE_LANES;
 
-    seq_t                     base;
-    seq_t                     next;
-    seq_t                     after;
-    span_t                    read_count;
-    span_t                    leaving;
-    logic                     pending;
-    logic     [          2:0] level;
-    logic     [          1:0] fifo_read;
-    logic     [          1:0] fifo_write;
-    logic     [      IDS-1:0] valid;
-    logic                     write_enable;
-    slot_t                    write_slot;
-    entry_t                   write_entry;
-    entry_t   [      IDS-1:0] table_entry;
-    entry_t                   read_entry;
-    outcome_t [OUT_DEPTH-1:0] fifo_entry;
-    logic     [          3:0] lane_valid;
-    pkt_id_t  [          3:0] lane_id;
-    logic                     lane_ok;
-    logic                     pipe_ok;
-    logic     [      IDS-1:0] slot_ok;
-    logic     [          3:0] lane_entry_known;
-    logic     [OUT_DEPTH-1:0] fifo_ok;
+    seq_t                           base;
+    seq_t                           next;
+    seq_t                           after;
+    span_t                          read_count;
+    span_t                          leaving;
+    logic                           pending;
+    logic           [          2:0] level;
+    logic           [          1:0] fifo_read;
+    logic           [          1:0] fifo_write;
+    logic           [      IDS-1:0] valid;
+    logic                           write_enable;
+    slot_t                          write_slot;
+    verdict_entry_t                 write_entry;
+    verdict_entry_t [      IDS-1:0] table_entry;
+    verdict_entry_t                 read_entry;
+    logic           [OUT_DEPTH-1:0] fifo_keep;
+    pkt_id_t        [OUT_DEPTH-1:0] fifo_capture_id;
+    pkt_id_t        [OUT_DEPTH-1:0] fifo_release_id;
+    logic           [          3:0] lane_valid;
+    pkt_id_t        [          3:0] lane_id;
+    logic                           lane_ok;
+    logic                           pipe_ok;
+    logic           [      IDS-1:0] slot_ok;
+    logic           [          3:0] lane_entry_known;
+    logic           [OUT_DEPTH-1:0] fifo_ok;
 
     assign base         = u_shadow.base_q[port];
     assign next         = u_verdict.g_port[port].next_seq_q;
@@ -299,14 +284,17 @@ module jm_verdict_fv
     assign write_enable = u_verdict.g_port[port].write_enable_q;
     assign write_slot   = u_verdict.g_port[port].write_slot_q;
     assign write_entry  = u_verdict.g_port[port].write_entry_q;
-    assign read_entry   = entry_t'(u_verdict.g_port[port].u_table.g_flops.rdata_q);
+    assign read_entry   = verdict_entry_t'(u_verdict.g_port[port].u_table.g_flops.rdata_q);
 
     for (genvar slot = 0; slot < IDS; slot++) begin : g_table
-      assign table_entry[slot] = entry_t'(u_verdict.g_port[port].u_table.g_flops.mem_q[slot]);
+      assign table_entry[slot] = verdict_entry_t'(u_verdict.g_port[port].u_table.g_flops.mem_q[slot]);
     end
 
     for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_fifo
-      assign fifo_entry[entry] = u_verdict.g_port[port].u_out.g_flops.entry_q[entry];
+      assign fifo_keep[entry] = u_verdict.g_port[port].u_out.g_flops.entry_q[entry].keep;
+      assign fifo_capture_id[entry] = u_verdict.g_port[port].u_out.g_flops.entry_q[entry].capture.id;
+      assign fifo_release_id[entry] =
+          u_verdict.g_port[port].u_out.g_flops.entry_q[entry].release_item.id;
     end
 
     // Lane registers, capture output and skid, then release output and skid
@@ -418,14 +406,14 @@ module jm_verdict_fv
     // Outcome queue and table read, in sequence order up to the read pointer
     always_comb begin
       for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
-        slot_t    slot;
-        outcome_t item;
+        slot_t       slot;
+        logic  [1:0] place;
         slot = slot_t'(next - seq_t'(pending) - seq_t'(level) + seq_t'(entry));
-        item = fifo_entry[2'(fifo_read+2'(entry))];
+        place = 2'(fifo_read + 2'(entry));
         fifo_ok[entry] = (3'(entry) >= level) || (u_shadow.delivered_q[port][slot]
-            && (item.capture.id == {PORT_W'(port), (LOCAL_ID_W - SLOT_W)'(0), u_shadow.id_q[port][slot]})
-            && (item.release_item.id == item.capture.id)
-            && (item.keep == u_shadow.keep_q[port][slot]));
+            && (fifo_capture_id[place] == {PORT_W'(port), (LOCAL_ID_W - SLOT_W)'(0), u_shadow.id_q[port][slot]})
+            && (fifo_release_id[place] == fifo_capture_id[place])
+            && (fifo_keep[place] == u_shadow.keep_q[port][slot]));
       end
     end
 

@@ -1,0 +1,25 @@
+// =============================================================================
+// jm_verdict_pkg.sv : verdict table entry layout
+// =============================================================================
+
+package jm_verdict_pkg;
+
+  import jm_pkg::*;
+
+  // Stored per packet, only what the trailer and release need
+  typedef struct packed {
+    pkt_id_t                       id;
+    cell_t                         first_cell;
+    logic [CELL_IDX_W-1:0]         cell_count;
+    len_t                          length;
+    time_t                         mac_time;
+    logic                          flow_valid;
+    logic [RING_W-1:0]             hash_ring;
+    verdict_t                      verdict;
+    flow_index_t                   flow_index;
+    logic                          new_flow;
+    logic                          transient;
+    reg_t [NUM_PACKET_GLOBALS-1:0] globals;
+  } verdict_entry_t;
+
+endpackage
