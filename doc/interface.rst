@@ -2415,9 +2415,10 @@ An engine issues one search per cycle. A thread whose new window needs no read
 is issued in the cycle its window is ready, ahead of the engine's other ready
 threads, which are served round robin. Threads whose reads return in the same
 cycle therefore do not lengthen its loop. After eight such issues in a row
-that passed over a waiting thread, the round robin is served for one cycle.
-This can lengthen a near loop only when near loops take the engine's issue in
-eight cycles in a row.
+that passed over a waiting thread, the next issue goes to a waiting thread,
+taken round robin. A thread that waits alone is therefore passed over at most
+eight times in a row. This can lengthen a near loop only when near loops take
+the engine's issue in eight cycles in a row.
 
 12.2 Per-flow packet rate
 -------------------------

@@ -37,6 +37,8 @@ module jm_engine_issue
   logic        [    TW-1:0] fresh_index;
   logic                     fresh_first;
   logic                     others_waiting;
+  logic                     limit_reached;
+  logic        [     T-1:0] rr_request;
   logic        [PASS_W-1:0] passed_q;
   logic                     out_valid_q;
   search_key_t              out_key_q;
@@ -50,10 +52,14 @@ module jm_engine_issue
   // cycle, so at most one thread is fresh. After PASS_LIMIT fresh issues in
   // a row with other threads waiting, the round robin takes the next cycle,
   // so near loops on most threads of the engine cannot starve the rest.
+  // The fresh thread is left out of that cycle's request, so the cycle goes
+  // to a waiting thread, and is issued only if no other thread is ready.
   assign fresh_ready    = ready & fresh;
   assign fresh_valid    = (fresh_ready != '0);
   assign others_waiting = ((ready & ~fresh) != '0);
-  assign fresh_first    = fresh_valid && (32'(passed_q) < PASS_LIMIT);
+  assign limit_reached  = (32'(passed_q) >= PASS_LIMIT);
+  assign rr_request     = limit_reached ? (ready & ~fresh) : ready;
+  assign fresh_first    = fresh_valid && !(limit_reached && grant_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,7 +81,7 @@ module jm_engine_issue
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (ready),
+      .request    (rr_request),
       .advance    (issue_valid && !fresh_first),
       .grant      (grant),
       .grant_valid(grant_valid),
@@ -87,14 +93,14 @@ module jm_engine_issue
   // inside the engine. A search held back by search_hold waits here, and
   // no new one is picked until it has gone.
   assign out_free     = !out_valid_q || !search_hold;
-  assign issue_valid  = grant_valid && out_free;
+  assign issue_valid  = (grant_valid || fresh_valid) && out_free;
   assign issue_thread = fresh_first ? fresh_index : grant_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else if (out_free) begin
-      out_valid_q <= grant_valid;
+      out_valid_q <= grant_valid || fresh_valid;
     end
   end
 
@@ -120,7 +126,7 @@ module jm_engine_issue
 
   issue_to_ready_thread :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_valid |-> (grant == (T'(1) << grant_index)) && ready[issue_thread])
+      issue_valid |-> ready[issue_thread] && (fresh_first || (grant == (T'(1) << grant_index))))
   else $error("%m: search for thread %0d that is not ready", issue_thread);
 
   one_fresh_thread :
@@ -131,6 +137,11 @@ module jm_engine_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       fresh_valid && out_free && (32'(passed_q) < PASS_LIMIT) |-> issue_valid && fresh[issue_thread])
   else $error("%m: fresh thread %0d not issued first", fresh_index);
+
+  waiting_thread_after_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && limit_reached && others_waiting |-> !fresh[issue_thread])
+  else $error("%m: fresh thread %0d issued in the round robin's cycle", issue_thread);
 
   passed_over_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(passed_q) <= PASS_LIMIT)

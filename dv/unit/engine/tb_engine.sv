@@ -23,6 +23,7 @@ module tb_engine;
   localparam int unsigned IDS = 2048;
   localparam int unsigned FLOWS = 8;
   localparam int unsigned LOOP_LIMIT = 12;
+  localparam int unsigned PASS_LIMIT = 8;
   localparam longint unsigned WATCHDOG = 2_000_000;
   localparam longint unsigned SEED = 64'h4A4D_0D3E_5EED_0001;
 
@@ -1143,6 +1144,59 @@ module tb_engine;
   end
 
   // ===========================================================================
+  // Issue order
+  // ===========================================================================
+
+  // A thread whose window was refilled without a read is issued ahead of the
+  // waiting threads, until PASS_LIMIT such issues in a row have passed over
+  // a waiting thread. The next issue then goes to a waiting thread, so a
+  // thread that waits alone is passed over at most PASS_LIMIT times. The
+  // ready and fresh threads are read at the issue stage's inputs.
+  int unsigned passed_run = 0;
+  int unsigned pass_limit_reached = 0;
+  int unsigned passed_alone[T];
+  int unsigned passed_alone_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passed_run = 0;
+      for (int t = 0; t < T; t++) passed_alone[t] = 0;
+    end else if (dut.u_issue.issue_valid) begin
+      logic [T-1:0] fresh_ready;
+      logic [T-1:0] waiting;
+      int unsigned  thread;
+      fresh_ready = dut.u_issue.ready & dut.u_issue.fresh;
+      waiting     = dut.u_issue.ready & ~dut.u_issue.fresh;
+      thread      = dut.u_issue.issue_thread;
+      if ((passed_run == PASS_LIMIT) && (waiting != '0)) begin
+        pass_limit_reached++;
+        if (!waiting[thread]) begin
+          $fatal(1, "FAIL: thread %0d issued after %0d fresh issues in a row while threads %b waited",
+                 thread, PASS_LIMIT, waiting);
+        end
+      end else if ((fresh_ready != '0) && !fresh_ready[thread]) begin
+        $fatal(1, "FAIL: thread %0d issued ahead of fresh thread %b", thread, fresh_ready);
+      end
+      if (fresh_ready[thread] && (waiting != '0)) begin
+        passed_run++;
+      end else begin
+        passed_run = 0;
+      end
+      for (int t = 0; t < T; t++) begin
+        if ((waiting == (T'(1) << t)) && (thread != t)) begin
+          passed_alone[t]++;
+          if (passed_alone[t] > passed_alone_max) passed_alone_max = passed_alone[t];
+          if (passed_alone[t] > PASS_LIMIT) begin
+            $fatal(1, "FAIL: thread %0d waited alone through %0d issues", t, passed_alone[t]);
+          end
+        end else begin
+          passed_alone[t] = 0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Programs
   // ===========================================================================
 
@@ -1587,6 +1641,7 @@ module tb_engine;
     int id;
     int nested[3];
     int unsigned random_packets;
+    int unsigned limit_before;
 
     cfg               = '0;
     cfg.enable        = 1'b1;
@@ -1816,6 +1871,44 @@ module tb_engine;
     wait_done();
     measure_mixed = 1'b0;
 
+    // Phase 8: near loops on all threads but one, whose far reads return
+    // while every cycle has a fresh thread, first without and then with holds
+    $display("Phase 8 at cycle %0d", cycle);
+    limit_before = pass_limit_reached;
+    clear_program();
+    program_walk();
+    program_far();
+    read_stall_percent = 0;
+    for (int round = 0; round < 2; round++) begin
+      hold_percent = (round == 0) ? 0 : 20;
+      for (int n = 0; n < T - 1; n++) begin
+        send(make_packet(CLASS_WALK, 200 + below(57), -1, below(4)));
+      end
+      for (int n = 0; n < 2 * T; n++) begin
+        send(make_packet(CLASS_FAR, 9200 + below(401), -1, below(4)));
+      end
+      wait_done();
+    end
+    hold_percent = 0;
+    if (pass_limit_reached == limit_before) begin
+      $fatal(1, "FAIL: no issue after %0d fresh issues in a row in phase 8", PASS_LIMIT);
+    end
+    $display("Phase 8: %0d issues to a waiting thread after %0d fresh issues in a row",
+             pass_limit_reached - limit_before, PASS_LIMIT);
+
+    // Phase 9: event records under back-pressure, which the random programs
+    // of phase 4 need not reach
+    $display("Phase 9 at cycle %0d", cycle);
+    clear_program();
+    program_nested_flow();
+    flow_reset();
+    event_percent = 10;
+    for (int n = 0; n < 3; n++) begin
+      send(make_packet(CLASS_NESTED, 200 + 50 * n, 0, 0));
+      wait_done();
+    end
+    event_percent = 100;
+
     report();
   end
 
@@ -1863,6 +1956,7 @@ module tb_engine;
     if (loop_cell_count == 0) missing = {missing, " in_cell_loop"};
     if (loop_mixed_count == 0) missing = {missing, " near_loop_among_far_reads"};
     if (read_waits == 0) missing = {missing, " read_backpressure"};
+    if (pass_limit_reached == 0) missing = {missing, " pass_limit"};
     if (stats_finished != packets_done) begin
       $fatal(1, "FAIL: %0d finished pulses for %0d packets", stats_finished, packets_done);
     end
@@ -1885,6 +1979,10 @@ module tb_engine;
              loop_mixed_count);
     $display("loop, all phases with arbitration waits: max %0d cycles", loop_busy_max);
     $display("responses merged in the cycle of their thread's seek: %0d", same_cycle_merges);
+    $display("issues to a waiting thread after %0d fresh issues in a row: %0d", PASS_LIMIT,
+             pass_limit_reached);
+    $display("issues that passed over a thread waiting alone: max %0d in a row",
+             passed_alone_max);
     if (missing != "") begin
       $fatal(1, "FAIL: not exercised:%s", missing);
     end
