@@ -16,6 +16,14 @@ module tb_verdict;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned PHASE_CYCLE_LIMIT = 60000;
   localparam int unsigned TRAILER_W = 256;
+  localparam int unsigned LANE_PORTS = (NP + LANES - 1) / LANES;
+
+  // Release bound: one release a lane per cycle with every older packet of
+  // the lane's ports ahead, plus eight cycles of pipeline
+  localparam int unsigned RELEASE_BOUND = LANE_PORTS * IDS + 8;
+  localparam int unsigned WATCHED_PORT = 0;
+  localparam int unsigned PARTNER_PORT = WATCHED_PORT + LANES;
+  localparam int unsigned ARRANGED = 2 * SOURCES;
 
   // Release rate of the drop phase, in hundredths of a packet per cycle
   localparam int unsigned LANE_RATE_TARGET = 190;
@@ -111,6 +119,20 @@ module tb_verdict;
   int unsigned      release_ready_percent;
   int unsigned      reorder_span;
   bit               newest_first;
+
+  // Directed traffic: each source offers its own queue in order, and a
+  // source with a stream port adds a packet of that port whenever it is free
+  bit               directed;
+  verdict_msg_t     directed_queue   [SOURCES][$];
+  int               stream_port      [SOURCES];
+
+  // Release wait of the watched packet in flowing cycles, counted as the
+  // top-level checker counts it
+  int unsigned      flowing;
+  int unsigned      taken_at         [NP][IDS];
+  int unsigned      watch_ids        [$];
+  bit               watch_done;
+  int unsigned      watch_wait;
 
   // Results
   int unsigned      errors;
@@ -229,27 +251,30 @@ module tb_verdict;
     return message;
   endfunction
 
+  // A new packet of the port, next in sequence, under one of its free IDs
+  function automatic int unsigned admit(int unsigned port, int unsigned pick);
+    int unsigned local_id;
+    local_id = free_ids[port][pick];
+    free_ids[port].delete(pick);
+    packet_of[port][local_id] = new_packet(port, local_id);
+    in_use[port][local_id]    = 1'b1;
+    taken[port][local_id]     = 1'b0;
+    delivered[port][local_id] = 1'b0;
+    outstanding[port].push_back('{local_id: local_id, seq: next_seq[port]});
+    if (packet_of[port][local_id].verdict.keep) kept_order[port].push_back(local_id);
+    else dropped_order[port].push_back(local_id);
+    next_seq[port]++;
+    generated++;
+    return local_id;
+  endfunction
+
   // New packets enter in sequence order while their port has a free ID
   function automatic void generate_packets();
     for (int unsigned port = 0; port < NP; port++) begin
-      int unsigned pick;
-      int unsigned local_id;
       if (packets_left == 0 || free_ids[port].size() == 0) continue;
       if ($urandom_range(0, 99) >= generate_percent) continue;
-      pick     = $urandom_range(0, free_ids[port].size() - 1);
-      local_id = free_ids[port][pick];
-      free_ids[port].delete(pick);
-      packet_of[port][local_id] = new_packet(port, local_id);
-      in_use[port][local_id]    = 1'b1;
-      taken[port][local_id]     = 1'b0;
-      delivered[port][local_id] = 1'b0;
-      unsent[port].push_back(local_id);
-      outstanding[port].push_back('{local_id: local_id, seq: next_seq[port]});
-      if (packet_of[port][local_id].verdict.keep) kept_order[port].push_back(local_id);
-      else dropped_order[port].push_back(local_id);
-      next_seq[port]++;
+      unsent[port].push_back(admit(port, $urandom_range(0, free_ids[port].size() - 1)));
       packets_left--;
-      generated++;
     end
   endfunction
 
@@ -306,6 +331,15 @@ module tb_verdict;
       end
     end
     delivered[port][local_id] = 1'b1;
+    if (watch_ids.size() != 0 && port == WATCHED_PORT && local_id == watch_ids[$]) begin
+      int unsigned last_in;
+      last_in = 0;
+      foreach (watch_ids[index]) begin
+        if (taken_at[port][watch_ids[index]] > last_in) last_in = taken_at[port][watch_ids[index]];
+      end
+      watch_wait = flowing - last_in;
+      watch_done = 1'b1;
+    end
     while (outstanding[port].size() != 0 && !waiting(port, outstanding[port][0])) begin
       void'(outstanding[port].pop_front());
     end
@@ -400,6 +434,8 @@ module tb_verdict;
       logic [SOURCES-1:0] busy;
       int unsigned        releases;
 
+      if ((&capture_ready) && (&release_ready)) flowing++;
+
       // Outputs of the last cycle
       releases = 0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
@@ -425,8 +461,9 @@ module tb_verdict;
           int unsigned local_id;
           port     = int'(source_msg[index].packet.id[PKT_ID_W-1-:PORT_W]);
           local_id = int'(source_msg[index].packet.id[LOCAL_ID_W-1:0]);
-          taken[port][local_id] = 1'b1;
-          busy[index] = 1'b0;
+          taken[port][local_id]    = 1'b1;
+          taken_at[port][local_id] = flowing;
+          busy[index]              = 1'b0;
         end
       end
 
@@ -437,7 +474,20 @@ module tb_verdict;
         verdict_msg_t message;
         int unsigned  percent;
         percent = (index == NE) ? error_percent : source_percent;
-        if (busy[index] || $urandom_range(0, 99) >= percent) continue;
+        if (busy[index]) continue;
+        if (directed) begin
+          if (directed_queue[index].size() == 0 && stream_port[index] >= 0
+              && free_ids[stream_port[index]].size() != 0) begin
+            directed_queue[index].push_back(
+                packet_of[stream_port[index]][admit(stream_port[index], 0)]);
+          end
+          if (directed_queue[index].size() != 0) begin
+            source_msg[index] <= directed_queue[index].pop_front();
+            busy[index] = 1'b1;
+          end
+          continue;
+        end
+        if ($urandom_range(0, 99) >= percent) continue;
         if (pick_verdict(message)) begin
           source_msg[index] <= message;
           busy[index] = 1'b1;
@@ -505,6 +555,87 @@ module tb_verdict;
     rst_n = 1'b1;
   endtask
 
+  // Worst case of the release bound
+  // The watched port's whole window is in, and the partner port of its lane
+  // keeps a kept packet at its queue head throughout, so every release of
+  // the watched port can wait one cycle for the partner. The watched
+  // packet is the newest of the window. The oldest verdict is handed in
+  // last, to the skid entry of the error source behind another verdict of
+  // the port, while every engine source holds two more of the port ahead
+  // of it in the round robin, so it waits for two rounds of the port's
+  // arbiter before the table can release anything.
+  task automatic release_bound();
+    int unsigned backlog[$];
+    int unsigned partner[$];
+    int unsigned start;
+
+    set_traffic(0, 0, 100, 0, 0, 100, 100, 1, 1'b0);
+    watch_ids.delete();
+    watch_done = 1'b0;
+    // One packet of the watched port leaves first, so that the lane's
+    // arbiter favours the partner port when both heads arrive together
+    @(negedge clk);
+    directed_queue[NE].push_back(packet_of[WATCHED_PORT][admit(WATCHED_PORT, 0)]);
+    directed = 1'b1;
+    while (kept_seen == 0) @(posedge clk);
+    @(negedge clk);
+    for (int unsigned index = 0; index < IDS; index++) begin
+      partner.push_back(admit(PARTNER_PORT, 0));
+      backlog.push_back(admit(WATCHED_PORT, 0));
+    end
+
+    // Both windows fill except for their oldest packets. The watched port's
+    // verdicts come from the error source alone, so its arbiter turns back
+    // to the first engine.
+    for (int unsigned index = 1; index < IDS; index++) begin
+      directed_queue[NE-1].push_back(packet_of[PARTNER_PORT][partner[index]]);
+      if (index < IDS - ARRANGED || index == IDS - 1) begin
+        directed_queue[NE].push_back(packet_of[WATCHED_PORT][backlog[index]]);
+      end
+    end
+    start = cycle;
+    while (directed_queue[NE-1].size() != 0 || directed_queue[NE].size() != 0
+           || source_valid != '0) begin
+      @(posedge clk);
+      if (cycle - start > PHASE_CYCLE_LIMIT) begin
+        fail("release bound: windows not filled");
+        return;
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (kept_seen != 1) fail("release bound: a packet left before its older verdicts were in");
+
+    // Arrangement, all offered in one cycle
+    @(negedge clk);
+    for (int unsigned index = 0; index < NE; index++) begin
+      directed_queue[index].push_back(packet_of[WATCHED_PORT][backlog[IDS-ARRANGED+2*index]]);
+      directed_queue[index].push_back(packet_of[WATCHED_PORT][backlog[IDS-ARRANGED+2*index+1]]);
+    end
+    directed_queue[NE].push_back(packet_of[WATCHED_PORT][backlog[IDS-2]]);
+    directed_queue[NE].push_back(packet_of[WATCHED_PORT][backlog[0]]);
+    directed_queue[NE-1].push_back(packet_of[PARTNER_PORT][partner[0]]);
+    stream_port[NE-1] = PARTNER_PORT;
+    foreach (backlog[index]) watch_ids.push_back(backlog[index]);
+
+    start = cycle;
+    while (!watch_done) begin
+      @(posedge clk);
+      if (cycle - start > PHASE_CYCLE_LIMIT) begin
+        fail("release bound: watched packet never left");
+        return;
+      end
+    end
+    stream_port[NE-1] = -1;
+    $display("release bound: watched packet left %0d flowing cycles after its verdicts were in, bound %0d",
+             watch_wait, RELEASE_BOUND);
+    if (watch_wait > RELEASE_BOUND) begin
+      fail($sformatf("release bound: wait of %0d cycles past the bound of %0d", watch_wait,
+                     RELEASE_BOUND));
+    end
+    drain("release bound");
+    directed = 1'b0;
+  endtask
+
   initial begin
     errors        = 0;
     cycle         = 0;
@@ -515,6 +646,11 @@ module tb_verdict;
     rate_cycles   = 0;
     rate_releases = 0;
     both_release_lanes = 0;
+    directed      = 1'b0;
+    flowing       = 0;
+    watch_done    = 1'b0;
+    watch_wait    = 0;
+    for (int unsigned index = 0; index < SOURCES; index++) stream_port[index] = -1;
     source_valid  = '0;
     source_msg    = '0;
     capture_ready = '0;
@@ -526,6 +662,9 @@ module tb_verdict;
     @(negedge clk);
     rst_n = 1'b1;
 
+`ifdef TB_RELEASE_BOUND
+    release_bound();
+`else
     // Mixed verdicts, random order and back-pressure everywhere
     set_traffic(6000, 60, 50, 20, 70, 60, 60, 24, 1'b0);
     drain("mixed");
@@ -559,6 +698,7 @@ module tb_verdict;
     drain("after reset");
 
     if (both_release_lanes == 0) fail("no cycle with both release lanes taken");
+`endif
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
