@@ -37,18 +37,11 @@ module jm_ram_sp #(
       end
     end
 
-    logic [WIDTH-1:0] view[1<<AW];
-
-    // Reads see a power-of-two view, whose words past DEPTH read as zero
-    always_comb begin
-      for (int unsigned index = 0; index < (1 << AW); index++) begin
-        view[index] = (index < DEPTH) ? mem_q[index] : '0;
-      end
-    end
-
+    // Words past DEPTH read as zero. The read selects one word instead of
+    // copying the array, which a simulator would redo after every write.
     always_ff @(posedge clk) begin
       if (req && !we) begin
-        rdata_q <= view[addr];
+        rdata_q <= (32'(addr) < DEPTH) ? mem_q[addr] : '0;
       end
     end
 
