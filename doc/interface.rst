@@ -447,6 +447,19 @@ frame meets ``no_cell`` or ``no_id`` depends on the occupancy of the block,
 so a model must accept either for a frame that arrives while the buffer or
 the port's ID pool is nearly exhausted.
 
+Each port holds up to two free cells ready for its next cell boundaries. It
+refills them from the free list, which is split into four banks by the low
+bits of the cell number and which the port reads one bank a cycle in turn.
+The cells held ready by the other ports are out of a port's reach, so up to
+2 × (ports − 1) free cells, six at full size, cannot be taken by a given
+frame. A cell is free once no packet and no frame holds it. A dropped frame
+holds its cells until its last beat has been written, and a released packet
+holds them until they have passed the free lanes. A frame of *n* cells that
+starts while no other frame is open, at least eight cycles after its port
+last took a cell, is therefore accepted if at least *n* + 6 cells are free
+and it passes the other checks. It is dropped as ``no_cell`` if fewer than
+*n* cells are free, and either may occur between these figures.
+
 3.3 Accepted packets
 --------------------
 
@@ -2596,8 +2609,18 @@ urgent reads of other engines. The 24-cycle bank wait allows 16 cycles of
 writes to one bank within that time. A port writes one beat a cycle and the
 eight beats of a cell go to eight different banks, so a port returns to a
 bank only with a new cell. A longer run of writes to one bank needs the free
-list to hand out cells that all start near that bank, and the design does not
-exclude it. The block asserts the 24-cycle bank wait on every read.
+list to hand out cells that start near that bank.
+
+The design does not exclude such a run. A port refills its ready cells from
+the free-list bank that its turn gives it in the cycle of the refill, and each
+free-list bank hands out cells in the order in which they were returned, so
+nothing spaces the start banks of a port's consecutive cells. With frames of
+two beats back to back, a port takes a cell every other cycle and refills from
+the same pair of free-list banks, so every other cell of the port can start at
+a given bank or the one below it. If the returned cells come in such an order
+on all four ports, that bank is written in every cycle, and a read of it waits
+as long as the run lasts. The block asserts the 24-cycle bank wait on every
+read, so a test that met such a run would fail.
 
 The unit test of the packet buffer
 (``make build/results/sim/unit/pktbuf.result``) checks the 47-cycle bound on

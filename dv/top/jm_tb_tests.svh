@@ -1153,9 +1153,12 @@ class jm_tests;
 
     // Packet buffer: 212 frames of 38 cells on four ports leave 136 of the
     // 8,192 cells. Port 2 takes jumbo frames until one is dropped, and then
-    // port 3 takes frames of one cell until one is dropped.
+    // port 3 takes frames of one cell until one is dropped. Near the limit a
+    // frame is decided from the count, because only the two cells held ready
+    // by each other port can be out of its reach.
     env.memory.r_valid_percent = 0;
     env.pool_hold();
+    env.pool_cell_margin = 2 * 3;
     for (int n = 0; n < 212; n++) void'(env.send(n % 4, payload_frame(300 + n % 24, 9600, n % 2)));
     env.wait_ports_idle();
     count = env.expected_port[2][PORT_NO_CELL];
