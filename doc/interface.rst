@@ -449,16 +449,17 @@ the port's ID pool is nearly exhausted.
 
 Each port holds up to two free cells ready for its next cell boundaries. It
 refills them from the free list, which is split into four banks by the low
-bits of the cell number and which the port reads one bank a cycle in turn.
-The cells held ready by the other ports are out of a port's reach, so up to
-2 × (ports − 1) free cells, six at full size, cannot be taken by a given
+bits of the cell number and which the port reads one bank a cycle in turn. The
+cells held ready by the other ports are out of a port's reach, so up to two
+free cells for each other port, six at full size, cannot be taken by a given
 frame. A cell is free once no packet and no frame holds it. A dropped frame
-holds its cells until its last beat has been written, and a released packet
-holds them until they have passed the free lanes. A frame of *n* cells that
-starts while no other frame is open, at least eight cycles after its port
-last took a cell, is therefore accepted if at least *n* + 6 cells are free
-and it passes the other checks. It is dropped as ``no_cell`` if fewer than
-*n* cells are free, and either may occur between these figures.
+holds its cells until its last beat has arrived and every beat it stored has
+been written, and a released packet holds them until its release lane has
+returned them. A frame of *n* cells that starts while no other frame is open,
+at least eight cycles after its port last took a cell, is therefore accepted
+if at least *n* + 6 cells are free and it passes the other checks. It is
+dropped as ``no_cell`` if fewer than *n* cells are free, and either may occur
+between these figures.
 
 3.3 Accepted packets
 --------------------
