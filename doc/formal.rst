@@ -78,12 +78,18 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        error verdict, is checked by ``dispatch.bmc`` to depth 16 and in
        simulation only.
    * - At most one fill is outstanding per flow
-     - ``flowctx.bmc``, ``flowctx.cover``, ``flowctx.reach``
+     - ``flowctx.port``, ``flowctx.portcover``, ``flowctx.rules``,
+       ``flowctx.bmc``, ``flowctx.cover``, ``flowctx.reach``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
        same bucket has not returned its last beat, never issues one while a
        write to the bucket waits for its response, and never reuses a fill
-       ID in flight. This is proved for the first 17 cycles after reset
-       only, which hold no reused fill ID and no write (section 4.1).
+       ID in flight. ``flowctx.port`` proves this unbounded for the fill
+       entries, the write tracker and the memory port, with ID reuse and
+       writes, on the condition that the set-update pipeline and the data
+       stages keep the slice rules of section 3.2. Those rules are checked
+       only for the first 15 cycles after reset by ``flowctx.rules``, which
+       hold no reused fill ID and no write, and in simulation (section
+       4.1).
    * - Every accepted packet reaches exactly one verdict within a bound
      - ``verdict.known``, ``verdict.bound``, ``verdict.cover``,
        ``parse.bound``
@@ -179,6 +185,24 @@ follows a rule of the interface specification or of the unit port lists.
        and table clear and cache flush are not used, so no flow expires and
        the scanner does not run. Context reads are not issued.
 
+       The ``port`` and ``portcover`` tasks cut the slice's set-update
+       pipeline and data stages at their outputs toward the fill entries,
+       the write tracker, the write queue and the returned-bucket queue, and
+       cut the data of that queue. These outputs are free within the slice
+       rules below, which are rules of the unit and not of its interface.
+       ``flowctx.rules`` and the simulation checker (``jm_flowctx_slice_sva``)
+       assert them.
+
+       - A fill or a write is allocated only with an entry free, for one of
+         the four buckets.
+       - A fill or a write is allocated for a bucket only when every earlier
+         fill of that bucket has returned its data.
+       - A write enters the write queue once per tracker entry, while the
+         entry is held, at a record address of the bucket it was allocated
+         for.
+       - The returned-bucket queue pops only a fill that has returned and
+         has not been popped.
+
 4 Engines and results
 =====================
 
@@ -233,8 +257,64 @@ and the proof shows that the lane never has more open (the
 ``shadow_never_overflows`` assertion), so the shadow's depth is not an
 assumption.
 
-The flow cache harness is too large for an induction with the invariants
-written so far, so its proof (``flowctx.bmc``) is bounded. Before the model
+Property 4 is proved unbounded by a one-step induction on a cut of the flow
+cache harness (``flowctx.port``, harness ``jm_flowctx_port_fv``). The cut
+keeps the shipped fill entries and write tracker (``jm_flowctx_fill``), the
+write queue, the count of the returned-bucket queue and the memory port
+(``jm_flowctx_mem``), and frees the set-update pipeline and the data stages
+within the slice rules of section 3.2. A shadow of the slice's entries
+(``jm_flowctx_entries``) records for each fill ID whether it is held, issued
+and returned, and its bucket, and for each write tracker entry whether it is
+held and queued, and its bucket. The invariants are these:
+
+- Every fill ID is either free (at or past the never-used counter, or once
+  in the free list) or held. A held ID is in exactly one place: the setup
+  register, waiting for writes, ready, the read address register, the
+  memory (the memory shadow's open reads), the gather register or the
+  returned-bucket queue, and it counts as issued exactly in the last four.
+  The returned-bucket queue holds as many entries as there are returned
+  fills.
+- Each place keeps the bucket that the fill was allocated for, every bucket
+  is one of the four, and no two held fills of one bucket are both
+  unreturned.
+- Every held write tracker entry is busy in the tracker with the same
+  bucket. A queued entry is in exactly one of the write queue, the write job
+  before its address is taken, or the memory (the shadow's open writes),
+  each at a record of its bucket. The shadow's count of writes per bucket
+  matches its open writes, and its count of addresses taken less data
+  bursts sent follows the write job's two flags.
+- A fill that waits is owed exactly the busy writes that hold it, each of
+  its own bucket. An unreturned fill past the setup register sees no busy
+  write of its bucket other than those it waits for, so a ready or issued
+  fill sees none.
+- Every FIFO keeps its write pointer at the read pointer plus its level and
+  its ready flag at level below depth, and the single-requester arbiters
+  keep their pointer at zero.
+
+The proof script maps the RAMs to flops and folds what no property or
+invariant reads, as for the verdict harness, which leaves a model that
+``smtbmc yices`` proves in under two minutes. The cover task
+(``flowctx.portcover``) shows that the properties' antecedents are reached
+under the same assumptions: a fill that waits for a write in cycle 4, a
+write address taken in cycle 5, both write entries open in cycle 8, a read
+of a bucket after its write was answered and all four fill IDs open in
+cycle 9, and a fill ID read a second time in cycle 15.
+
+The slice rules that the cut assumes are not proved unbounded. They hold in
+the set-update pipeline because every fill in flight keeps a pending line of
+its bucket until the line's pass, a miss on a bucket with a pending line
+shares that line's fill, and a line of a bucket with a pending line is
+never evicted (``jm_flowctx_pick``). A proof of that needs invariants that
+tie every fill in flight to the pending lines of its bucket in the set RAM
+and the forwarding of stages B and C, which are not written. The rules are
+assertions of ``flowctx.rules``, a bounded check of the full harness
+without the properties, and of the simulation checker. With the rules added
+to ``flowctx.bmc``, its last cycle had not been checked after 200 s, and a
+run of the rules alone took more than 3 minutes on cycle 16, so the rules
+are checked to depth 15 on their own.
+
+The full flow cache harness is too large for an induction with the
+invariants written so far, so ``flowctx.bmc`` is bounded. Before the model
 is built, the RAMs are mapped to flops and wide cells are split by bit
 usage, so that the record, context and packet bits that no property or
 assumption reads are removed. That leaves about 17,700 state bits of some
@@ -266,14 +346,8 @@ of solver time and had not completed cycle 17 when it was stopped after
 360 s, and ``abc pdr`` was at frame 9 when it was stopped after 330 s. A
 three-step induction without invariants fails in 47 s, on
 ``write_id_in_range_only`` from a state that the step does not show to be
-reachable. The bound therefore does not stand for the behaviour of property
-4 (section 7). An unbounded proof needs invariants that place every fill ID
-in exactly one of the never-used range, the free list, the setup register,
-the waiting entries, the read address register, the memory, the gather
-register and the returned-bucket queue, that tie every busy write tracker
-entry to its write in the data stages, the write queue, the write job or the
-memory, and that tie every fill in flight to the pending lines of its
-bucket. These invariants are not written.
+reachable. The bound does not stand for the behaviour of the slice rules
+(section 7).
 
 The verdict harness is proved by a one-step induction with ``smtbmc
 bitwuzla``. With ``yices`` and ``boolector``, on the model before the data
@@ -441,7 +515,10 @@ With the first write rule removed instead (a new fill counts none of the
 writes to its bucket), ``flowctx.bmc`` passes in 136 s, while
 ``tb_flowctx_sva`` fails in the simulator on ``no_fill_during_bucket_write``
 and on the unit's own ``no_read_past_write``. The bound misses that fault,
-and the simulation check finds it.
+and the simulation check finds it. The same fault fails ``flowctx.port``:
+its induction step fails on the invariant ``writes_owed_inv``, and a bounded
+run of the same harness without its invariants fails
+``no_fill_during_bucket_write`` in cycle 6.
 The verdict proofs were run one at a time
 by their result targets (``make $(BUILD)/formal/results/proof/<proof>.result``)
 at a load average between 19 and 22. A ``make formal`` of only these
@@ -568,11 +645,27 @@ times of the separate runs described above.
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
      - 79 s
+   * - ``flowctx.port``
+     - ``smtbmc yices``
+     - 1
+     - Proved, unbounded (induction), on the cut of section 3.2
+     - 56 to 70 s, load 14 to 16
+   * - ``flowctx.portcover``
+     - ``smtbmc yices``
+     - 40
+     - Every cover reached: a fill waiting for a write, a write, a read
+       after a write and a fill ID read a second time, by cycle 15
+     - 184 s, load 16
+   * - ``flowctx.rules``
+     - ``smtbmc yices``
+     - 15
+     - The slice rules hold to depth 15
+     - 121 s, load 16
    * - ``flowctx.bmc``
      - ``smtbmc yices``
      - 17
      - Proved to depth 17
-     - 98 to 146 s, load 16 to 24
+     - 98 to 156 s, load 15 to 24
    * - ``flowctx.cover``
      - ``smtbmc yices``
      - 16
@@ -700,11 +793,14 @@ these:
   the wait counter. The parse part of properties 3 and 5 therefore rests on
   ``parse.bmc`` (depth 16) and the simulation checks. Both proofs are listed
   as known issues, so they fail without failing ``make formal``.
-- Property 4 is proved only to depth 17 (``flowctx.bmc``), within which no
-  fill ID is used twice and no write is issued. ``flowctx.reach`` holds the
-  covers of that behaviour and fails, and is listed as a known issue. A
-  planted fault of the write rule passes ``flowctx.bmc`` and is caught only
-  by the simulation checker.
+- Property 4 is proved unbounded (``flowctx.port``) only on the condition
+  of the slice rules of section 3.2, which the set-update pipeline and the
+  data stages must keep. Those rules are checked only to depth 15
+  (``flowctx.rules``), within which no fill ID is used twice and no write is
+  issued, and in simulation. ``flowctx.reach`` holds the covers of that
+  behaviour on the full harness and fails, and is listed as a known issue.
+  The cut also frees the data of the returned-bucket queue, so that the
+  queue pops only fills it took is checked only in simulation.
 - The dispatch proofs run without fill errors, so the error drain of
   property 3 is covered by ``dispatch.bmc`` and the simulation checks only,
   and ``dispatch.order`` takes the packets of one port. ``dispatch.order``
@@ -733,7 +829,7 @@ the units not named in section 2 are not proved. In particular:
   time a packet spends in the flow cache, dispatch and the engines depends
   on the search budget, memory latency and queue depths and is not proved.
 - ``jm_flowctx`` is proved with expiry, the scanner, table clear, cache
-  flush and context reads off, with at most four buckets, and only to the
-  depth given in section 4.
+  flush and context reads off, with at most four buckets. Its slice rules
+  are proved only to the depth given in section 4.
 - Reset is applied only at the start. Resets in mid-traffic are not
   explored.

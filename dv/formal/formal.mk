@@ -17,7 +17,8 @@ FORMAL_PROOFS  := dispatch.order parse.order parse.bound verdict.bound \
                   cells.unique cells.starve \
                   release.prove release.cover \
                   dispatch.lock dispatch.cover dispatch.bmc \
-                  flowctx.bmc flowctx.cover flowctx.reach
+                  flowctx.portcover flowctx.bmc flowctx.rules flowctx.port \
+                  flowctx.cover flowctx.reach
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
                   $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)

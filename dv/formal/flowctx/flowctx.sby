@@ -1,7 +1,10 @@
 [tasks]
-bmc
-cover
-reach
+bmc full props
+cover full props
+reach full props
+rules full
+port cut
+portcover cut
 
 [options]
 bmc: mode bmc
@@ -10,11 +13,20 @@ cover: mode cover
 cover: depth 16
 reach: mode cover
 reach: depth 17
+rules: mode bmc
+rules: depth 15
+port: mode prove
+port: depth 1
+portcover: mode cover
+portcover: depth 40
 
 [engines]
 bmc: smtbmc yices
 cover: smtbmc yices
 reach: smtbmc yices
+rules: smtbmc yices
+port: smtbmc yices
+portcover: smtbmc yices
 
 [script]
 read_slang -D FORMAL \
@@ -46,18 +58,45 @@ read_slang -D FORMAL \
   jm_flowctx_slice.sv \
   jm_flowctx.sv \
   jm_flowctx_shadow.sv \
+  jm_flowctx_entries.sv \
   jm_flowctx_fv.sv \
-  --top jm_flowctx_fv
-prep -top jm_flowctx_fv
+  jm_flowctx_port_fv.sv \
+  --top jm_flowctx_fv --top jm_flowctx_port_fv
+full: delete jm_flowctx_port_fv
+full: prep -top jm_flowctx_fv
+cut: delete jm_flowctx_fv
+cut: prep -top jm_flowctx_port_fv
 flatten
+# The port tasks cut the set-update pipeline and the data stages at their
+# outputs toward the fill entries, the write tracker, the write queue and the
+# returned-bucket queue, and the data of that queue
+cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.fill_alloc w:u_flowctx.g_slice?0?.u_slice.fill_alloc_bucket
+cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.write_alloc w:u_flowctx.g_slice?0?.u_slice.write_alloc_bucket
+cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.write_push w:u_flowctx.g_slice?0?.u_slice.write_entry
+cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.head_pop w:u_flowctx.g_slice?0?.u_slice.head
 cover: delete c:reach_*
 reach: delete c:cover_*
+# The slice rules, which the port tasks assume, are checked by their own task
+props: chformal -remove c:fill_alloc_with_room c:fill_alloc_after_bucket_returned
+props: chformal -remove c:write_alloc_with_room c:write_alloc_after_bucket_returned
+props: chformal -remove c:write_push_of_held_entry c:head_pop_of_returned_fill c:buckets_in_table
+rules: chformal -remove c:fill_id_in_range c:fill_id_not_in_use c:at_most_one_fill_per_bucket
+rules: chformal -remove c:no_fill_during_bucket_write c:write_id_in_range_only
+rules: delete c:cover_* c:reach_*
 # Map the RAMs to flops and split wide cells, so that the data bits that no
 # property reads are removed before the model is built
-memory_map
-opt -fast
-splitcells
-opt_clean
+full: memory_map
+full: opt -fast
+full: splitcells
+full: opt_clean
+cut: memory_map
+cut: opt -full
+cut: splitcells
+cut: splitnets -driver
+cut: opt_clean
+cut: opt -full
+cut: splitcells
+cut: opt_clean
 
 [files]
 rtl/common/macros/fakeram7_2048x39.sv
@@ -88,4 +127,6 @@ rtl/flowctx/jm_flowctx_context.sv
 rtl/flowctx/jm_flowctx_slice.sv
 rtl/flowctx/jm_flowctx.sv
 dv/formal/flowctx/jm_flowctx_shadow.sv
+dv/formal/flowctx/jm_flowctx_entries.sv
 dv/formal/flowctx/jm_flowctx_fv.sv
+dv/formal/flowctx/jm_flowctx_port_fv.sv

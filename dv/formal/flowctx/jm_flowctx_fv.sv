@@ -312,6 +312,82 @@ module jm_flowctx_fv
   end
 
   // ===========================================================================
+  // Slice rules
+  // ===========================================================================
+
+  // These rules are the assumptions of the port proof (jm_flowctx_port_fv)
+  localparam int unsigned FILLS = CFG.fill_entries / CFG.num_slices;
+  localparam int unsigned FID_W = $clog2(FILLS);
+  localparam int unsigned WRITES = CFG.writeback_entries;
+  localparam int unsigned WID_W = $clog2(WRITES);
+
+  logic fill_alloc_has_room;
+  logic fill_alloc_bucket_returned;
+  logic write_alloc_has_room;
+  logic write_alloc_bucket_returned;
+  logic write_push_of_open_entry;
+  logic head_pop_of_head;
+  logic bucket_in_table;
+
+  jm_flowctx_entries #(
+      .FILLS  (FILLS),
+      .WRITES (WRITES),
+      .BUCKETS(4)
+  ) u_entries (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .table_base                 (cfg.table_base),
+      .fill_alloc                 (u_flowctx.g_slice[0].u_slice.fill_alloc),
+      .fill_alloc_bucket          (u_flowctx.g_slice[0].u_slice.fill_alloc_bucket),
+      .fill_alloc_id              (u_flowctx.g_slice[0].u_slice.fill_alloc_id),
+      .fills_free                 (u_flowctx.g_slice[0].u_slice.fills_free),
+      .write_alloc                (u_flowctx.g_slice[0].u_slice.write_alloc),
+      .write_alloc_bucket         (u_flowctx.g_slice[0].u_slice.write_alloc_bucket),
+      .write_alloc_id             (u_flowctx.g_slice[0].u_slice.write_alloc_id),
+      .writes_free                (u_flowctx.g_slice[0].u_slice.writes_free),
+      .write_push                 (u_flowctx.g_slice[0].u_slice.write_push),
+      .write_entry                (u_flowctx.g_slice[0].u_slice.write_entry),
+      .head_valid                 (u_flowctx.g_slice[0].u_slice.head_valid),
+      .head_pop                   (u_flowctx.g_slice[0].u_slice.head_pop),
+      .read_valid                 (u_flowctx.g_slice[0].u_slice.read_valid),
+      .read_ready                 (u_flowctx.g_slice[0].u_slice.read_ready),
+      .read_id                    (u_flowctx.g_slice[0].u_slice.read_id),
+      .fill_valid                 (u_flowctx.g_slice[0].u_slice.fill_valid),
+      .fill_ready                 (u_flowctx.g_slice[0].u_slice.fill_ready),
+      .fill_id                    (FID_W'(u_flowctx.g_slice[0].u_slice.fill.id)),
+      .head_id                    (FID_W'(u_flowctx.g_slice[0].u_slice.head.id)),
+      .write_done_valid           (u_flowctx.g_slice[0].u_slice.write_done_valid),
+      .write_done_id              (u_flowctx.g_slice[0].u_slice.write_done_id),
+      .fill_alloc_has_room        (fill_alloc_has_room),
+      .fill_alloc_bucket_returned (fill_alloc_bucket_returned),
+      .write_alloc_has_room       (write_alloc_has_room),
+      .write_alloc_bucket_returned(write_alloc_bucket_returned),
+      .write_push_of_open_entry   (write_push_of_open_entry),
+      .head_pop_of_head           (head_pop_of_head),
+      .bucket_in_table            (bucket_in_table)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (u_flowctx.g_slice[0].u_slice.fill_alloc) begin
+        fill_alloc_with_room : assert (fill_alloc_has_room);
+        fill_alloc_after_bucket_returned : assert (fill_alloc_bucket_returned);
+      end
+      if (u_flowctx.g_slice[0].u_slice.write_alloc) begin
+        write_alloc_with_room : assert (write_alloc_has_room);
+        write_alloc_after_bucket_returned : assert (write_alloc_bucket_returned);
+      end
+      if (u_flowctx.g_slice[0].u_slice.write_push) begin
+        write_push_of_held_entry : assert (write_push_of_open_entry);
+      end
+      if (u_flowctx.g_slice[0].u_slice.head_pop) begin
+        head_pop_of_returned_fill : assert (head_pop_of_head);
+      end
+      buckets_in_table : assert (bucket_in_table);
+    end
+  end
+
+  // ===========================================================================
   // Reachability
   // ===========================================================================
 

@@ -399,3 +399,34 @@ bind jm_flowctx jm_flowctx_sva #(
     .m_mem_rvalid       (m_mem_rvalid),
     .m_mem_rready       (m_mem_rready)
 );
+
+bind jm_flowctx_slice jm_flowctx_slice_sva #(
+    .FILLS  (FILLS),
+    .WRITES (WRITES),
+    .BUCKETS(4)
+) u_slice_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .table_base        (cfg.table_base),
+    .fill_alloc        (fill_alloc),
+    .fill_alloc_bucket (fill_alloc_bucket),
+    .fill_alloc_id     (fill_alloc_id),
+    .fills_free        (fills_free),
+    .write_alloc       (write_alloc),
+    .write_alloc_bucket(write_alloc_bucket),
+    .write_alloc_id    (write_alloc_id),
+    .writes_free       (writes_free),
+    .write_push        (write_push),
+    .write_entry       (write_entry),
+    .head_valid        (head_valid),
+    .head_pop          (head_pop),
+    .read_valid        (read_valid),
+    .read_ready        (read_ready),
+    .read_id           (read_id),
+    .fill_valid        (fill_valid),
+    .fill_ready        (fill_ready),
+    .fill_id           (fill_id_t'(fill.id)),
+    .head_id           (fill_id_t'(head.id)),
+    .write_done_valid  (write_done_valid),
+    .write_done_id     (write_done_id)
+);
