@@ -398,8 +398,7 @@ for the table reads in flight toward them, a table read is in flight toward
 the slice output for at most one port, and waiting packets of a port hold
 distinct IDs. The proof script maps the memories to registers and folds
 what no property or invariant reads, as for the verdict harness. Stamps,
-times and the wait counter are not in these invariants, so ``parse.order``
-and ``parse.bound`` are not proved by them.
+times and the wait counter are not in these invariants.
 
 The parse shadow keeps arrival order as a relation between its packet
 slots, set when a packet arrives, and not as stamps. Stamps compared by
@@ -408,13 +407,30 @@ between them and are bypassed. With 6-bit stamps, the simulation checker
 failed ``lookup_in_arrival_order`` in a copy of ``tb_parse_sva`` where one
 frame in 64 carries a flow, and the relation passes that run.
 
-``jm_parse`` itself orders the slice queue heads by 16-bit stamps compared
-the same way. Read from the RTL, a head that waits behind lookup
-back-pressure while 32,768 or more packets of another port arrive and are
-bypassed would be taken as newer than a later head, so lookups would leave
-out of arrival order. This was not run, and the specification was not
-searched for a rule that bounds such a wait. While it holds, no unbounded
-proof of ``parse.order`` can complete.
+``jm_parse`` orders the heads of its slice queues by stamps that count the
+cycles in which the slice takes packets, so bypassed frames do not advance
+them. Packets taken in one cycle share a stamp, and the lower port is older.
+A stamp has one bit more than the count of packet IDs of all ports (5 bits
+at the proof size), so the wrapped difference of two queued stamps is exact
+while no queued stamp is more than 16 counts behind the slice's count.
+
+``parse.order`` is a one-step induction with ``smtbmc bitwuzla``. It takes
+the invariants and properties of ``parse.known`` as assumptions, which is
+sound because that proof shows them for every reachable state, and proves
+two invariants of its own. The packets on the way to the lookup output are
+listed in this order: the slice output queue from its head, the table read
+and the table address, the two slice queues merged by stamp age with a tie
+to port 0, and the parser stages from the deepest with a tie to port 0. Of
+every pair of the list, the shadow's relation must say that the first
+arrived before the second, and every packet of the list must have arrived
+after the last lookup. Every pair is checked, because the relation is not
+known to be transitive. The stamp ages of the queued packets lie between 1
+and 16, fall from head to tail in each queue, and every age above 1 has a
+queued packet one count younger, so a push moves every age up by one and
+no age can leave the span of the compare. A rank per waiting packet, the
+count of older packets, was tried first instead of the relation. Keeping
+the ranks distinct across departures is a counting argument, and that
+induction step had not ended after 9 minutes.
 
 4.2 Results
 -----------
@@ -450,9 +466,10 @@ load average between 15 and 18, took 179 s and passed (81 s, 178 s and
 67 s).
 The dispatch proofs were run on the RTL with the shared packet record
 store by their ``make`` targets, at most two at once, at a load average
-between 5 and 36, and the table gives their times. ``parse.known``,
-``parse.bmc`` and ``parse.cover`` were run the same way, at a load average
-between 11 and 36. The other proofs were not run again.
+between 5 and 36, and the table gives their times. The parse proofs were
+run on the RTL with per-slice stamps by ``sby`` with their tasks, at most
+two at once, at a load average between 18 and 35. The other proofs were
+not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
@@ -488,16 +505,16 @@ times of the separate runs described above.
      - Proved, unbounded (induction)
      - 191 s
    * - ``parse.order``
-     - ``abc pdr``
-     - none
-     - Undecided at the limit (PDR frame 12), run with the stamp shadow of
-       section 4.1 and not run again
-     - 3,000 s (limit)
+     - ``smtbmc bitwuzla``
+     - 1
+     - Undecided, the induction step had not ended after 10 minutes of
+       solver time
+     - over 600 s
    * - ``parse.known``
      - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction)
-     - 193 s
+     - 615 s
    * - ``parse.bound``
      - ``abc pdr``
      - none
@@ -507,14 +524,14 @@ times of the separate runs described above.
      - ``abc bmc3``
      - 16
      - Proved to depth 16
-     - 54 s
+     - 151 s
    * - ``parse.cover``
      - ``smtbmc bitwuzla``
      - 24
      - Every cover statement reached: a lookup and a bypass on each port in
        cycle 11, a packet slot taken a second time in cycle 12, and a
        lookup of a reused slot in cycle 22
-     - 171 s
+     - 391 s
    * - ``verdict.known``
      - ``smtbmc bitwuzla``
      - 1
@@ -694,12 +711,22 @@ folder and log beside it, with the counterexample trace of a failed proof.
 The proofs that do not complete, and the limits of those that do, are
 these:
 
-- ``parse.order`` cannot complete while ``jm_parse`` orders its queue heads
-  by 16-bit stamps compared by their wrapped difference (section 4.1), and
-  ``parse.bound`` is undecided at the time limit for want of an invariant on
-  the wait counter. The parse part of properties 3 and 5 therefore rests on
-  ``parse.bmc`` (depth 16) and the simulation checks. Both proofs are listed
-  as known issues, so they fail without failing ``make formal``.
+- ``parse.order`` is undecided at the time limit. Its induction step had
+  not ended after 10 minutes of solver time. The parse part of property 3 therefore rests on ``parse.bmc``
+  and the simulation checks, and the proof is listed as a known issue.
+- ``parse.bound`` is undecided at the time limit for want of an invariant on
+  the wait counter, so the parse part of property 5 rests on ``parse.bmc``
+  (depth 16) and the simulation checks, and the proof is listed as a known
+  issue. The invariant must give the watched packet's remaining flowing
+  cycles from the state. One part is the chain of packets ahead of it on its
+  output, one leaving per flowing cycle, with three cycles from a table
+  grant to the output. The other part is the grants that a port's table
+  arbiter gives first to the port's other queue, at most one before each
+  grant of the watched packet's queue. Packets that compete this way can
+  arrive while the watched packet waits, as long as IDs of the port are
+  free, and the cycles without flow refill the output queues, so the
+  figure must count IDs that are free or held by packets about to leave.
+  That invariant is not written.
 - Property 4 is proved only to depth 17 (``flowctx.bmc``), within which no
   fill ID is used twice and no write is issued. ``flowctx.reach`` holds the
   covers of that behaviour and fails, and is listed as a known issue. A

@@ -168,17 +168,15 @@ module jm_parse_fv
   localparam int unsigned DESC_W = $bits(lookup_req_t);
   localparam int unsigned TILE_W = 46;
   localparam int unsigned COLUMNS = (DESC_W + TILE_W - 1) / TILE_W;
+  localparam int unsigned STAMP_W = $clog2(NP * IDS) + 1;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
 
   typedef struct packed {
     logic [ID_W-1:0] id;
-    logic [15:0]     stamp;
+    stamp_t          stamp;
     time_t           arrival_time;
   } entry_t;
-
-  typedef struct packed {
-    lookup_req_t request;
-    logic [15:0] stamp;
-  } slice_out_t;
 
   // A packet of the shadow: waiting, with this port and local ID
   function automatic logic packet_known(logic [NP-1:0][IDS-1:0] pending,
@@ -414,7 +412,7 @@ module jm_parse_fv
 
   // Slice output queue and the table reads toward it
   logic       [OUT_DEPTH-1:0] slice_out_valid;
-  slice_out_t [OUT_DEPTH-1:0] slice_out_entry;
+  lookup_req_t [OUT_DEPTH-1:0] slice_out_entry;
   logic       [          2:0] slice_out_level;
   logic       [          1:0] slice_out_read;
   logic       [          1:0] slice_out_write;
@@ -438,7 +436,7 @@ module jm_parse_fv
     slice_out_places = '0;
     for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
       pkt_t packet;
-      packet = slice_out_entry[2'(slice_out_read+2'(entry))].request.packet;
+      packet = slice_out_entry[2'(slice_out_read+2'(entry))].packet;
       if (entry < 32'(slice_out_level)) begin
         logic [PORT_W-1:0] port;
         port = packet.id[PKT_ID_W-1-:PORT_W];
@@ -462,6 +460,167 @@ module jm_parse_fv
       ports_consistent : assert (&port_ok);
       slice_output_consistent : assert (slice_out_ok);
       slice_issue_consistent : assert (slice_issue_ok);
+    end
+  end
+
+  // ===========================================================================
+  // Order invariants
+  // ===========================================================================
+
+  // Packets on the way to the lookup output keep arrival order, as the
+  // shadow records it, in this list: the slice output queue from its head,
+  // the table read, the table address, the two slice queues merged by stamp
+  // age (a tie goes to port 0), then the parser stages from the deepest (a
+  // tie goes to port 0). Every pair of the list is checked, because the
+  // shadow's relation is not known to be transitive. The stamp ages in the
+  // slice queues run from 1 without a gap, so they stay within the span of
+  // the wrapped compare. Every packet of the list arrived after the last
+  // lookup.
+  localparam int unsigned PACKETS = NP * IDS;
+  localparam int unsigned GRANTED = OUT_DEPTH + 2;
+  localparam int unsigned QUEUED = NP * IDS;
+  localparam int unsigned STAGED = NP * STAGES;
+  localparam int unsigned ITEMS = GRANTED + QUEUED + STAGED;
+
+  typedef struct packed {
+    logic            valid;
+    logic            port;
+    logic [ID_W-1:0] slot;
+  } item_t;
+
+  logic   [PACKETS-1:0][PACKETS-1:0] shadow_before;
+  logic   [PACKETS-1:0]              shadow_after_last;
+  stamp_t                            stamp_count;
+
+  assign shadow_before     = u_shadow.before_q;
+  assign shadow_after_last = u_shadow.after_last_q;
+  assign stamp_count       = u_parse.stamp_q[0];
+
+  function automatic item_t item_of(logic valid, pkt_t packet);
+    item_t item;
+    item.valid = valid;
+    item.port  = packet.id[LOCAL_ID_W];
+    item.slot  = packet.seq[ID_W-1:0];
+    return item;
+  endfunction
+
+  pkt_t [NP-1:0]          port_read_packet;
+  pkt_t [NP-1:0][IDS-1:0] port_table_packet;
+
+  for (genvar port = 0; port < NP; port++) begin : g_port_view
+    assign port_read_packet[port]  = g_invariant_port[port].read_packet;
+    assign port_table_packet[port] = g_invariant_port[port].table_packet;
+  end
+
+  // Items: granted lookups in output order, then each slice queue from its
+  // head, then the parser stages from the deepest
+  item_t  [  ITEMS-1:0]              items;
+  item_t  [GRANTED-1:0]              granted;
+  stamp_t [ QUEUED-1:0]              queued_age;
+  logic   [  ITEMS-1:0][PACKETS-1:0] item_row;
+  logic   [  ITEMS-1:0][PACKETS-1:0] item_column;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+      granted[entry] = item_of(entry < 32'(slice_out_level),
+                             slice_out_entry[2'(slice_out_read+2'(entry))].packet);
+    end
+    granted[OUT_DEPTH]   = '0;
+    granted[OUT_DEPTH+1] = '0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (u_parse.read_pending_q[port] && !u_parse.read_owner_q[port][0]) begin
+        granted[OUT_DEPTH] = item_of(1'b1, port_read_packet[port]);
+      end
+      if (u_parse.address_valid_q[port] && !u_parse.address_owner_q[port][0]) begin
+        granted[OUT_DEPTH+1] = item_of(1'b1, port_table_packet[port][u_parse.address_q[port]]);
+      end
+    end
+  end
+
+  assign items[GRANTED-1:0] = granted;
+
+  for (genvar port = 0; port < NP; port++) begin : g_order_port
+    for (genvar entry = 0; entry < IDS; entry++) begin : g_queued
+      entry_t queue_entry;
+      assign queue_entry = g_invariant_port[port].queue_entry[ID_W'(
+          g_invariant_port[port].queue_read + ID_W'(entry)
+      )];
+      assign items[GRANTED+port*IDS+entry] = item_of(
+          entry < 32'(g_invariant_port[port].queue_level),
+          g_invariant_port[port].table_packet[queue_entry.id]
+      );
+      assign queued_age[port*IDS+entry] = stamp_count - queue_entry.stamp;
+    end
+    for (genvar stage = 0; stage < STAGES; stage++) begin : g_staged
+      assign items[GRANTED+QUEUED+(STAGES-1-stage)*NP+port] = item_of(
+          g_invariant_port[port].stage_valid[stage], g_invariant_port[port].stage_packet[stage]
+      );
+    end
+  end
+
+  // Relation rows and one-hot columns of the items
+  for (genvar index = 0; index < ITEMS; index++) begin : g_item
+    assign item_row[index]    = shadow_before[{items[index].port, items[index].slot}];
+    assign item_column[index] = PACKETS'(1) << {items[index].port, items[index].slot};
+  end
+
+  function automatic logic first_before(logic [PACKETS-1:0] row, logic [PACKETS-1:0] column);
+    return (row & column) != '0;
+  endfunction
+
+  logic [ITEMS-1:0] item_ok;
+  logic [QUEUED-1:0] age_ok;
+
+  for (genvar first = 0; first < ITEMS; first++) begin : g_item_order
+    always_comb begin
+      item_ok[first] = 1'b1;
+      if (items[first].valid) begin
+        if (u_shadow.last_lookup_valid_q && !(|(shadow_after_last & item_column[first]))) begin
+          item_ok[first] = 1'b0;
+        end
+        for (int unsigned second = first + 1; second < ITEMS; second++) begin
+          if (items[second].valid) begin
+            // Queue entries of different ports go by stamp age
+            if ((first >= GRANTED) && (first < GRANTED + IDS) && (second >= GRANTED + IDS)
+                && (second < GRANTED + QUEUED)) begin
+              if ((queued_age[first-GRANTED] >= queued_age[second-GRANTED])
+                  ? !first_before(item_row[first], item_column[second])
+                  : !first_before(item_row[second], item_column[first])) begin
+                item_ok[first] = 1'b0;
+              end
+            end else if (!first_before(item_row[first], item_column[second])) begin
+              item_ok[first] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Stamp ages: from 1 to the queue capacity, falling along each queue, and
+  // each age above 1 has a queued packet one count younger
+  for (genvar first = 0; first < QUEUED; first++) begin : g_age
+    always_comb begin
+      logic below;
+      below = (queued_age[first] == stamp_t'(1));
+      for (int unsigned second = 0; second < QUEUED; second++) begin
+        if (items[GRANTED+second].valid && (queued_age[second] == queued_age[first] - 1'b1)) begin
+          below = 1'b1;
+        end
+      end
+      age_ok[first] = !items[GRANTED+first].valid || ((queued_age[first] != '0)
+          && (32'(queued_age[first]) <= QUEUED) && below);
+      if (((first % IDS) + 1 < IDS) && items[GRANTED+first].valid && items[GRANTED+first+1].valid
+          && (queued_age[first+1] >= queued_age[first])) begin
+        age_ok[first] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      order_consistent : assert (&item_ok);
+      stamps_consistent : assert (&age_ok);
     end
   end
 

@@ -7,6 +7,7 @@ cover
 
 [options]
 order: mode prove
+order: depth 1
 known: mode prove
 known: depth 1
 bound: mode prove
@@ -16,7 +17,7 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-order: abc pdr
+order: smtbmc bitwuzla
 known: smtbmc bitwuzla
 bound: abc pdr
 bmc: abc bmc3
@@ -46,11 +47,12 @@ read_slang -D FORMAL \
   --top jm_parse_fv
 prep -top jm_parse_fv
 flatten
-bmc: chformal -remove c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
+bmc: chformal -remove c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:stamps_consistent c:order_consistent
 cutpoint w:u_parse.g_port?*?.u_parser.parse
-order: chformal -remove c:*of_waiting_packet c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
-known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
-bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
+order: chformal -remove c:packet_leaves_within_bound
+order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:*of_waiting_packet
+known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound c:stamps_consistent c:order_consistent
+bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:stamps_consistent c:order_consistent
 cover: chformal -remove -assert
 memory_map
 opt -full
