@@ -467,6 +467,10 @@ module jm_parse_fv
   // Order invariants
   // ===========================================================================
 
+  // Only the order task reads these, because they double the time to build
+  // the model
+`ifdef ORDER_INVARIANTS
+
   // Packets on the way to the lookup output keep arrival order, as the
   // shadow records it, in this list: the slice output queue from its head,
   // the table read, the table address, the two slice queues merged by stamp
@@ -623,6 +627,7 @@ module jm_parse_fv
       stamps_consistent : assert (&age_ok);
     end
   end
+`endif
 
   // ===========================================================================
   // Properties

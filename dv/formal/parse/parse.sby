@@ -44,15 +44,16 @@ read_slang -D FORMAL \
   jm_parse.sv \
   jm_parse_shadow.sv \
   jm_parse_fv.sv \
+order: -D ORDER_INVARIANTS \
   --top jm_parse_fv
 prep -top jm_parse_fv
 flatten
-bmc: chformal -remove c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:stamps_consistent c:order_consistent
+bmc: chformal -remove c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
 cutpoint w:u_parse.g_port?*?.u_parser.parse
 order: chformal -remove c:packet_leaves_within_bound
 order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:*of_waiting_packet
-known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound c:stamps_consistent c:order_consistent
-bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:stamps_consistent c:order_consistent
+known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
+bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
 cover: chformal -remove -assert
 memory_map
 opt -full
