@@ -187,9 +187,11 @@ follows a rule of the interface specification or of the unit port lists.
 
        The ``port`` and ``portcover`` tasks cut the slice's set-update
        pipeline and data stages at their outputs toward the fill entries,
-       the write tracker, the write queue and the returned-bucket queue, and
-       cut the data of that queue. These outputs are free within the slice
-       rules below, which are rules of the unit and not of its interface.
+       the write tracker, the write queue and the returned-bucket queue. No
+       lookups or releases are offered, and
+       the memory keeps the rules above. The cut outputs are free within the
+       slice rules below, which are rules of the unit and not of its
+       interface.
        ``flowctx.rules`` and the simulation checker (``jm_flowctx_slice_sva``)
        assert them.
 
@@ -200,8 +202,10 @@ follows a rule of the interface specification or of the unit port lists.
        - A write enters the write queue once per tracker entry, while the
          entry is held, at a record address of the bucket it was allocated
          for.
-       - The returned-bucket queue pops only a fill that has returned and
-         has not been popped.
+       - The returned-bucket queue is popped only while it holds a fill. The
+         checker also asserts that the fill popped has returned and has not
+         been popped before, which the port proof shows from its
+         invariants.
 
 4 Engines and results
 =====================
@@ -260,7 +264,7 @@ assumption.
 Property 4 is proved unbounded by a one-step induction on a cut of the flow
 cache harness (``flowctx.port``, harness ``jm_flowctx_port_fv``). The cut
 keeps the shipped fill entries and write tracker (``jm_flowctx_fill``), the
-write queue, the count of the returned-bucket queue and the memory port
+write queue, the returned-bucket queue and the memory port
 (``jm_flowctx_mem``), and frees the set-update pipeline and the data stages
 within the slice rules of section 3.2. A shadow of the slice's entries
 (``jm_flowctx_entries``) records for each fill ID whether it is held, issued
@@ -272,8 +276,9 @@ held and queued, and its bucket. The invariants are these:
   register, waiting for writes, ready, the read address register, the
   memory (the memory shadow's open reads), the gather register or the
   returned-bucket queue, and it counts as issued exactly in the last four.
-  The returned-bucket queue holds as many entries as there are returned
-  fills.
+  A returned fill is held exactly once in the returned-bucket queue, in its
+  output queue, the RAM word in flight or a stored RAM word, whose fill ID
+  lies in the top column of the queue's RAM.
 - Each place keeps the bucket that the fill was allocated for, every bucket
   is one of the four, and no two held fills of one bucket are both
   unreturned.
@@ -298,7 +303,9 @@ invariant reads, as for the verdict harness, which leaves a model that
 under the same assumptions: a fill that waits for a write in cycle 4, a
 write address taken in cycle 5, both write entries open in cycle 8, a read
 of a bucket after its write was answered and all four fill IDs open in
-cycle 9, and a fill ID read a second time in cycle 15.
+cycle 9, and a fill ID read a second time in cycle 15. It runs with
+``smtbmc bitwuzla``, which took 113 s on a version of the harness where
+``yices`` took 184 s at a similar load.
 
 The slice rules that the cut assumes are not proved unbounded. They hold in
 the set-update pipeline because every fill in flight keeps a pending line of
@@ -649,23 +656,23 @@ times of the separate runs described above.
      - ``smtbmc yices``
      - 1
      - Proved, unbounded (induction), on the cut of section 3.2
-     - 56 to 70 s, load 14 to 16
+     - 86 s, load 22
    * - ``flowctx.portcover``
-     - ``smtbmc yices``
-     - 40
+     - ``smtbmc bitwuzla``
+     - 20
      - Every cover reached: a fill waiting for a write, a write, a read
        after a write and a fill ID read a second time, by cycle 15
-     - 184 s, load 16
+     - 155 s, load 22
    * - ``flowctx.rules``
      - ``smtbmc yices``
      - 15
      - The slice rules hold to depth 15
-     - 121 s, load 16
+     - 121 to 185 s, load 16 to 25
    * - ``flowctx.bmc``
      - ``smtbmc yices``
      - 17
      - Proved to depth 17
-     - 98 to 156 s, load 15 to 24
+     - 98 to 187 s, load 15 to 25
    * - ``flowctx.cover``
      - ``smtbmc yices``
      - 16
@@ -799,8 +806,6 @@ these:
   (``flowctx.rules``), within which no fill ID is used twice and no write is
   issued, and in simulation. ``flowctx.reach`` holds the covers of that
   behaviour on the full harness and fails, and is listed as a known issue.
-  The cut also frees the data of the returned-bucket queue, so that the
-  queue pops only fills it took is checked only in simulation.
 - The dispatch proofs run without fill errors, so the error drain of
   property 3 is covered by ``dispatch.bmc`` and the simulation checks only,
   and ``dispatch.order`` takes the packets of one port. ``dispatch.order``

@@ -18,7 +18,7 @@ rules: depth 15
 port: mode prove
 port: depth 1
 portcover: mode cover
-portcover: depth 40
+portcover: depth 20
 
 [engines]
 bmc: smtbmc yices
@@ -26,7 +26,7 @@ cover: smtbmc yices
 reach: smtbmc yices
 rules: smtbmc yices
 port: smtbmc yices
-portcover: smtbmc yices
+portcover: smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL \
@@ -69,11 +69,11 @@ cut: prep -top jm_flowctx_port_fv
 flatten
 # The port tasks cut the set-update pipeline and the data stages at their
 # outputs toward the fill entries, the write tracker, the write queue and the
-# returned-bucket queue, and the data of that queue
+# returned-bucket queue
 cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.fill_alloc w:u_flowctx.g_slice?0?.u_slice.fill_alloc_bucket
 cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.write_alloc w:u_flowctx.g_slice?0?.u_slice.write_alloc_bucket
 cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.write_push w:u_flowctx.g_slice?0?.u_slice.write_entry
-cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.head_pop w:u_flowctx.g_slice?0?.u_slice.head
+cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.head_pop
 cover: delete c:reach_*
 reach: delete c:cover_*
 # The slice rules, which the port tasks assume, are checked by their own task

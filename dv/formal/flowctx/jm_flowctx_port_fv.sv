@@ -345,7 +345,7 @@ module jm_flowctx_port_fv
         assume (write_push_of_open_entry);
       end
       if (head_pop) begin
-        assume (head_pop_of_head);
+        assume (head_valid);
       end
       assume (bucket_in_table);
       if (m_mem_rvalid) begin
@@ -428,6 +428,37 @@ module jm_flowctx_port_fv
   assign queue_level      = u_flowctx.g_slice[0].u_slice.u_write.g_flops.level_q;
   assign queue_in_ready   = u_flowctx.g_slice[0].u_slice.u_write.in_ready_q;
 
+  // Returned-bucket queue: the output queue, the RAM word in flight and the
+  // stored words. The fill ID lies in the top RAM column.
+  localparam int unsigned RETURN_ID_LSB = $bits(fill_data_t) - MEM_ID_W;
+  localparam int unsigned TILE_W = 46;
+  localparam int unsigned RETURN_COLUMN = RETURN_ID_LSB / TILE_W;
+  localparam int unsigned RETURN_BIT = RETURN_ID_LSB % TILE_W;
+
+  fill_data_t              return_queue     [2];
+  logic                    return_head;
+  logic       [       1:0] return_count;
+  logic                    return_in_flight;
+  logic                    return_read;
+  logic                    return_row;
+  logic                    return_read_pointer;
+  logic                    return_write_pointer;
+  logic       [TILE_W-1:0] return_word;
+  logic       [TILE_W-1:0] return_stored    [32];
+
+  assign return_queue = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_q;
+  assign return_head = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_head_q;
+  assign return_count = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_count_q;
+  assign return_in_flight = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.in_flight_q;
+  assign return_read = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.u_ram.g_macro.read_q;
+  assign return_row = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.u_ram.g_macro.row_q;
+  assign return_read_pointer = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.read_pointer_q;
+  assign return_write_pointer = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.write_pointer_q;
+  assign return_word = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.u_ram.g_macro.g_row[0]
+      .g_column[RETURN_COLUMN].g_32x46.u_macro.rdata_out;
+  assign return_stored = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.u_ram.g_macro.g_row[0]
+      .g_column[RETURN_COLUMN].g_32x46.u_macro.mem_q;
+
   logic ar_valid;
   logic gather_full;
   logic job_active;
@@ -467,6 +498,8 @@ module jm_flowctx_port_fv
   int                       owed_count;
   int                       open_count;
   int                       returned_level;
+  logic [4:0][FID_W-1:0]    return_id;
+  logic [4:0]               return_used;
   logic    [      1:0]      returned_stored;
 
   always_comb begin
@@ -488,6 +521,21 @@ module jm_flowctx_port_fv
         && (u_flowctx.g_slice[0].u_slice.u_returned.in_ready_q == (returned_level != 2))
         && (u_flowctx.u_mem.u_read_arb.pointer_q == '0)
         && (u_flowctx.u_mem.u_write_arb.pointer_q == '0);
+
+    // Returned-bucket queue places
+    return_used[0] = (return_count != '0);
+    return_id[0]   = FID_W'(return_queue[return_head].id);
+    return_used[1] = (return_count == 2'd2);
+    return_id[1]   = FID_W'(return_queue[!return_head].id);
+    return_used[2] = return_in_flight;
+    return_id[2]   = return_word[RETURN_BIT+:FID_W];
+    return_used[3] = (returned_stored != '0);
+    return_id[3]   = return_stored[5'(return_read_pointer)][RETURN_BIT+:FID_W];
+    return_used[4] = (returned_stored == 2'd2);
+    return_id[4]   = return_stored[5'(!return_read_pointer)][RETURN_BIT+:FID_W];
+    queues_consistent = queues_consistent && (return_read == return_in_flight)
+        && (!return_read || !return_row)
+        && (return_write_pointer == (return_read_pointer ^ returned_stored[0]));
 
     // Fill IDs
     fills_placed = 1'b1;
@@ -522,6 +570,15 @@ module jm_flowctx_port_fv
         fills_placed = 1'b0;
       end
       queue_count += 32'(u_entries.fill_back_q[id]);
+      place_count = 0;
+      for (int place = 0; place < 5; place++) begin
+        if (return_used[place] && (return_id[place] == FID_W'(id))) begin
+          place_count++;
+        end
+      end
+      if (place_count != 32'(u_entries.fill_back_q[id])) begin
+        fills_placed = 1'b0;
+      end
       if (fill_held[id]) begin
         if (32'(fill_bucket[id]) >= BUCKETS) begin
           fill_buckets_kept = 1'b0;
