@@ -429,7 +429,8 @@ module jm_flowctx_port_fv
   assign queue_in_ready   = u_flowctx.g_slice[0].u_slice.u_write.in_ready_q;
 
   // Returned-bucket queue: the output queue, the RAM word in flight and the
-  // stored words. The fill ID lies in the top RAM column.
+  // stored words. At the proof size the queue's RAM is a row of 46-bit
+  // register files, and the fill ID lies in the top one.
   localparam int unsigned RETURN_ID_LSB = $bits(fill_data_t) - MEM_ID_W;
   localparam int unsigned TILE_W = 46;
   localparam int unsigned RETURN_COLUMN = RETURN_ID_LSB / TILE_W;
