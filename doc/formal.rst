@@ -528,7 +528,7 @@ run of the same harness without its invariants fails
 ``no_fill_during_bucket_write`` in cycle 6. A fault that returns each fill
 under the ID of its neighbour fails the induction step of ``flowctx.port``
 on ``fills_placed_inv``. A bounded run of that fault without the invariants
-was stopped in cycle 12 without a result.
+was stopped in cycle 11 without a result.
 The verdict proofs were run one at a time
 by their result targets (``make $(BUILD)/formal/results/proof/<proof>.result``)
 at a load average between 19 and 22. A ``make formal`` of only these
