@@ -163,6 +163,8 @@ module tb_flowctx_sva;
   int unsigned live;
   bit          read_taken;
   bit          write_response_taken;
+  bit          lookup_taken;
+  bit          release_taken;
   bit          read_before          [ TAGS];
   int unsigned write_bucket         [ TAGS];
   bit          bucket_written       [BUCKETS];
@@ -177,9 +179,11 @@ module tb_flowctx_sva;
       m_mem_arready    <= 1'($urandom_range(1));
       m_mem_awready    <= 1'($urandom_range(1));
       m_mem_wready     <= 1'($urandom_range(1));
-      if (!lookup_valid && traffic && (live < CFG.num_ports * CFG.ids_per_port) && ($urandom_range(
-              2
-          ) == 0)) begin
+      if (lookup_taken) begin
+        lookup_valid <= 1'b0;
+      end
+      if ((!lookup_valid || lookup_taken) && traffic && (live < CFG.num_ports * CFG.ids_per_port)
+          && ($urandom_range(2) == 0)) begin
         logic [3:0] flow;
         flow = 4'($urandom);
         lookup                              <= '0;
@@ -189,7 +193,10 @@ module tb_flowctx_sva;
         lookup_valid                        <= 1'b1;
         live++;
       end
-      if (!context_write_valid && ($urandom_range(2) == 0)) begin
+      if (release_taken) begin
+        context_write_valid <= 1'b0;
+      end
+      if ((!context_write_valid || release_taken) && ($urandom_range(2) == 0)) begin
         int unsigned line;
         line = $urandom_range(LINES - 1);
         if ((refs[line] != 0) && !filling[line]) begin
@@ -241,10 +248,9 @@ module tb_flowctx_sva;
   always @(posedge clk) begin
     read_taken           = m_mem_rvalid && m_mem_rready;
     write_response_taken = m_mem_bvalid && m_mem_bready;
+    lookup_taken         = lookup_valid && lookup_ready;
+    release_taken        = context_write_valid && context_write_ready;
     if (rst_n) begin
-      if (lookup_valid && lookup_ready) begin
-        lookup_valid <= 1'b0;
-      end
       if (result_valid && result_ready) begin
         refs[result.line]++;
         if (!result.line_valid) begin
@@ -258,7 +264,6 @@ module tb_flowctx_sva;
       if (context_write_valid && context_write_ready) begin
         refs[context_write.line]--;
         live--;
-        context_write_valid <= 1'b0;
       end
       if (m_mem_arvalid && m_mem_arready) begin
         read_open[m_mem_arid[1:0]] = 1'b1;
