@@ -301,7 +301,8 @@ invariant reads, as for the verdict harness, which leaves a model that
 ``smtbmc yices`` proves in under two minutes. The cover task
 (``flowctx.portcover``) shows that the properties' antecedents are reached
 under the same assumptions: a fill that waits for a write in cycle 4, a
-write address taken in cycle 5, both write entries open in cycle 8, a read
+write address taken in cycle 5, a waiting fill made ready by the response
+of its last write in cycle 7, both write entries open in cycle 8, a read
 of a bucket after its write was answered and all four fill IDs open in
 cycle 9, and a fill ID read a second time in cycle 15. It runs with
 ``smtbmc bitwuzla``, which took 113 s on a version of the harness where
@@ -663,9 +664,10 @@ times of the separate runs described above.
    * - ``flowctx.portcover``
      - ``smtbmc bitwuzla``
      - 20
-     - Every cover reached: a fill waiting for a write, a write, a read
-       after a write and a fill ID read a second time, by cycle 15
-     - 155 s, load 22
+     - Every cover reached: a fill waiting for a write, a write, a fill
+       made ready by a write response, a read after a write and a fill ID
+       read a second time, by cycle 15
+     - 109 to 155 s, load 22
    * - ``flowctx.rules``
      - ``smtbmc yices``
      - 15

@@ -436,7 +436,7 @@ module jm_flowctx_port_fv
   localparam int unsigned RETURN_COLUMN = RETURN_ID_LSB / TILE_W;
   localparam int unsigned RETURN_BIT = RETURN_ID_LSB % TILE_W;
 
-  fill_data_t              return_queue     [2];
+  fill_data_t              return_queue         [ 2];
   logic                    return_head;
   logic       [       1:0] return_count;
   logic                    return_in_flight;
@@ -445,7 +445,7 @@ module jm_flowctx_port_fv
   logic                    return_read_pointer;
   logic                    return_write_pointer;
   logic       [TILE_W-1:0] return_word;
-  logic       [TILE_W-1:0] return_stored    [32];
+  logic       [TILE_W-1:0] return_stored        [32];
 
   assign return_queue = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_q;
   assign return_head = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_head_q;
@@ -480,28 +480,28 @@ module jm_flowctx_port_fv
     return address == record_address('0, bucket, address[RECORD_BYTES_LOG2]);
   endfunction
 
-  logic                     queues_consistent;
-  logic                     fills_placed;
-  logic                     fill_buckets_kept;
-  logic                     reads_consistent;
-  logic                     writes_placed;
-  logic                     write_buckets_kept;
-  logic                     write_job_consistent;
-  logic                     writes_owed;
+  logic                           queues_consistent;
+  logic                           fills_placed;
+  logic                           fill_buckets_kept;
+  logic                           reads_consistent;
+  logic                           writes_placed;
+  logic                           write_buckets_kept;
+  logic                           write_job_consistent;
+  logic                           writes_owed;
 
-  logic    [FILLS-1:0][7:0] fill_place;
-  logic    [FILLS-1:0]      fill_held;
-  logic    [FILLS-1:0]      fill_unreturned;
-  bucket_t [FILLS-1:0]      fill_bucket;
-  int                       free_count;
-  int                       place_count;
-  int                       queue_count;
-  int                       owed_count;
-  int                       open_count;
-  int                       returned_level;
-  logic [4:0][FID_W-1:0]    return_id;
-  logic [4:0]               return_used;
-  logic    [      1:0]      returned_stored;
+  logic    [FILLS-1:0][      7:0] fill_place;
+  logic    [FILLS-1:0]            fill_held;
+  logic    [FILLS-1:0]            fill_unreturned;
+  bucket_t [FILLS-1:0]            fill_bucket;
+  int                             free_count;
+  int                             place_count;
+  int                             queue_count;
+  int                             owed_count;
+  int                             open_count;
+  int                             returned_level;
+  logic    [      4:0][FID_W-1:0] return_id;
+  logic    [      4:0]            return_used;
+  logic    [      1:0]            returned_stored;
 
   always_comb begin
     fill_held = u_entries.fill_held_q;
@@ -525,15 +525,15 @@ module jm_flowctx_port_fv
 
     // Returned-bucket queue places
     return_used[0] = (return_count != '0);
-    return_id[0]   = FID_W'(return_queue[return_head].id);
+    return_id[0] = FID_W'(return_queue[return_head].id);
     return_used[1] = (return_count == 2'd2);
-    return_id[1]   = FID_W'(return_queue[!return_head].id);
+    return_id[1] = FID_W'(return_queue[!return_head].id);
     return_used[2] = return_in_flight;
-    return_id[2]   = return_word[RETURN_BIT+:FID_W];
+    return_id[2] = return_word[RETURN_BIT+:FID_W];
     return_used[3] = (returned_stored != '0);
-    return_id[3]   = return_stored[5'(return_read_pointer)][RETURN_BIT+:FID_W];
+    return_id[3] = return_stored[5'(return_read_pointer)][RETURN_BIT+:FID_W];
     return_used[4] = (returned_stored == 2'd2);
-    return_id[4]   = return_stored[5'(!return_read_pointer)][RETURN_BIT+:FID_W];
+    return_id[4] = return_stored[5'(!return_read_pointer)][RETURN_BIT+:FID_W];
     queues_consistent = queues_consistent && (return_read == return_in_flight)
         && (!return_read || !return_row)
         && (return_write_pointer == (return_read_pointer ^ returned_stored[0]));
@@ -788,6 +788,7 @@ module jm_flowctx_port_fv
       cover_fill_id_reused : cover (read_fire && id_read_before_q[FID_W'(m_mem_arid)]);
       cover_write : cover (write_fire);
       cover_fill_waits_for_write : cover (fill_owed != '0);
+      cover_fill_freed_by_write : cover (u_flowctx.g_slice[0].u_slice.u_fill.write_done_releases);
       cover_read_after_write : cover (read_fire && bucket_written_q[read_bucket]);
       cover_every_fill_open : cover (u_shadow.read_open_q == '1);
       cover_both_writes_open : cover (u_shadow.write_open_q[1:0] == 2'b11);
