@@ -660,7 +660,7 @@ times of the separate runs described above.
      - ``smtbmc yices``
      - 1
      - Proved, unbounded (induction), on the cut of section 3.2
-     - 86 s, load 22
+     - 69 to 112 s, load 22 to 30
    * - ``flowctx.portcover``
      - ``smtbmc bitwuzla``
      - 20
