@@ -68,8 +68,9 @@ proof is named by its harness and its task, as ``make formal`` reports it.
    * - Per-flow dispatch order equals arrival order
      - ``parse.order``, ``parse.known``, ``parse.bmc``, ``parse.cover``,
        ``dispatch.order``, ``dispatch.bmc``
-     - ``jm_parse`` issues lookups in arrival order, and each lookup or
-       bypass is a packet that arrived and has not left. ``jm_dispatch``
+     - ``jm_parse`` issues lookups in arrival order (``parse.order``,
+       undecided, section 7), and each lookup or bypass is a packet that
+       arrived and has not left. ``jm_dispatch``
        makes the packets of one line ready for a thread in the order they
        arrived, and only packets that wait on that line
        (``dispatch.order``, with the packets of one port and without fill
@@ -96,7 +97,7 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        at full size, where two ports of 512 packet IDs share a lane, allows
        1,032 cycles. That figure is not proved (section 4.1). ``jm_parse``
        passes every arrived packet to the lookup or bypass outputs within
-       24 cycles.
+       24 cycles (``parse.bound``, undecided, section 7).
 
 Cycles in the bounds are counted only while every output of the unit is
 ready, so the bounds hold under any back-pressure. A bound is checked on one
@@ -431,6 +432,11 @@ no age can leave the span of the compare. A rank per waiting packet, the
 count of older packets, was tried first instead of the relation. Keeping
 the ranks distinct across departures is a counting argument, and that
 induction step had not ended after 9 minutes.
+
+A copy of ``jm_parse`` with a deliberate test bug, which gives a tie of
+stamps to the higher port instead of port 0, fails the induction step of
+``parse.order`` on ``order_consistent`` after 55 s of solver time. The bug
+is not in the RTL.
 
 4.2 Results
 -----------
