@@ -411,11 +411,11 @@ module jm_parse_fv
   end
 
   // Slice output queue and the table reads toward it
-  logic       [OUT_DEPTH-1:0] slice_out_valid;
+  logic        [OUT_DEPTH-1:0] slice_out_valid;
   lookup_req_t [OUT_DEPTH-1:0] slice_out_entry;
-  logic       [          2:0] slice_out_level;
-  logic       [          1:0] slice_out_read;
-  logic       [          1:0] slice_out_write;
+  logic        [          2:0] slice_out_level;
+  logic        [          1:0] slice_out_read;
+  logic        [          1:0] slice_out_write;
 
   for (genvar index = 0; index < OUT_DEPTH; index++) begin : g_slice_out
     assign slice_out_entry[index] = u_parse.g_slice_out[0].u_out.g_flops.entry_q[index];
@@ -527,7 +527,7 @@ module jm_parse_fv
   always_comb begin
     for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
       granted[entry] = item_of(entry < 32'(slice_out_level),
-                             slice_out_entry[2'(slice_out_read+2'(entry))].packet);
+                               slice_out_entry[2'(slice_out_read+2'(entry))].packet);
     end
     granted[OUT_DEPTH]   = '0;
     granted[OUT_DEPTH+1] = '0;
@@ -572,7 +572,7 @@ module jm_parse_fv
     return (row & column) != '0;
   endfunction
 
-  logic [ITEMS-1:0] item_ok;
+  logic [ ITEMS-1:0] item_ok;
   logic [QUEUED-1:0] age_ok;
 
   for (genvar first = 0; first < ITEMS; first++) begin : g_item_order
@@ -587,9 +587,11 @@ module jm_parse_fv
             // Queue entries of different ports go by stamp age
             if ((first >= GRANTED) && (first < GRANTED + IDS) && (second >= GRANTED + IDS)
                 && (second < GRANTED + QUEUED)) begin
-              if ((queued_age[first-GRANTED] >= queued_age[second-GRANTED])
-                  ? !first_before(item_row[first], item_column[second])
-                  : !first_before(item_row[second], item_column[first])) begin
+              if (queued_age[first-GRANTED] >= queued_age[second-GRANTED]) begin
+                if (!first_before(item_row[first], item_column[second])) begin
+                  item_ok[first] = 1'b0;
+                end
+              end else if (!first_before(item_row[second], item_column[first])) begin
                 item_ok[first] = 1'b0;
               end
             end else if (!first_before(item_row[first], item_column[second])) begin
