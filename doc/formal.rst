@@ -474,8 +474,9 @@ The dispatch proofs were run on the RTL with the shared packet record
 store by their ``make`` targets, at most two at once, at a load average
 between 5 and 36, and the table gives their times. The parse proofs were
 run on the RTL with per-slice stamps by ``sby`` with their tasks, at most
-two at once, at a load average between 18 and 35. The other proofs were
-not run again.
+two at once, at a load average between 18 and 35. ``parse.known`` took 615 s
+before the order invariants were left out of its model and 431 s after.
+The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
@@ -514,13 +515,14 @@ times of the separate runs described above.
      - ``smtbmc bitwuzla``
      - 1
      - Undecided, the induction step had not ended after 10 minutes of
-       solver time
+       solver time (14 minutes in a second run). ``smtbmc yices`` had not
+       ended after 15 minutes, nor ``abc pdr`` after 5 minutes
      - over 600 s
    * - ``parse.known``
      - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction)
-     - 615 s
+     - 431 s
    * - ``parse.bound``
      - ``abc pdr``
      - none
