@@ -516,7 +516,7 @@ times of the separate runs described above.
      - 1
      - Undecided, the induction step had not ended after 10 minutes of
        solver time (14 minutes in a second run). ``smtbmc yices`` had not
-       ended after 15 minutes, nor ``abc pdr`` after 5 minutes
+       ended after 15 minutes, nor ``abc pdr`` after 9 minutes
      - over 600 s
    * - ``parse.known``
      - ``smtbmc bitwuzla``
