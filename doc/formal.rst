@@ -515,8 +515,8 @@ times of the separate runs described above.
      - ``smtbmc bitwuzla``
      - 1
      - Undecided, the induction step had not ended after 10 minutes of
-       solver time (14 minutes in a second run). ``smtbmc yices`` had not
-       ended after 15 minutes, nor ``abc pdr`` after 9 minutes
+       solver time. ``smtbmc yices`` had not ended after 15 minutes, nor
+       ``abc pdr`` after 9 minutes
      - over 600 s
    * - ``parse.known``
      - ``smtbmc bitwuzla``
@@ -720,8 +720,9 @@ The proofs that do not complete, and the limits of those that do, are
 these:
 
 - ``parse.order`` is undecided at the time limit. Its induction step had
-  not ended after 10 minutes of solver time. The parse part of property 3 therefore rests on ``parse.bmc``
-  and the simulation checks, and the proof is listed as a known issue.
+  not ended after 10 minutes of solver time. The parse part of property 3
+  therefore rests on ``parse.bmc`` and the simulation checks, and the proof
+  is listed as a known issue.
 - ``parse.bound`` is undecided at the time limit for want of an invariant on
   the wait counter, so the parse part of property 5 rests on ``parse.bmc``
   (depth 16) and the simulation checks, and the proof is listed as a known
