@@ -68,8 +68,9 @@ proof is named by its harness and its task, as ``make formal`` reports it.
    * - Per-flow dispatch order equals arrival order
      - ``parse.order``, ``parse.known``, ``parse.bmc``, ``parse.cover``,
        ``dispatch.order``, ``dispatch.bmc``
-     - ``jm_parse`` issues lookups in arrival order, and each lookup or
-       bypass is a packet that arrived and has not left. ``jm_dispatch``
+     - ``jm_parse`` issues lookups in arrival order (``parse.order``,
+       undecided, section 7), and each lookup or bypass is a packet that
+       arrived and has not left. ``jm_dispatch``
        makes the packets of one line ready for a thread in the order they
        arrived, and only packets that wait on that line
        (``dispatch.order``, with the packets of one port and without fill
@@ -102,7 +103,7 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        at full size, where two ports of 512 packet IDs share a lane, allows
        1,032 cycles. That figure is not proved (section 4.1). ``jm_parse``
        passes every arrived packet to the lookup or bypass outputs within
-       24 cycles.
+       24 cycles (``parse.bound``, undecided, section 7).
 
 Cycles in the bounds are counted only while every output of the unit is
 ready, so the bounds hold under any back-pressure. A bound is checked on one
@@ -514,6 +515,11 @@ count of older packets, was tried first instead of the relation. Keeping
 the ranks distinct across departures is a counting argument, and that
 induction step had not ended after 9 minutes.
 
+A copy of ``jm_parse`` with a deliberate test bug, which gives a tie of
+stamps to the higher port instead of port 0, fails the induction step of
+``parse.order`` on ``order_consistent`` after 55 s of solver time. The bug
+is not in the RTL.
+
 4.2 Results
 -----------
 
@@ -556,8 +562,9 @@ The dispatch proofs were run on the RTL with the shared packet record
 store by their ``make`` targets, at most two at once, at a load average
 between 5 and 36, and the table gives their times. The parse proofs were
 run on the RTL with per-slice stamps by ``sby`` with their tasks, at most
-two at once, at a load average between 18 and 35. The other proofs were
-not run again.
+two at once, at a load average between 18 and 35. ``parse.known`` took 615 s
+before the order invariants were left out of its model and 431 s after.
+The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
 
@@ -596,13 +603,14 @@ times of the separate runs described above.
      - ``smtbmc bitwuzla``
      - 1
      - Undecided, the induction step had not ended after 10 minutes of
-       solver time
+       solver time. ``smtbmc yices`` had not ended after 15 minutes, nor
+       ``abc pdr`` after 9 minutes
      - over 600 s
    * - ``parse.known``
      - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction)
-     - 615 s
+     - 431 s
    * - ``parse.bound``
      - ``abc pdr``
      - none
@@ -817,8 +825,9 @@ The proofs that do not complete, and the limits of those that do, are
 these:
 
 - ``parse.order`` is undecided at the time limit. Its induction step had
-  not ended after 10 minutes of solver time. The parse part of property 3 therefore rests on ``parse.bmc``
-  and the simulation checks, and the proof is listed as a known issue.
+  not ended after 10 minutes of solver time. The parse part of property 3
+  therefore rests on ``parse.bmc`` and the simulation checks, and the proof
+  is listed as a known issue.
 - ``parse.bound`` is undecided at the time limit for want of an invariant on
   the wait counter, so the parse part of property 5 rests on ``parse.bmc``
   (depth 16) and the simulation checks, and the proof is listed as a known
