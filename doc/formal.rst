@@ -67,16 +67,16 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        errors, section 3.2).
    * - Per-flow dispatch order equals arrival order
      - ``parse.order``, ``parse.known``, ``parse.bmc``, ``parse.cover``,
-       ``dispatch.order``, ``dispatch.bmc``
+       ``dispatch.order``, ``dispatch.handoff``, ``dispatch.bmc``
      - ``jm_parse`` issues lookups in arrival order, and each lookup or
        bypass is a packet that arrived and has not left. ``jm_dispatch``
        makes the packets of one line ready for a thread in the order they
-       arrived, and only packets that wait on that line
-       (``dispatch.order``, with the packets of one port and without fill
-       errors, section 3.2). That the hand-off carries the ID of the packet
-       made ready, and that only packets waiting on a failed line get an
-       error verdict, is checked by ``dispatch.bmc`` to depth 16 and in
-       simulation only.
+       arrived, and only packets that wait on that line, and the hand-off
+       carries the ID of the packet made ready, read back from the shared
+       packet record store (``dispatch.order`` and ``dispatch.handoff``
+       together, packets of both ports, without fill errors, section 3.2).
+       That only packets waiting on a failed line get an error verdict is
+       checked by ``dispatch.bmc`` to depth 16 and in simulation only.
    * - At most one fill is outstanding per flow
      - ``flowctx.bmc``, ``flowctx.cover``, ``flowctx.reach``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
@@ -160,12 +160,11 @@ follows a rule of the interface specification or of the unit port lists.
        fill of its line or starts one on a line that no packet references.
        Line events come only for lines with a fill outstanding. Context
        responses come in order, only for requests taken. Threads retire only
-       lines they hold. Bypass packets are free. The ``lock``, ``order`` and
-       ``cover`` tasks take only fill-done events (assumption
-       ``fill_done_only``), and the ``order`` task takes lookups of port 0
-       only, its eight packet IDs (``one_port_only``). These are
-       restrictions and not rules of the interface. ``dispatch.bmc`` and the
-       simulation checker take both ports and fill errors.
+       lines they hold. Bypass packets are free. Every task takes lookups
+       of both ports. The ``lock``, ``order``, ``handoff`` and ``cover``
+       tasks take only fill-done events (assumption ``fill_done_only``),
+       which is a restriction and not a rule of the interface.
+       ``dispatch.bmc`` and the simulation checker take fill errors too.
    * - ``flowctx``
      - Sixteen flows (four bits of the source port) map to four buckets by
        their two low bits. At most 16 packets are in flight, one per packet
@@ -335,52 +334,77 @@ for one of every other port of its lane. That is 16 at the proof size and
 1,038 at full size, six more than the 1,032 cycles the top-level checker
 allows. Neither figure is proved at full size.
 
-The dispatch proofs (``dispatch.lock`` and ``dispatch.order``) are
-one-step inductions with ``smtbmc bitwuzla`` on invariants of the slice.
-The state of each line is taken after the events already in stages P1 and
-P2, as the slice's own forwarding computes it, and the same is done for the
-link written or read in P1. A packet between the ready queue and the
-engine's register slice (ready queue, P1 and P2, the two-entry pick queue,
-the record read in flight, the three-entry record hold queue, context
-requests in flight, staging RAM, its word in flight and output queue, and
-the engine slot) is found by its line. Each line has at most one such packet
-or one holding thread, and neither without its lock. A lock with no owner is
-not excluded, because it would only stall the line.
+The dispatch proofs (``dispatch.lock``, ``dispatch.order`` and
+``dispatch.handoff``) are one-step inductions with ``smtbmc bitwuzla`` on
+invariants of the slice. The state of each line is taken after the events
+already in stages P1 and P2, as the slice's own forwarding computes it, and
+the same is done for the link written or read in P1. A packet between the
+ready queue and the engine's register slice (ready queue, P1 and P2, the
+two-entry pick queue, the record read in flight, the three-entry record hold
+queue, context requests in flight, staging RAM, its word in flight and
+output queue, and the engine slot) is found by its line. Each line has at
+most one such packet or one holding thread, and neither without its lock. A
+lock with no owner is not excluded, because it would only stall the line.
+FIFO levels and pointers (the hold queue's wrap at three entries included),
+room in the hold queue for the record in flight, the shadow's count of
+context requests and the start-up walk complete this set, which
+``dispatch.lock`` proves on its own.
 
 The shadow gives every waiting packet its place, the number of older
 packets waiting on its line, so arrival order is compared without a stamp
-that wraps. The places of a line are exactly 0 to its count minus 1. The
-waiting list of a line starts at the place after its packet in transit, each
-link steps to the next place, and the tail holds the last place. Every packet
-in the ready queue, P1, P2 or the pick queue is at place zero. FIFO levels
-and pointers (the hold queue's wrap at three entries included), room in the
-hold queue for the record in flight, the shadow's count of context
-requests, the start-up walk and, without fill errors, an empty drain
-complete the set. With both ports the induction step
-of ``dispatch.order`` had not ended after 900 s (``smtbmc yices``) nor
-after 13 minutes (``smtbmc bitwuzla``), so the task is cut to the packets
-of one port, with the invariant that no packet of the other port waits.
+that wraps. Places of one line are distinct and below the line's count in
+the shadow. The waiting list of a line starts at the place after its packet
+in transit, each link steps to the next place, and the tail holds the last
+place. Every packet in the ready queue, P1, P2 or the pick queue is at place
+zero. ``dispatch.order`` proves these invariants.
 
-The packet record store shared by the slices (write queues, banks and
-read copies) is not in the invariants, so the order proof checks the index
-the slice makes ready (``made_ready_in_arrival_order``). The IDs on the
-hand-off and error ports are read from that store and are checked by
-``dispatch.bmc`` and in simulation only. An invariant that the store holds
-each live packet's ID at its index was not written. The shadow removes, on a hand-off,
-the packet at place zero of the hand-off's line, so its state does not
-depend on those IDs. Before the engines run, memories are mapped to flops
-and the bits that no property reads are removed. ``dispatch.cover`` shows
-that a hand-off and a packet made ready from a waiting list by a retirement
-are reachable under the same assumptions.
+The packet record store shared by the slices is tied to the shadow as
+well. Every record in the slice's write queue and in a bank's write register
+carries the packet ID of its index, the write landing in a bank is the one
+the slice holds as landing, and the record of every live packet is queued,
+landing, or in both copies of its bank. The record read returns on the one
+copy port granted in the cycle before. From there the ID is followed
+through the hold queue, the requests in flight, the staging RAM with its
+word in flight and output queue, and the engine's register slice, and each
+ID names the live packet at place zero of the entry's line. The engine slot
+takes the OR of the sources matched to it, so the match is shown to hold
+at most one source, and the scan order behind it to be the rotation from
+its first source. Without fill errors the drain stays empty.
+``dispatch.handoff`` proves these invariants and the hand-off properties (``handoff_of_waiting_packet_only``,
+``handoff_in_arrival_order``), so the hand-off ID is proved and not only
+the index the slice makes ready (``made_ready_in_arrival_order``, proved by
+``dispatch.order``).
+
+The three tasks share their environment and split the induction between
+them. ``dispatch.order`` and ``dispatch.handoff`` take the invariants that
+``dispatch.lock`` proves as assumptions, which is sound because a proved
+invariant holds in every reachable state. Each of the two also assumes the
+invariants of the other one cycle back (``chformal -delay 1``), that is,
+in the starting state of the step only, and proves its own in the next
+state. Together they show that the conjunction of both sets is inductive,
+so each result stands only with the other. The count of waiting packets of
+a line is the shadow's own and is not recounted from the packets in the
+invariants.
+
+``dispatch.order`` checks the list invariants of one watched line only, a
+line loaded from a free input in the first cycle and held after that, and
+assumes those of every line one cycle back. The watched line takes every
+value, so the step shows the invariants of every line, and the invariants
+of all lines together are exactly the list invariants given above. Checked
+on all eight lines at once, the same step had not ended after 7 minutes of
+solver time, and on one watched line it ended after 11 s.
+
+Before the engines run, memories are mapped to flops and the bits that no
+property reads are removed. ``dispatch.cover`` shows that a hand-off and a
+packet made ready from a waiting list by a retirement are reachable under
+the same assumptions.
 
 A copy of the slice with a deliberate test bug, which makes the newest
 waiting packet of a line ready on a retirement instead of the oldest, fails
-``dispatch.order`` at the induction step on
-``ready_packets_first_on_line``. This was run again on the RTL with the
-shared record store. A 24-cycle bounded run of the same properties on both
-ports found it in cycle 22 on the RTL before the shared store, past the
-depth of ``dispatch.bmc``, and was not run again. The bug is not in the
-RTL.
+``dispatch.order`` at the induction step on ``ready_packets_first_on_line``
+after 40 s of solver time (228 s in all, at a load average near 34). The
+copy was made in the build folder and is not committed. The bug is not in
+the RTL.
 
 The parse harness proves ``parse.known`` by a one-step induction with
 ``smtbmc bitwuzla`` on the same kind of invariants. With ``yices`` the same
@@ -449,8 +473,10 @@ three proofs and the verdict simulation, with ``FORMAL_JOBS`` of 2 at a
 load average between 15 and 18, took 179 s and passed (81 s, 178 s and
 67 s).
 The dispatch proofs were run on the RTL with the shared packet record
-store by their ``make`` targets, at most two at once, at a load average
-between 5 and 36, and the table gives their times. ``parse.known``,
+store by ``sby -f`` under a 900 s limit, at most two at once, at a load
+average between 20 and 42, and the table gives their times, which include
+about three minutes of model building at that load. ``dispatch.cover`` and
+``dispatch.bmc`` were not run on the present harness. ``parse.known``,
 ``parse.bmc`` and ``parse.cover`` were run the same way, at a load average
 between 11 and 36. The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
@@ -547,16 +573,19 @@ times of the separate runs described above.
      - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction), without fill errors
-     - 95 s
+     - 251 s, load 34
    * - ``dispatch.order``
      - ``smtbmc bitwuzla``
      - 1
-     - Proved, unbounded (induction), one port, without fill errors, in the
-       first of two runs. The second run, at a load average between 5 and
-       8, was undecided at the 600 s limit and fails the target. Over the
-       300 s budget of a proof. ``smtbmc yices`` was also undecided after
-       600 s.
-     - 506 s, then over 600 s
+     - Proved, unbounded (induction), both ports, without fill errors, on
+       the invariants of ``dispatch.handoff`` one cycle back (section 4.1)
+     - 196 s, load 33
+   * - ``dispatch.handoff``
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved, unbounded (induction), both ports, without fill errors, on
+       the invariants of ``dispatch.order`` one cycle back (section 4.1)
+     - 291 s, load 37 to 42
    * - ``dispatch.cover``
      - ``smtbmc yices``
      - 30
@@ -706,13 +735,10 @@ these:
   planted fault of the write rule passes ``flowctx.bmc`` and is caught only
   by the simulation checker.
 - The dispatch proofs run without fill errors, so the error drain of
-  property 3 is covered by ``dispatch.bmc`` and the simulation checks only,
-  and ``dispatch.order`` takes the packets of one port. ``dispatch.order``
-  passed in 506 s in one run and was undecided at the 600 s limit in
-  another, so it is listed as a known issue. The shared packet record store
-  has no invariant, so the ID on the hand-off port is checked only by
-  ``dispatch.bmc`` and in simulation, and the proofs hold for the index that
-  the slice makes ready.
+  property 3, and the ID on the error port, are covered by
+  ``dispatch.bmc`` and the simulation checks only. ``dispatch.order`` and
+  ``dispatch.handoff`` each assume the other's invariants in the starting
+  state of the step, so a failure of either one voids both.
 - The verdict invariants take one port per lane, as at the proof size. The
   full-size release bound is not proved.
 - ``parse.bmc`` and ``dispatch.bmc`` are bounded checks kept beside the

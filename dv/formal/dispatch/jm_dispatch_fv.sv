@@ -23,7 +23,8 @@ module jm_dispatch_fv
     input logic              retire_valid,
     input logic              retire_has_flow,
     input line_t             retire_line,
-    input logic              error_ready
+    input logic              error_ready,
+    input line_t             watched_line
 );
 
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
@@ -181,8 +182,6 @@ module jm_dispatch_fv
     if (rst_n) begin
       if (lookup_valid) begin
         assume (lookup_well_formed);
-        // Removed by the tasks that take both ports
-        one_port_only : assume (lookup_id[PKT_ID_W-1-:PORT_W] == '0);
       end
       if (line_event_valid) begin
         assume (event_well_formed);
@@ -224,7 +223,7 @@ module jm_dispatch_fv
   // packet between the ready queue and the engine or one thread holding it,
   // and neither without its lock. Queue depths and field positions repeat
   // those of jm_dispatch_slice and jm_dispatch_stage, and a change there
-  // fails the proof rather than passing it. Packet records are not read here.
+  // fails the proof rather than passing it.
   localparam int unsigned SLOTS = CFG.sets_per_slice * CFG.lines_per_set;
   localparam int unsigned SLOT_BITS = $clog2(SLOTS);
   localparam int unsigned IDS = CFG.num_ports * CFG.ids_per_port;
@@ -640,7 +639,6 @@ module jm_dispatch_fv
   logic [       SLOTS-1:0]               list_consistent;
   logic [         IDS-1:0]               link_consistent;
   logic [         IDS-1:0]               place_distinct;
-  logic [       SLOTS-1:0][     IDS-1:0] place_taken;
   logic [READY_PLACES-1:0]               ready_of_first_packet;
   logic [       SLOTS-1:0][INDEX_BITS:0] queued;
   logic [       SLOTS-1:0][INDEX_BITS:0] in_transit;
@@ -652,14 +650,9 @@ module jm_dispatch_fv
     end
 
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      queued[slot]     = '0;
+      queued[slot] = u_shadow.queued_q[slot];
       in_transit[slot] = (INDEX_BITS + 1)'(slot_places[slot] != '0);
-      for (int unsigned index = 0; index < IDS; index++) begin
-        queued[slot] += (INDEX_BITS + 1)'(live[index]
-            && (u_shadow.line_q[index] == SLOT_BITS'(slot)));
-      end
-      list_consistent[slot] = (u_shadow.queued_q[slot] == queued[slot])
-          && (queued[slot] >= in_transit[slot])
+      list_consistent[slot] = (queued[slot] >= in_transit[slot])
           && (line_waiting[slot] == (queued[slot] > in_transit[slot]));
       if (line_waiting[slot]) begin
         list_consistent[slot] &= live[line_head[slot]]
@@ -668,20 +661,6 @@ module jm_dispatch_fv
             && live[line_tail[slot]]
             && (u_shadow.line_q[line_tail[slot]] == SLOT_BITS'(slot))
             && ((INDEX_BITS + 1)'(u_shadow.place_q[line_tail[slot]]) == queued[slot] - 1'b1);
-      end
-    end
-
-    // Every place below the line's count is taken, stated outright so that
-    // a hand-off finds the packet at place zero without a counting argument
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      for (int unsigned place = 0; place < IDS; place++) begin
-        place_taken[slot][place] = (32'(queued[slot]) <= place);
-        for (int unsigned index = 0; index < IDS; index++) begin
-          if (live[index] && (u_shadow.line_q[index] == SLOT_BITS'(slot))
-              && (u_shadow.place_q[index] == INDEX_BITS'(place))) begin
-            place_taken[slot][place] = 1'b1;
-          end
-        end
       end
     end
 
@@ -715,6 +694,211 @@ module jm_dispatch_fv
     end
   end
 
+  // ===========================================================================
+  // Packet records
+  // ===========================================================================
+
+  // A record belongs at an index when its ID is the index's packet ID
+  localparam int unsigned LOCAL_BITS = $clog2(CFG.ids_per_port);
+  localparam int unsigned BUFFER_DEPTH = 4;
+
+  function automatic logic id_at_index(pkt_id_t id, index_t index);
+    return (id[LOCAL_ID_W-1:LOCAL_BITS] == '0) && (id[LOCAL_BITS-1:0] == index[LOCAL_BITS-1:0])
+        && (32'(id[PKT_ID_W-1-:PORT_W]) == 32'(index >> LOCAL_BITS));
+  endfunction
+
+  // Write buffer of the slice, the write landing in a bank and the banks.
+  // Every queued or landing record sits at its own index, and a live packet's
+  // record is queued, landing or in both copies of its bank.
+  logic [BUFFER_DEPTH-1:0] buffer_held;
+  index_t [BUFFER_DEPTH-1:0] buffer_index;
+  logic [BUFFER_DEPTH-1:0] buffer_entry_good;
+  logic landing;
+  index_t landing_index;
+  logic [CFG.num_ports-1:0] bank_write;
+  index_t [CFG.num_ports-1:0] bank_write_index;
+  logic [CFG.num_ports-1:0] bank_write_good;
+  logic [IDS-1:0] record_kept;
+
+  assign buffer_held   = u_dispatch.u_desc.g_buffer[0].held_q;
+  assign landing       = u_dispatch.u_desc.g_buffer[0].landing_q;
+  assign landing_index = u_dispatch.u_desc.g_buffer[0].landing_index_q;
+
+  for (genvar entry = 0; entry < BUFFER_DEPTH; entry++) begin : g_buffer_view
+    assign buffer_index[entry] = u_dispatch.u_desc.g_buffer[0].entry_q[entry].index;
+    assign buffer_entry_good[entry] = !buffer_held[entry] || id_at_index(
+        u_dispatch.u_desc.g_buffer[0].entry_q[entry].record.id, buffer_index[entry]
+    );
+  end
+
+  for (genvar bank = 0; bank < CFG.num_ports; bank++) begin : g_bank_view
+    assign bank_write[bank] = u_dispatch.u_desc.g_bank[bank].write_q;
+    assign bank_write_index[bank] = u_dispatch.u_desc.g_bank[bank].write_entry_q.index;
+    assign bank_write_good[bank] = !bank_write[bank] || (id_at_index(
+        u_dispatch.u_desc.g_bank[bank].write_entry_q.record.id, bank_write_index[bank]
+    ) && (32'(bank_write_index[bank] >> LOCAL_BITS) == bank) && landing &&
+        (landing_index == bank_write_index[bank]));
+  end
+
+  for (genvar index = 0; index < IDS; index++) begin : g_record_view
+    localparam int unsigned BANK = index / CFG.ids_per_port;
+    localparam int unsigned LOCAL = index % CFG.ids_per_port;
+
+    logic queued;
+
+    always_comb begin
+      queued = landing && (landing_index == INDEX_BITS'(index));
+      for (int unsigned entry = 0; entry < BUFFER_DEPTH; entry++) begin
+        if (buffer_held[entry] && (buffer_index[entry] == INDEX_BITS'(index))) begin
+          queued = 1'b1;
+        end
+      end
+    end
+
+    pkt_t first_copy;
+    pkt_t second_copy;
+
+    assign first_copy = u_dispatch.u_desc.g_bank[BANK].g_copy[0].u_copy.g_flops.mem_q[LOCAL];
+    assign second_copy = u_dispatch.u_desc.g_bank[BANK].g_copy[1].u_copy.g_flops.mem_q[LOCAL];
+    assign record_kept[index] = !live[index] || queued || (id_at_index(
+        first_copy.id, INDEX_BITS'(index)
+    ) && id_at_index(
+        second_copy.id, INDEX_BITS'(index)
+    ));
+  end
+
+  // The record read returns on the one port granted a cycle before, and
+  // the hand-off moves the packet of one source only. The scan order behind
+  // that match is the rotation that starts at the first source.
+  localparam int unsigned SOURCES = CFG.num_slices + CFG.num_ports;
+
+  logic [SOURCES-1:0][SOURCES-1:0] scan_ahead;
+  logic                            match_single;
+
+  always_comb begin
+    scan_ahead = '0;
+    for (int unsigned start = 0; start < SOURCES; start++) begin
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        for (int unsigned other = 0; other < SOURCES; other++) begin
+          if (u_dispatch.first_q[start]
+              && (((other + SOURCES - start) % SOURCES) < ((source + SOURCES - start) % SOURCES)))
+          begin
+            scan_ahead[source][other] = 1'b1;
+          end
+        end
+      end
+    end
+    match_single = (u_dispatch.first_q != '0)
+        && ((u_dispatch.first_q & (u_dispatch.first_q - 1'b1)) == '0)
+        && (u_dispatch.ahead_q == scan_ahead)
+        && ((u_dispatch.match_q[0] & (u_dispatch.match_q[0] - 1'b1)) == '0)
+        && ((u_dispatch.u_desc.port_q[0] & (u_dispatch.u_desc.port_q[0] - 1'b1)) == '0);
+  end
+
+  logic store_consistent;
+
+  assign store_consistent = (&buffer_entry_good) && (&bank_write_good)
+      && (landing == (bank_write != '0)) && match_single;
+
+  // IDs from the record read to the engine slot. The staging RAM word holds
+  // the ID in its top bits, so it is read from the tiles that hold them.
+  localparam int unsigned ID_LOW = $bits(handoff_t) - PKT_ID_W;
+  localparam int unsigned ID_LOW_TILE = ID_LOW / TILE_WIDTH;
+  localparam int unsigned ID_HIGH_TILE = ($bits(handoff_t) - 1) / TILE_WIDTH;
+
+  logic    [PLACES-1:0] place_has_id;
+  pkt_id_t [PLACES-1:0] place_id;
+
+  for (genvar place = 0; place < PLACES; place++) begin : g_id_view
+    if ((place >= FLIGHT_BASE) && (place < FLIGHT_BASE + STAGE_DEPTH)) begin : g_flight
+      assign place_has_id[place] = 1'b1;
+      assign place_id[place] = u_dispatch.g_slice[0].u_slice.u_stage.u_flight.g_flops
+          .entry_q[place-FLIGHT_BASE].packet.id;
+    end else if ((place >= STORE_BASE) && (place < STORE_BASE + STAGE_DEPTH)) begin : g_store
+      logic [2*TILE_WIDTH-1:0] tiles;
+
+      assign tiles[TILE_WIDTH-1:0] = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram.u_ram
+          .g_macro.g_row[0].g_column[ID_LOW_TILE].g_32x46.u_macro.mem_q[place-STORE_BASE];
+      assign tiles[2*TILE_WIDTH-1:TILE_WIDTH] = u_dispatch.g_slice[0].u_slice.u_stage.u_stage
+          .g_ram.u_ram.g_macro.g_row[0].g_column[ID_HIGH_TILE].g_32x46.u_macro
+          .mem_q[place-STORE_BASE];
+      assign place_has_id[place] = 1'b1;
+      assign place_id[place] = PKT_ID_W'(tiles >> (ID_LOW - ID_LOW_TILE * TILE_WIDTH));
+    end else if ((place >= STORE_BASE + STAGE_DEPTH) && (place < STORE_BASE + STAGE_DEPTH + 2))
+    begin : g_queue
+      handoff_t word;
+
+      assign word = u_dispatch.g_slice[0].u_slice.u_stage.u_stage.g_ram
+          .queue_q[place-STORE_BASE-STAGE_DEPTH];
+      assign place_has_id[place] = 1'b1;
+      assign place_id[place] = word.packet.id;
+    end else if (place == STORE_BASE + STAGE_DEPTH + 2) begin : g_word
+      assign place_has_id[place] = 1'b1;
+      assign place_id[place] = stage_read_word.packet.id;
+    end else if ((place >= HOLD_BASE) && (place < HOLD_BASE + HOLD_DEPTH)) begin : g_hold
+      assign place_has_id[place] = 1'b1;
+      assign place_id[place] =
+          u_dispatch.g_slice[0].u_slice.u_stage.u_hold.g_flops.entry_q[place-HOLD_BASE].packet.id;
+    end else if (place == SINGLE_BASE + 2) begin : g_fresh
+      assign place_has_id[place] = 1'b1;
+      assign place_id[place] = u_dispatch.desc_read_record[0].id;
+    end else if (place == SINGLE_BASE + 3) begin : g_out
+      assign place_has_id[place] = 1'b1;
+      assign place_id[place] = slot_out.packet.id;
+    end else if (place == SINGLE_BASE + 4) begin : g_skid
+      assign place_has_id[place] = 1'b1;
+      assign place_id[place] = slot_skid.packet.id;
+    end else begin : g_index_only
+      assign place_has_id[place] = 1'b0;
+      assign place_id[place] = '0;
+    end
+  end
+
+  logic [PLACES-1:0] staged_first_packet;
+
+  always_comb begin
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      staged_first_packet[place] = 1'b1;
+      if (place_used[place] && place_has_id[place]) begin
+        staged_first_packet[place] = 1'b0;
+        for (int unsigned index = 0; index < IDS; index++) begin
+          if (id_at_index(
+                  place_id[place], INDEX_BITS'(index)
+              ) && live[index] && (u_shadow.line_q[index] == slot_of(
+                  place_line[place]
+              )) && (u_shadow.place_q[index] == '0)) begin
+            staged_first_packet[place] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The order task checks the lists of one line, loaded from a free input in
+  // the first cycle and then held, so that it stands for every line
+  logic [SLOT_BITS-1:0] watched_q;
+  logic                 watched_lists;
+
+  always_ff @(posedge clk) begin
+    if (!started_q) begin
+      watched_q <= slot_of(watched_line);
+    end
+  end
+
+  always_comb begin
+    watched_lists = list_consistent[watched_q];
+    for (int unsigned index = 0; index < IDS; index++) begin
+      if (live[index] && (u_shadow.line_q[index] == watched_q)) begin
+        watched_lists &= link_consistent[index] && place_distinct[index];
+      end
+    end
+    for (int unsigned entry = 0; entry < READY_PLACES; entry++) begin
+      if (ready_used[entry] && (slot_of(ready_line[entry]) == watched_q)) begin
+        watched_lists &= ready_of_first_packet[entry];
+      end
+    end
+  end
+
   // Checked on the present state, unlike the clocked properties, so that a
   // short induction can use them
   always_comb begin
@@ -727,15 +911,16 @@ module jm_dispatch_fv
       owned_lines_locked : assert (&owned_line_locked);
       held_lines_locked : assert (&held_line_locked);
       no_fill_error_in_flight : assert (drain_clear);
-      // Kept only with one_port_only
-      packets_of_first_port : assert ((u_shadow.waiting_q >> CFG.ids_per_port) == '0);
       if (!init_busy) begin
+        lists_of_watched_line : assert (watched_lists);
         lists_match_arrivals : assert (&list_consistent);
         links_match_arrivals : assert (&link_consistent);
         places_distinct : assert (&place_distinct);
-        places_complete : assert (&place_taken);
         ready_packets_first_on_line : assert (&ready_of_first_packet);
       end
+      records_stored : assert (store_consistent);
+      records_of_live_packets : assert (&record_kept);
+      staged_packets_first_on_line : assert (&staged_first_packet);
     end
   end
 
@@ -754,8 +939,7 @@ module jm_dispatch_fv
         error_of_waiting_packet_only : assert (error_of_waiting_packet);
       end
       // The index the slice makes ready on a line is the line's oldest
-      // waiting packet. The hand-off carries that packet's record, read from
-      // the packet record store, which this proof does not read.
+      // waiting packet
       if (ready_used[IDS+1]) begin
         made_ready_in_arrival_order : assert (ready_of_first_packet[IDS+1]);
       end
