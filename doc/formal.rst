@@ -193,7 +193,9 @@ follows a rule of the interface specification or of the unit port lists.
        slice rules below, which are rules of the unit and not of its
        interface.
        ``flowctx.rules`` and the simulation checker (``jm_flowctx_slice_sva``)
-       assert them.
+       assert them. The RTL asserts every rule but the bucket range
+       (``jm_flowctx_slice``, and ``jm_flowctx_fill`` for the free entry),
+       so every simulation of the unit and of the top level checks them.
 
        - A fill or a write is allocated only with an entry free, for one of
          the four buckets.
@@ -780,7 +782,10 @@ The parse, release and flow cache checkers are not bound at the top level.
 The parse and flow cache checkers take the lookups of one slice only, and
 the flow cache shadow keeps a table per bucket, which at full size holds a
 million buckets. The release checker takes the cell list as a fixed
-function of the packet, which the real cell list is not.
+function of the packet, which the real cell list is not. The slice rules of
+the flow cache are assertions of ``jm_flowctx_slice`` itself, so every
+top-level test checks them. With them, ``fill_reorder`` and
+``insert_order`` were run in the simulator and passed.
 
 6 Running
 =========

@@ -635,6 +635,105 @@ module jm_flowctx_slice
   write_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) write_push |-> write_in_ready)
   else $error("%m: write-back queue overflow");
+
+  // Entry records of the fill and write rules
+  logic      [ FILLS-1:0] rule_fill_held_q;
+  logic      [ FILLS-1:0] rule_fill_back_q;
+  bucket_t   [ FILLS-1:0] rule_fill_bucket_q;
+  logic      [WRITES-1:0] rule_write_held_q;
+  logic      [WRITES-1:0] rule_write_pushed_q;
+  bucket_t   [WRITES-1:0] rule_write_bucket_q;
+  fill_id_t               rule_head_id;
+  write_id_t              rule_push_id;
+  logic                   rule_fill_bucket_open;
+  logic                   rule_write_bucket_open;
+  logic                   rule_push_open;
+
+  assign rule_head_id = fill_id_t'(head.id);
+  assign rule_push_id = write_id_t'(write_entry.id);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_fill_held_q    <= '0;
+      rule_fill_back_q    <= '0;
+      rule_write_held_q   <= '0;
+      rule_write_pushed_q <= '0;
+    end else begin
+      if (head_pop) begin
+        rule_fill_held_q[rule_head_id] <= 1'b0;
+        rule_fill_back_q[rule_head_id] <= 1'b0;
+      end
+      if (fill_alloc) begin
+        rule_fill_held_q[fill_alloc_id] <= 1'b1;
+      end
+      if (fill_valid && fill_ready) begin
+        rule_fill_back_q[fill_id_t'(fill.id)] <= 1'b1;
+      end
+      if (write_done_valid) begin
+        rule_write_held_q[write_done_id]   <= 1'b0;
+        rule_write_pushed_q[write_done_id] <= 1'b0;
+      end
+      if (write_alloc) begin
+        rule_write_held_q[write_alloc_id] <= 1'b1;
+      end
+      if (write_push) begin
+        rule_write_pushed_q[rule_push_id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_alloc) begin
+      rule_fill_bucket_q[fill_alloc_id] <= fill_alloc_bucket;
+    end
+    if (write_alloc) begin
+      rule_write_bucket_q[write_alloc_id] <= write_alloc_bucket;
+    end
+  end
+
+  always_comb begin
+    rule_fill_bucket_open  = 1'b0;
+    rule_write_bucket_open = 1'b0;
+    for (int entry = 0; entry < FILLS; entry++) begin
+      if (rule_fill_held_q[entry] && !rule_fill_back_q[entry]) begin
+        if (rule_fill_bucket_q[entry] == fill_alloc_bucket) begin
+          rule_fill_bucket_open = 1'b1;
+        end
+        if (rule_fill_bucket_q[entry] == write_alloc_bucket) begin
+          rule_write_bucket_open = 1'b1;
+        end
+      end
+    end
+    rule_push_open = (32'(write_entry.id) < WRITES) && rule_write_held_q[rule_push_id]
+        && !rule_write_pushed_q[rule_push_id]
+        && (write_entry.addr == record_address(cfg.table_base, rule_write_bucket_q[rule_push_id],
+                                               write_entry.addr[RECORD_BYTES_LOG2]));
+  end
+
+  // Fill and write rules. Room for an allocation is asserted in the fill
+  // entries.
+  fill_alloc_after_bucket_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_alloc |-> !rule_fill_bucket_open)
+  else $error("%m: fill of bucket %0h allocated before its last fill returned", fill_alloc_bucket);
+
+  write_alloc_after_bucket_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) write_alloc |-> !rule_write_bucket_open)
+  else $error("%m: write to bucket %0h allocated while a fill of it is out", write_alloc_bucket);
+
+  write_push_of_held_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) write_push |-> rule_push_open)
+  else
+    $error(
+        "%m: write queued for entry %0d or address %0h out of its allocation",
+        write_entry.id,
+        write_entry.addr
+    );
+
+  head_pop_of_returned_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_pop |-> head_valid && rule_fill_held_q[rule_head_id]
+                                && rule_fill_back_q[rule_head_id])
+  else $error("%m: fill entry %0d popped while not returned", rule_head_id);
 `endif
 
 endmodule
