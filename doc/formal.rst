@@ -816,6 +816,48 @@ these:
   (``flowctx.rules``), within which no fill ID is used twice and no write is
   issued, and in simulation. ``flowctx.reach`` holds the covers of that
   behaviour on the full harness and fails, and is listed as a known issue.
+  An unbounded proof of the rules needs invariants on the full harness that
+  are not written yet. They are listed below.
+
+  - Set state. Stage C must see the true state of its set, which takes
+    three invariants. The forwarding register, while valid, equals the
+    state RAM word of its set. The RAM output register equals the word of
+    the stage C set unless the forwarding register covers that set. Every
+    op in stages B and C has a defined kind, and a lookup, pass or scanner
+    op names the set of its bucket. Every pending or valid line and every
+    open scanner visit holds a bucket of its own set. No fill is held while
+    the start-up walk runs.
+  - Fills. Every held fill that has not returned has a pending line with
+    its bucket and fill ID in the set of its bucket, or is the fill of that
+    set's visit, open and not closing. A closing visit's fill has returned.
+    Every pass op in stages B to F is for the fill at the head of the
+    returned-bucket queue and for its bucket, and the pass lane clears only
+    pending lines of that fill. With these, a lookup that allocates finds
+    no unreturned fill of its bucket, because it would have shared it, and
+    a victim, aged line or flushed line is never of a bucket with one,
+    because ``line_fill_busy`` and the age check keep such lines.
+  - Data stages. Each op in stages D to F that carries a write names a held
+    tracker entry that is not yet queued, at a record address of the
+    entry's bucket, and no two such ops name the same entry. Only the final
+    pass of the head fill, in stage F, pops the head.
+  - Entry counts. The free fill and tracker entries are never fewer than
+    the ops in stages B and C that may take one, which the issue stage's
+    room checks keep.
+  - Returned fills. The invariants of ``flowctx.port`` on the fill
+    entries, the memory port and the returned-bucket queue (section 4.1)
+    must hold in the same proof, because the pop rule and the free counts
+    read the returned-bucket queue and the free list. Assuming them from
+    the port proof instead would make the two proofs rest on each other in
+    the same cycle.
+  - Features that are off. With the scanner, expiry and flush off, no
+    visit is open in the visit RAM, its output or forwarding register, no
+    fill entry has its scan flag, and no end, age, scanner or flush op is
+    in stages A to F.
+
+  A one-step induction of the rules alone, with none of these invariants,
+  fails at once on ``write_push_of_held_entry`` from a free state of the
+  data stages. Its model was built and checked in 65 s at a load of about
+  40.
 - The dispatch proofs run without fill errors, so the error drain of
   property 3 is covered by ``dispatch.bmc`` and the simulation checks only,
   and ``dispatch.order`` takes the packets of one port. ``dispatch.order``
