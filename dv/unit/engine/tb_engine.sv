@@ -141,17 +141,41 @@ module tb_engine;
   // Random numbers
   // ===========================================================================
 
+  // The hand-off driver and the sinks draw from streams of their own. They
+  // run at the same clock edge as the stimulus, and the simulators order
+  // those processes differently, so one shared stream would make the two
+  // simulators' runs differ.
+  localparam longint unsigned GAP_SEED = SEED ^ 64'h0000_0000_0000_6A70;
+  localparam longint unsigned SINK_SEED = SEED ^ 64'h0000_0000_5349_4E4B;
+
   longint unsigned random_state = SEED;
+  longint unsigned gap_state = GAP_SEED;
+  longint unsigned sink_state = SINK_SEED;
+
+  function automatic longint unsigned xorshift(input longint unsigned state);
+    state ^= state << 13;
+    state ^= state >> 7;
+    state ^= state << 17;
+    return state;
+  endfunction
 
   function automatic int unsigned random32();
-    random_state ^= random_state << 13;
-    random_state ^= random_state >> 7;
-    random_state ^= random_state << 17;
+    random_state = xorshift(random_state);
     return random_state[31:0];
   endfunction
 
   function automatic int unsigned below(input int unsigned limit);
     return random32() % limit;
+  endfunction
+
+  function automatic int unsigned gap_below(input int unsigned limit);
+    gap_state = xorshift(gap_state);
+    return gap_state[31:0] % limit;
+  endfunction
+
+  function automatic int unsigned sink_below(input int unsigned limit);
+    sink_state = xorshift(sink_state);
+    return sink_state[31:0] % limit;
   endfunction
 
   // ===========================================================================
@@ -830,7 +854,7 @@ module tb_engine;
           current_id = pending_ids.pop_front();
           handoff       <= build_handoff(current_id);
           handoff_valid <= 1'b1;
-          handoff_gap   <= (mode_gaps != 0) ? below(3) : 0;
+          handoff_gap   <= (mode_gaps != 0) ? gap_below(3) : 0;
         end else begin
           handoff_valid <= 1'b0;
           if (handoff_gap != 0) handoff_gap <= handoff_gap - 1;
@@ -868,19 +892,19 @@ module tb_engine;
 
 
   always @(posedge clk) begin
-    retire_ready  <= (below(100) < ready_percent);
-    verdict_ready <= (below(100) < ready_percent);
-    event_ready   <= (below(100) < event_percent);
-    read_ready    <= (read_stall_left == 0) && (below(100) < ready_percent);
+    retire_ready  <= (sink_below(100) < ready_percent);
+    verdict_ready <= (sink_below(100) < ready_percent);
+    event_ready   <= (sink_below(100) < event_percent);
+    read_ready    <= (read_stall_left == 0) && (sink_below(100) < ready_percent);
     if (read_stall_left != 0) begin
       read_stall_left <= read_stall_left - 1;
-    end else if (below(1000) < read_stall_percent) begin
-      read_stall_left <= 1 + below(16);
+    end else if (sink_below(1000) < read_stall_percent) begin
+      read_stall_left <= 1 + sink_below(16);
     end
     if (hold_left != 0) begin
       hold_left <= hold_left - 1;
-    end else if (below(1000) < hold_percent) begin
-      hold_left <= 1 + below(5);
+    end else if (sink_below(1000) < hold_percent) begin
+      hold_left <= 1 + sink_below(5);
     end
   end
 
