@@ -411,13 +411,22 @@ waits in an input skid entry.
    * - Input skid entry, its output entry taken this cycle or not
      - 7 or 8
 
-The argument is not a proof at full size, where five sources share the port
-arbiters and two ports share a lane. Carried over, it gives 2S + 4 + L × N
-cycles for S sources, L ports a lane and N packet IDs a port, because an
-input offer can wait S - 1 cycles for its arbiter and each outcome can wait
-for one of every other port of its lane. That is 16 at the proof size and
-1,038 at full size, six more than the 1,032 cycles the top-level checker
-allows. Neither figure is proved at full size.
+The argument is not a proof at full size, where S = 5 sources share the
+port arbiters, L = 2 ports share a lane and a port has N = 512 packet IDs.
+Carried over, it gives 2S + 4 + L × N = 1,038 cycles. Read from
+``jm_verdict`` at full size, the worst case is one cycle less, 2S + 3 + L × N
+= 1,037 cycles, five more than the 1,032 cycles the top-level checker
+allows, and ``unit/verdict_bound`` reaches it in both simulators. The
+watched packet is the newest of a full window, so every verdict ahead of the
+oldest one at the port's arbiter is an older verdict of the watched packet.
+The oldest verdict is handed in last, to a skid entry behind another verdict
+of the port, and at most eight verdicts can be ahead of it once it is in,
+because the source granted in the cycle before holds only one. It therefore
+waits 2(S − 1) = 8 cycles, and the table releases nothing meanwhile. It then
+needs 6 cycles through the write stage, table read, outcome queue and lane
+register, and the other port of the lane, which keeps a kept packet at its
+queue head, wins one lane arbitration before each release: 8 + 6 + 1 + 2 ×
+511 = 1,037. No case above 1,037 was found. Neither figure is proved.
 
 The dispatch proofs (``dispatch.lock``, ``dispatch.order`` and
 ``dispatch.handoff``) are one-step inductions with ``smtbmc bitwuzla`` on
