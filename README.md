@@ -161,28 +161,23 @@ known issues are:
   other units were not laid out.
 - The release bound of the verdict unit that the top-level checker uses at
   full size is 1,032 cycles once a packet's verdict and every older one are
-  in. It held in every top-level test, but is not proved. Carried over from
-  the invariants of the proof-size proof, the argument gives 1,038 cycles
-  (`doc/formal.rst`, section 4.1), six more than the checker allows.
-- The parser orders the heads of its slice queues by 16-bit arrival stamps.
-  A flow packet that waits at a queue head while 32,768 or more later frames
-  arrive is taken as newer than later heads, so a later packet of its flow
-  on another port could be looked up first. The specification states the
-  limit. It was found by reading the RTL and not run.
-- Near exhaustion of the free cells, a port dropped a one-cell frame as
-  `no_cell` about 100 cycles after its own `no_cell` drop, while the
-  testbench counted 21 cells free. The cause was not traced. The
-  specification leaves frames near the limit free and gives no figure for
-  how many cells can be out of reach. `top/exhaustion` settles such frames
-  from the counters, and does not compare with the model the records dropped
-  as `overload` when the held packets are released at once.
-- The engine issues a thread whose window was just refilled ahead of the
-  round robin, and gives the round robin a cycle after eight such issues in
-  a row. No test reaches that limit.
-- The 24-cycle bank wait of a window read assumes that ingress writes of one
-  port return to a bank only with a new cell. A run of cells that the free
-  list hands out against one bank could exceed it, and the design does not
-  prevent that. An assertion reports it.
+  in. `unit/verdict_bound` reaches 1,037 cycles at full size in both
+  simulators, five more, and is listed in `dv/known_issues.txt`. Carried
+  over from the invariants of the proof-size proof, the argument gives 1,038
+  cycles (`doc/formal.rst`, section 4.1). Meeting 1,032 would need the port
+  arbiters of `jm_verdict` to favour the verdict that the table waits for.
+- Near exhaustion a frame can be dropped as `no_cell` while up to six cells
+  are free, held ready by the other ports (interface specification, section
+  3.2). `top/exhaustion` decides frames from its own count against that
+  figure. An earlier observation of a drop with 21 cells free was not
+  reproduced in either simulator.
+- The 24-cycle bank wait of a window read can be exceeded. The free list
+  does not space the start banks of a port's consecutive cells, so with
+  back-to-back two-beat frames every other cell of each port can start at
+  one bank or the one below, and that bank can be written every cycle
+  (interface specification, section 12.7). This was found by reading the
+  RTL and was not run. An assertion reports it. A fix needs the free list
+  to give each port cells in a rotation over all 16 start banks.
 - CI (`.ci/run`, `make ci`) took 34 min 10 s on this machine with 8 cores
   and nothing else running, past its 30-minute aim, with the tests at the
   same priority as the proofs. `make test` gave 80 passed and 0 failed.
