@@ -515,8 +515,8 @@ times of the separate runs described above.
      - ``smtbmc bitwuzla``
      - 1
      - Undecided, the induction step had not ended after 10 minutes of
-       solver time. ``smtbmc yices`` had not ended after 15 minutes, nor
-       ``abc pdr`` after 9 minutes
+       solver time. ``smtbmc yices`` and ``smtbmc boolector`` had not
+       ended after 15 minutes, nor ``abc pdr`` after 9 minutes
      - over 600 s
    * - ``parse.known``
      - ``smtbmc bitwuzla``
