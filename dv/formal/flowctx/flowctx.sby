@@ -2,7 +2,8 @@
 bmc full props
 cover full props
 reach full props
-rules full
+rules whole
+rulescover whole
 port cut
 portcover cut
 
@@ -13,8 +14,10 @@ cover: mode cover
 cover: depth 16
 reach: mode cover
 reach: depth 17
-rules: mode bmc
-rules: depth 15
+rules: mode prove
+rules: depth 1
+rulescover: mode cover
+rulescover: depth 20
 port: mode prove
 port: depth 1
 portcover: mode cover
@@ -25,6 +28,7 @@ bmc: smtbmc yices
 cover: smtbmc yices
 reach: smtbmc yices
 rules: smtbmc yices
+rulescover: smtbmc yices
 port: smtbmc yices
 portcover: smtbmc bitwuzla
 
@@ -61,11 +65,14 @@ read_slang -D FORMAL \
   jm_flowctx_entries.sv \
   jm_flowctx_fv.sv \
   jm_flowctx_port_fv.sv \
-  --top jm_flowctx_fv --top jm_flowctx_port_fv
-full: delete jm_flowctx_port_fv
+  jm_flowctx_rules_fv.sv \
+  --top jm_flowctx_fv --top jm_flowctx_port_fv --top jm_flowctx_rules_fv
+full: delete jm_flowctx_port_fv jm_flowctx_rules_fv
 full: prep -top jm_flowctx_fv
-cut: delete jm_flowctx_fv
+cut: delete jm_flowctx_fv jm_flowctx_rules_fv
 cut: prep -top jm_flowctx_port_fv
+whole: delete jm_flowctx_fv jm_flowctx_port_fv
+whole: prep -top jm_flowctx_rules_fv
 flatten
 # The port tasks cut the set-update pipeline and the data stages at their
 # outputs toward the fill entries, the write tracker, the write queue and the
@@ -76,13 +83,12 @@ cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.write_push w:u_flowctx.g_slice?0?.u
 cut: cutpoint w:u_flowctx.g_slice?0?.u_slice.head_pop
 cover: delete c:reach_*
 reach: delete c:cover_*
-# The slice rules, which the port tasks assume, are checked by their own task
+# The slice rules, which the port tasks assume, are proved by the rules task
 props: chformal -remove c:fill_alloc_with_room c:fill_alloc_after_bucket_returned
 props: chformal -remove c:write_alloc_with_room c:write_alloc_after_bucket_returned
 props: chformal -remove c:write_push_of_held_entry c:head_pop_of_returned_fill c:buckets_in_table
-rules: chformal -remove c:fill_id_in_range c:fill_id_not_in_use c:at_most_one_fill_per_bucket
-rules: chformal -remove c:no_fill_during_bucket_write c:write_id_in_range_only
-rules: delete c:cover_* c:reach_*
+rules: delete c:cover_* c:early_*
+rulescover: delete c:cover_*
 # Map the RAMs to flops and split wide cells, so that the data bits that no
 # property reads are removed before the model is built
 full: memory_map
@@ -97,6 +103,14 @@ cut: opt_clean
 cut: opt -full
 cut: splitcells
 cut: opt_clean
+whole: memory_map
+whole: opt -full
+whole: splitcells
+whole: splitnets -driver
+whole: opt_clean
+whole: opt -full
+whole: splitcells
+whole: opt_clean
 
 [files]
 rtl/common/macros/fakeram7_2048x39.sv
@@ -130,3 +144,4 @@ dv/formal/flowctx/jm_flowctx_shadow.sv
 dv/formal/flowctx/jm_flowctx_entries.sv
 dv/formal/flowctx/jm_flowctx_fv.sv
 dv/formal/flowctx/jm_flowctx_port_fv.sv
+dv/formal/flowctx/jm_flowctx_rules_fv.sv

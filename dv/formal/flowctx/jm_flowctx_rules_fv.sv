@@ -1,0 +1,1127 @@
+// =============================================================================
+// jm_flowctx_rules_fv.sv : slice rules and fill rule of the flow cache
+// =============================================================================
+
+// The port proof's invariants, joined by invariants of the set-update
+// pipeline and the data stages, so that the slice rules are proved here
+// instead of assumed.
+module jm_flowctx_rules_fv
+  import jm_pkg::*;
+  import jm_flowctx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Memory responses
+    input logic                m_mem_awready,
+    input logic                m_mem_wready,
+    input logic [MEM_ID_W-1:0] m_mem_bid,
+    input logic [         1:0] m_mem_bresp,
+    input logic                m_mem_bvalid,
+    input logic                m_mem_arready,
+    input logic [MEM_ID_W-1:0] m_mem_rid,
+    input logic [         1:0] m_mem_rresp,
+    input logic                m_mem_rlast,
+    input logic                m_mem_rvalid,
+
+    // Lookups, releases, read data and back-pressure
+    input logic        lookup_valid,
+    input logic  [3:0] lookup_flow,
+    input logic        context_write_valid,
+    input line_t       context_write_line,
+    input logic        m_mem_rrecord_valid,
+    input logic  [3:0] m_mem_rkey,
+    input logic        result_ready,
+    input logic        line_event_ready,
+    input logic        flow_end_ready
+);
+
+  localparam jm_cfg_t CFG = JM_CFG_PROOF;
+  localparam int unsigned FILLS = CFG.fill_entries / CFG.num_slices;
+  localparam int unsigned FID_W = $clog2(FILLS);
+  localparam int unsigned WRITES = CFG.writeback_entries;
+  localparam int unsigned WID_W = $clog2(WRITES);
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  // A flow is four bits of its source port, and its two low bits are the
+  // table hash, so four flows share each bucket. Times and timeouts are zero,
+  // and the scanner, flush and clear are off. Lookups and releases are free,
+  // with no limit on packets in flight.
+  block_cfg_t                           cfg;
+  class_start_t   [CFG.num_classes-1:0] class_start;
+  logic           [     AXI_DATA_W-1:0] m_mem_rdata;
+  lookup_req_t                          lookup;
+  context_write_t                       context_write;
+
+  always_comb begin
+    cfg                                 = '0;
+    cfg.enable                          = 1'b1;
+    cfg.table_size_log2                 = 5'd16;
+    class_start                         = '0;
+    lookup                              = '0;
+    lookup.packet.parse.flow_valid      = 1'b1;
+    lookup.packet.parse.table_hash[1:0] = lookup_flow[1:0];
+    lookup.key.src_port[3:0]            = lookup_flow;
+    context_write                       = '0;
+    context_write.line                  = context_write_line;
+    context_write.release_only          = 1'b1;
+    m_mem_rdata                         = '0;
+    m_mem_rdata[AXI_DATA_W-1]           = m_mem_rrecord_valid;
+    m_mem_rdata[238:235]                = m_mem_rkey;
+  end
+
+  // ===========================================================================
+  // Unit under proof
+  // ===========================================================================
+
+  logic                                lookup_ready;
+  logic                                result_valid;
+  lookup_resp_t                        result;
+  logic                                line_event_valid;
+  line_event_t                         line_event;
+  logic                                context_req_ready;
+  logic                                context_resp_valid;
+  context_resp_t                       context_resp;
+  logic                                context_write_ready;
+  logic                                flow_end_valid;
+  flow_end_record_t                    flow_end;
+  logic                                clear_busy;
+  logic                                clear_done;
+  logic                                flush_busy;
+  logic                                flush_done;
+  logic             [    MEM_ID_W-1:0] m_mem_awid;
+  logic             [  AXI_ADDR_W-1:0] m_mem_awaddr;
+  logic             [             7:0] m_mem_awlen;
+  logic             [             2:0] m_mem_awsize;
+  logic             [             1:0] m_mem_awburst;
+  logic                                m_mem_awvalid;
+  logic             [  AXI_DATA_W-1:0] m_mem_wdata;
+  logic             [AXI_DATA_W/8-1:0] m_mem_wstrb;
+  logic                                m_mem_wlast;
+  logic                                m_mem_wvalid;
+  logic                                m_mem_bready;
+  logic             [    MEM_ID_W-1:0] m_mem_arid;
+  logic             [  AXI_ADDR_W-1:0] m_mem_araddr;
+  logic             [             7:0] m_mem_arlen;
+  logic             [             2:0] m_mem_arsize;
+  logic             [             1:0] m_mem_arburst;
+  logic                                m_mem_arvalid;
+  logic                                m_mem_rready;
+  slice_stats_t                        stats;
+  stat_count_t                         bus_error;
+
+  jm_flowctx #(
+      .CFG(CFG)
+  ) u_flowctx (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .class_start        (class_start),
+      .block_time         ('0),
+      .table_clear        (1'b0),
+      .cache_flush        (1'b0),
+      .clear_busy         (clear_busy),
+      .clear_done         (clear_done),
+      .flush_busy         (flush_busy),
+      .flush_done         (flush_done),
+      .lookup_valid       (lookup_valid),
+      .lookup_ready       (lookup_ready),
+      .lookup             (lookup),
+      .oldest_valid       (1'b0),
+      .oldest_time        ('0),
+      .result_valid       (result_valid),
+      .result_ready       (result_ready),
+      .result             (result),
+      .line_event_valid   (line_event_valid),
+      .line_event_ready   (line_event_ready),
+      .line_event         (line_event),
+      .context_req_valid  (1'b0),
+      .context_req_ready  (context_req_ready),
+      .context_req        ('0),
+      .context_resp_valid (context_resp_valid),
+      .context_resp       (context_resp),
+      .context_write_valid(context_write_valid),
+      .context_write_ready(context_write_ready),
+      .context_write      (context_write),
+      .flow_end_valid     (flow_end_valid),
+      .flow_end_ready     (flow_end_ready),
+      .flow_end           (flow_end),
+      .m_mem_awid         (m_mem_awid),
+      .m_mem_awaddr       (m_mem_awaddr),
+      .m_mem_awlen        (m_mem_awlen),
+      .m_mem_awsize       (m_mem_awsize),
+      .m_mem_awburst      (m_mem_awburst),
+      .m_mem_awvalid      (m_mem_awvalid),
+      .m_mem_awready      (m_mem_awready),
+      .m_mem_wdata        (m_mem_wdata),
+      .m_mem_wstrb        (m_mem_wstrb),
+      .m_mem_wlast        (m_mem_wlast),
+      .m_mem_wvalid       (m_mem_wvalid),
+      .m_mem_wready       (m_mem_wready),
+      .m_mem_bid          (m_mem_bid),
+      .m_mem_bresp        (m_mem_bresp),
+      .m_mem_bvalid       (m_mem_bvalid),
+      .m_mem_bready       (m_mem_bready),
+      .m_mem_arid         (m_mem_arid),
+      .m_mem_araddr       (m_mem_araddr),
+      .m_mem_arlen        (m_mem_arlen),
+      .m_mem_arsize       (m_mem_arsize),
+      .m_mem_arburst      (m_mem_arburst),
+      .m_mem_arvalid      (m_mem_arvalid),
+      .m_mem_arready      (m_mem_arready),
+      .m_mem_rid          (m_mem_rid),
+      .m_mem_rdata        (m_mem_rdata),
+      .m_mem_rresp        (m_mem_rresp),
+      .m_mem_rlast        (m_mem_rlast),
+      .m_mem_rvalid       (m_mem_rvalid),
+      .m_mem_rready       (m_mem_rready),
+      .stats              (stats),
+      .bus_error          (bus_error)
+  );
+
+  // ===========================================================================
+  // Slice signals
+  // ===========================================================================
+
+  logic                                 fill_alloc;
+  bucket_t                              fill_alloc_bucket;
+  logic          [           FID_W-1:0] fill_alloc_id;
+  logic          [ $clog2(FILLS+1)-1:0] fills_free;
+  logic                                 write_alloc;
+  bucket_t                              write_alloc_bucket;
+  logic          [           WID_W-1:0] write_alloc_id;
+  logic          [$clog2(WRITES+1)-1:0] writes_free;
+  logic                                 write_push;
+  record_write_t                        write_entry;
+  logic                                 head_valid;
+  logic                                 head_pop;
+  logic          [           FID_W-1:0] head_id;
+  logic                                 read_valid;
+  logic                                 read_ready;
+  logic          [           FID_W-1:0] read_id;
+  logic                                 fill_valid;
+  logic                                 fill_ready;
+  logic          [           FID_W-1:0] fill_id;
+  logic                                 write_done_valid;
+  logic          [           WID_W-1:0] write_done_id;
+
+  assign fill_alloc         = u_flowctx.g_slice[0].u_slice.fill_alloc;
+  assign fill_alloc_bucket  = u_flowctx.g_slice[0].u_slice.fill_alloc_bucket;
+  assign fill_alloc_id      = u_flowctx.g_slice[0].u_slice.fill_alloc_id;
+  assign fills_free         = u_flowctx.g_slice[0].u_slice.fills_free;
+  assign write_alloc        = u_flowctx.g_slice[0].u_slice.write_alloc;
+  assign write_alloc_bucket = u_flowctx.g_slice[0].u_slice.write_alloc_bucket;
+  assign write_alloc_id     = u_flowctx.g_slice[0].u_slice.write_alloc_id;
+  assign writes_free        = u_flowctx.g_slice[0].u_slice.writes_free;
+  assign write_push         = u_flowctx.g_slice[0].u_slice.write_push;
+  assign write_entry        = u_flowctx.g_slice[0].u_slice.write_entry;
+  assign head_valid         = u_flowctx.g_slice[0].u_slice.head_valid;
+  assign head_pop           = u_flowctx.g_slice[0].u_slice.head_pop;
+  assign head_id            = FID_W'(u_flowctx.g_slice[0].u_slice.head.id);
+  assign read_valid         = u_flowctx.g_slice[0].u_slice.read_valid;
+  assign read_ready         = u_flowctx.g_slice[0].u_slice.read_ready;
+  assign read_id            = u_flowctx.g_slice[0].u_slice.read_id;
+  assign fill_valid         = u_flowctx.g_slice[0].u_slice.fill_valid;
+  assign fill_ready         = u_flowctx.g_slice[0].u_slice.fill_ready;
+  assign fill_id            = FID_W'(u_flowctx.g_slice[0].u_slice.fill.id);
+  assign write_done_valid   = u_flowctx.g_slice[0].u_slice.write_done_valid;
+  assign write_done_id      = u_flowctx.g_slice[0].u_slice.write_done_id;
+
+  // ===========================================================================
+  // Shadows
+  // ===========================================================================
+
+  logic fill_alloc_has_room;
+  logic fill_alloc_bucket_returned;
+  logic write_alloc_has_room;
+  logic write_alloc_bucket_returned;
+  logic write_push_of_open_entry;
+  logic head_pop_of_head;
+  logic bucket_in_table;
+
+  jm_flowctx_entries #(
+      .FILLS  (FILLS),
+      .WRITES (WRITES),
+      .BUCKETS(4)
+  ) u_entries (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .table_base                 (cfg.table_base),
+      .fill_alloc                 (fill_alloc),
+      .fill_alloc_bucket          (fill_alloc_bucket),
+      .fill_alloc_id              (fill_alloc_id),
+      .fills_free                 (fills_free),
+      .write_alloc                (write_alloc),
+      .write_alloc_bucket         (write_alloc_bucket),
+      .write_alloc_id             (write_alloc_id),
+      .writes_free                (writes_free),
+      .write_push                 (write_push),
+      .write_entry                (write_entry),
+      .head_valid                 (head_valid),
+      .head_pop                   (head_pop),
+      .read_valid                 (read_valid),
+      .read_ready                 (read_ready),
+      .read_id                    (read_id),
+      .fill_valid                 (fill_valid),
+      .fill_ready                 (fill_ready),
+      .fill_id                    (fill_id),
+      .head_id                    (head_id),
+      .write_done_valid           (write_done_valid),
+      .write_done_id              (write_done_id),
+      .fill_alloc_has_room        (fill_alloc_has_room),
+      .fill_alloc_bucket_returned (fill_alloc_bucket_returned),
+      .write_alloc_has_room       (write_alloc_has_room),
+      .write_alloc_bucket_returned(write_alloc_bucket_returned),
+      .write_push_of_open_entry   (write_push_of_open_entry),
+      .head_pop_of_head           (head_pop_of_head),
+      .bucket_in_table            (bucket_in_table)
+  );
+
+  logic response_of_open_read;
+  logic response_of_open_write;
+  logic read_fire;
+  logic read_id_in_range;
+  logic read_id_free;
+  logic one_fill_per_bucket;
+  logic fill_after_bucket_writes;
+  logic write_fire;
+  logic write_id_in_range;
+
+  jm_flowctx_shadow #(
+      .CFG(CFG)
+  ) u_shadow (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .lookup_valid             (1'b0),
+      .lookup_ready             (1'b0),
+      .result_valid             (1'b0),
+      .result_ready             (1'b0),
+      .result                   ('0),
+      .line_event_valid         (1'b0),
+      .line_event_ready         (1'b0),
+      .line_event               ('0),
+      .context_write_valid      (1'b0),
+      .context_write_ready      (1'b0),
+      .context_write            ('0),
+      .awid                     (m_mem_awid),
+      .awaddr                   (m_mem_awaddr),
+      .awvalid                  (m_mem_awvalid),
+      .awready                  (m_mem_awready),
+      .wlast                    (m_mem_wlast),
+      .wvalid                   (m_mem_wvalid),
+      .wready                   (m_mem_wready),
+      .bid                      (m_mem_bid),
+      .bvalid                   (m_mem_bvalid),
+      .bready                   (m_mem_bready),
+      .arid                     (m_mem_arid),
+      .araddr                   (m_mem_araddr),
+      .arvalid                  (m_mem_arvalid),
+      .arready                  (m_mem_arready),
+      .rid                      (m_mem_rid),
+      .rlast                    (m_mem_rlast),
+      .rvalid                   (m_mem_rvalid),
+      .rready                   (m_mem_rready),
+      .lookup_room              (),
+      .release_of_free_reference(),
+      .response_of_open_read    (response_of_open_read),
+      .response_of_open_write   (response_of_open_write),
+      .read_fire                (read_fire),
+      .read_id_in_range         (read_id_in_range),
+      .read_id_free             (read_id_free),
+      .one_fill_per_bucket      (one_fill_per_bucket),
+      .fill_after_bucket_writes (fill_after_bucket_writes),
+      .write_fire               (write_fire),
+      .write_id_in_range        (write_id_in_range)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
+  end
+
+  // Memory contract
+  always_comb begin
+    if (rst_n) begin
+      if (m_mem_rvalid) begin
+        assume (response_of_open_read);
+      end
+      if (m_mem_bvalid) begin
+        assume (response_of_open_write);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n && $past(rst_n)) begin
+      if ($past(m_mem_rvalid && !m_mem_rready)) begin
+        assume (m_mem_rvalid && (m_mem_rid == $past(m_mem_rid)) &&
+                (m_mem_rlast == $past(m_mem_rlast)));
+      end
+      if ($past(m_mem_bvalid && !m_mem_bready)) begin
+        assume (m_mem_bvalid && (m_mem_bid == $past(m_mem_bid)));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invariants
+  // ===========================================================================
+
+  // Every fill ID is free (never used or in the free list) or held, and a
+  // held ID is in exactly one place: the setup register, waiting for writes,
+  // ready, the read address register, the memory, the gather register or the
+  // returned-bucket queue. Every held write tracker entry is in the data
+  // stages, the write queue, the write job or the memory. A fill that is
+  // waiting is owed exactly the writes that hold it, and a fill past that
+  // point sees no write to its bucket.
+  localparam int unsigned FCNT_W = $clog2(FILLS + 1);
+  localparam int unsigned WCNT_W = $clog2(WRITES + 1);
+  localparam int unsigned BUCKETS = 4;
+
+  logic          [FCNT_W-1:0]             never_used;
+  logic          [ FID_W-1:0]             free_list        [ FILLS];
+  logic          [ FID_W-1:0]             free_read;
+  logic          [ FID_W-1:0]             free_write;
+  logic          [FCNT_W-1:0]             free_level;
+  logic                                   free_in_ready;
+  logic          [WRITES-1:0]             write_busy;
+  bucket_t       [WRITES-1:0]             write_bucket;
+  logic          [WRITES-1:0]             write_holds;
+  logic          [WRITES-1:0][ FID_W-1:0] write_fill;
+  logic                                   setup_valid;
+  bucket_t                                setup_bucket;
+  logic          [ FID_W-1:0]             setup_id;
+  bucket_t       [ FILLS-1:0]             unit_fill_bucket;
+  logic          [ FILLS-1:0]             fill_ready_now;
+  logic          [ FILLS-1:0][WCNT_W-1:0] fill_owed;
+  record_write_t                          queued           [WRITES];
+  logic          [ WID_W-1:0]             queue_read;
+  logic          [ WID_W-1:0]             queue_write;
+  logic          [WCNT_W-1:0]             queue_level;
+  logic                                   queue_in_ready;
+
+  assign never_used       = u_flowctx.g_slice[0].u_slice.u_fill.never_used_q;
+  assign free_list        = u_flowctx.g_slice[0].u_slice.u_fill.u_returned.g_flops.entry_q;
+  assign free_read        = u_flowctx.g_slice[0].u_slice.u_fill.u_returned.g_flops.read_pointer_q;
+  assign free_write       = u_flowctx.g_slice[0].u_slice.u_fill.u_returned.g_flops.write_pointer_q;
+  assign free_level       = u_flowctx.g_slice[0].u_slice.u_fill.u_returned.g_flops.level_q;
+  assign free_in_ready    = u_flowctx.g_slice[0].u_slice.u_fill.u_returned.in_ready_q;
+  assign write_busy       = u_flowctx.g_slice[0].u_slice.u_fill.write_busy_q;
+  assign write_bucket     = u_flowctx.g_slice[0].u_slice.u_fill.write_bucket_q;
+  assign write_holds      = u_flowctx.g_slice[0].u_slice.u_fill.write_holds_fill_q;
+  assign write_fill       = u_flowctx.g_slice[0].u_slice.u_fill.write_fill_q;
+  assign setup_valid      = u_flowctx.g_slice[0].u_slice.u_fill.setup_valid_q;
+  assign setup_bucket     = u_flowctx.g_slice[0].u_slice.u_fill.setup_bucket_q;
+  assign setup_id         = u_flowctx.g_slice[0].u_slice.u_fill.setup_id_q;
+  assign unit_fill_bucket = u_flowctx.g_slice[0].u_slice.u_fill.fill_bucket_q;
+  assign fill_ready_now   = u_flowctx.g_slice[0].u_slice.u_fill.fill_ready_q;
+  assign fill_owed        = u_flowctx.g_slice[0].u_slice.u_fill.fill_owed_q;
+  assign queued           = u_flowctx.g_slice[0].u_slice.u_write.g_flops.entry_q;
+  assign queue_read       = u_flowctx.g_slice[0].u_slice.u_write.g_flops.read_pointer_q;
+  assign queue_write      = u_flowctx.g_slice[0].u_slice.u_write.g_flops.write_pointer_q;
+  assign queue_level      = u_flowctx.g_slice[0].u_slice.u_write.g_flops.level_q;
+  assign queue_in_ready   = u_flowctx.g_slice[0].u_slice.u_write.in_ready_q;
+
+  // Returned-bucket queue: the output queue, the RAM word in flight and the
+  // stored words. At the proof size the queue's RAM is a row of 46-bit
+  // register files, and the fill ID lies in the top one.
+  localparam int unsigned RETURN_ID_LSB = $bits(fill_data_t) - MEM_ID_W;
+  localparam int unsigned TILE_W = 46;
+  localparam int unsigned RETURN_COLUMN = RETURN_ID_LSB / TILE_W;
+  localparam int unsigned RETURN_BIT = RETURN_ID_LSB % TILE_W;
+
+  fill_data_t              return_queue         [ 2];
+  logic                    return_head;
+  logic       [       1:0] return_count;
+  logic                    return_in_flight;
+  logic                    return_read;
+  logic                    return_row;
+  logic                    return_read_pointer;
+  logic                    return_write_pointer;
+  logic       [TILE_W-1:0] return_word;
+  logic       [TILE_W-1:0] return_stored        [32];
+
+  assign return_queue = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_q;
+  assign return_head = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_head_q;
+  assign return_count = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_count_q;
+  assign return_in_flight = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.in_flight_q;
+  assign return_read = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.u_ram.g_macro.read_q;
+  assign return_row = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.u_ram.g_macro.row_q;
+  assign return_read_pointer = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.read_pointer_q;
+  assign return_write_pointer = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.write_pointer_q;
+  assign return_word = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.u_ram.g_macro.g_row[0]
+      .g_column[RETURN_COLUMN].g_32x46.u_macro.rdata_out;
+  assign return_stored = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.u_ram.g_macro.g_row[0]
+      .g_column[RETURN_COLUMN].g_32x46.u_macro.mem_q;
+
+  logic ar_valid;
+  logic gather_full;
+  logic job_active;
+  logic job_address_sent;
+  logic job_data_sent;
+
+  assign ar_valid         = u_flowctx.u_mem.ar_valid_q;
+  assign gather_full      = u_flowctx.u_mem.gather_full_q;
+  assign job_active       = u_flowctx.u_mem.job_active_q;
+  assign job_address_sent = u_flowctx.u_mem.job_address_sent_q;
+  assign job_data_sent    = u_flowctx.u_mem.job_data_sent_q;
+
+  function automatic logic [AXI_ADDR_W-1:0] bucket_address(bucket_t bucket);
+    return AXI_ADDR_W'({bucket, {BUCKET_BYTES_LOG2{1'b0}}});
+  endfunction
+
+  function automatic logic record_of_bucket(logic [AXI_ADDR_W-1:0] address, bucket_t bucket);
+    return address == record_address('0, bucket, address[RECORD_BYTES_LOG2]);
+  endfunction
+
+  logic                           queues_consistent;
+  logic                           fills_placed;
+  logic                           fill_buckets_kept;
+  logic                           reads_consistent;
+  logic                           writes_placed;
+  logic                           write_buckets_kept;
+  logic                           write_job_consistent;
+  logic                           writes_owed;
+
+  logic    [FILLS-1:0][      7:0] fill_place;
+  logic    [FILLS-1:0]            fill_held;
+  logic    [FILLS-1:0]            fill_unreturned;
+  bucket_t [FILLS-1:0]            fill_bucket;
+  int                             free_count;
+  int                             place_count;
+  int                             queue_count;
+  int                             owed_count;
+  int                             open_count;
+  int                             returned_level;
+  logic    [      4:0][FID_W-1:0] return_id;
+  logic    [      4:0]            return_used;
+  logic    [      1:0]            returned_stored;
+
+  always_comb begin
+    fill_held = u_entries.fill_held_q;
+    fill_bucket = u_entries.fill_bucket_q;
+    fill_unreturned = u_entries.fill_held_q & ~u_entries.fill_back_q;
+
+    // Queues
+    returned_stored = u_flowctx.g_slice[0].u_slice.u_returned.g_ram.stored_q;
+    returned_level = 32'(returned_stored)
+        + 32'(u_flowctx.g_slice[0].u_slice.u_returned.g_ram.in_flight_q)
+        + 32'(u_flowctx.g_slice[0].u_slice.u_returned.g_ram.queue_count_q);
+    queues_consistent = (never_used <= FCNT_W'(FILLS)) && (free_level <= FCNT_W'(FILLS))
+        && (free_write == FID_W'(free_read + free_level))
+        && (free_in_ready == (free_level != FCNT_W'(FILLS)))
+        && (queue_level <= WCNT_W'(WRITES)) && (queue_write == WID_W'(queue_read + queue_level))
+        && (queue_in_ready == (queue_level != WCNT_W'(WRITES)))
+        && (returned_level <= 2) && ((returned_level - 32'(returned_stored)) <= 2)
+        && (u_flowctx.g_slice[0].u_slice.u_returned.in_ready_q == (returned_level != 2))
+        && (u_flowctx.u_mem.u_read_arb.pointer_q == '0)
+        && (u_flowctx.u_mem.u_write_arb.pointer_q == '0);
+
+    // Returned-bucket queue places
+    return_used[0] = (return_count != '0);
+    return_id[0] = FID_W'(return_queue[return_head].id);
+    return_used[1] = (return_count == 2'd2);
+    return_id[1] = FID_W'(return_queue[!return_head].id);
+    return_used[2] = return_in_flight;
+    return_id[2] = return_word[RETURN_BIT+:FID_W];
+    return_used[3] = (returned_stored != '0);
+    return_id[3] = return_stored[5'(return_read_pointer)][RETURN_BIT+:FID_W];
+    return_used[4] = (returned_stored == 2'd2);
+    return_id[4] = return_stored[5'(!return_read_pointer)][RETURN_BIT+:FID_W];
+    queues_consistent = queues_consistent && (return_read == return_in_flight)
+        && (!return_read || !return_row)
+        && (return_write_pointer == (return_read_pointer ^ returned_stored[0]));
+
+    // Fill IDs
+    fills_placed = 1'b1;
+    fill_buckets_kept = 1'b1;
+    queue_count = 0;
+    for (int id = 0; id < FILLS; id++) begin
+      free_count = 32'(never_used <= FCNT_W'(id));
+      for (int slot = 0; slot < FILLS; slot++) begin
+        if ((slot < 32'(free_level)) && (free_list[FID_W'(free_read + FID_W'(slot))] == FID_W'(id))) begin
+          free_count++;
+        end
+      end
+      fill_place[id][0] = setup_valid && (setup_id == FID_W'(id));
+      fill_place[id][1] = (fill_owed[id] != '0);
+      fill_place[id][2] = fill_ready_now[id];
+      fill_place[id][3] = ar_valid && (m_mem_arid == MEM_ID_W'(id));
+      fill_place[id][4] = u_shadow.read_open_q[id];
+      fill_place[id][5] = gather_full && (u_flowctx.u_mem.gather_id_q == MEM_ID_W'(id));
+      fill_place[id][6] = u_entries.fill_back_q[id];
+      fill_place[id][7] = 1'b0;
+      place_count = 0;
+      for (int place = 0; place < 7; place++) begin
+        place_count += 32'(fill_place[id][place]);
+      end
+      if ((free_count + 32'(fill_held[id])) != 1) begin
+        fills_placed = 1'b0;
+      end
+      if (place_count != 32'(fill_held[id])) begin
+        fills_placed = 1'b0;
+      end
+      if (u_entries.fill_issued_q[id] != (|fill_place[id][6:3])) begin
+        fills_placed = 1'b0;
+      end
+      queue_count += 32'(u_entries.fill_back_q[id]);
+      place_count = 0;
+      for (int place = 0; place < 5; place++) begin
+        if (return_used[place] && (return_id[place] == FID_W'(id))) begin
+          place_count++;
+        end
+      end
+      if (place_count != 32'(u_entries.fill_back_q[id])) begin
+        fills_placed = 1'b0;
+      end
+      if (fill_held[id]) begin
+        if (32'(fill_bucket[id]) >= BUCKETS) begin
+          fill_buckets_kept = 1'b0;
+        end
+        if (fill_place[id][0] ? (setup_bucket != fill_bucket[id])
+                              : (unit_fill_bucket[id] != fill_bucket[id])) begin
+          fill_buckets_kept = 1'b0;
+        end
+        if (fill_place[id][3] && (m_mem_araddr != bucket_address(fill_bucket[id]))) begin
+          fill_buckets_kept = 1'b0;
+        end
+        if (fill_place[id][4] && (u_shadow.read_bucket_q[id] != 2'(fill_bucket[id]))) begin
+          fill_buckets_kept = 1'b0;
+        end
+      end
+      for (int other = 0; other < FILLS; other++) begin
+        if ((other != id) && fill_unreturned[id] && fill_unreturned[other]
+            && (fill_bucket[other] == fill_bucket[id])) begin
+          fill_buckets_kept = 1'b0;
+        end
+      end
+    end
+    if (queue_count != returned_level) begin
+      fills_placed = 1'b0;
+    end
+
+    // Read port and shadow
+    reads_consistent = (!ar_valid || (m_mem_arid < MEM_ID_W'(FILLS)))
+        && (!gather_full || (u_flowctx.u_mem.gather_id_q < MEM_ID_W'(FILLS)))
+        && (u_flowctx.u_mem.gather_beat_q == u_shadow.burst_beat_q)
+        && (u_shadow.burst_open_q || (u_shadow.burst_beat_q == '0))
+        && (!u_shadow.burst_open_q || (u_shadow.read_open_q[u_shadow.burst_tag_q] && !gather_full
+            && (u_flowctx.u_mem.gather_id_q == MEM_ID_W'(u_shadow.burst_tag_q))));
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      open_count = 0;
+      for (int id = 0; id < FILLS; id++) begin
+        if (u_shadow.read_open_q[id] && (u_shadow.read_bucket_q[id] == 2'(bucket))) begin
+          open_count++;
+        end
+      end
+      if (u_shadow.bucket_read_q[bucket] != (open_count != 0)) begin
+        reads_consistent = 1'b0;
+      end
+    end
+
+    // Write tracker entries
+    writes_placed = 1'b1;
+    write_buckets_kept = 1'b1;
+    for (int entry = 0; entry < WRITES; entry++) begin
+      place_count = 0;
+      for (int slot = 0; slot < WRITES; slot++) begin
+        if ((slot < 32'(queue_level)) && (queued[WID_W'(queue_read + WID_W'(slot))].id == MEM_ID_W'(entry))) begin
+          place_count++;
+          if (!record_of_bucket(
+                  queued[WID_W'(queue_read+WID_W'(slot))].addr, u_entries.write_bucket_q[entry]
+              )) begin
+            write_buckets_kept = 1'b0;
+          end
+        end
+      end
+      if (job_active && !job_address_sent && (m_mem_awid == MEM_ID_W'(entry))) begin
+        place_count++;
+        if (!record_of_bucket(m_mem_awaddr, u_entries.write_bucket_q[entry])) begin
+          write_buckets_kept = 1'b0;
+        end
+      end
+      if (u_shadow.write_open_q[entry]) begin
+        place_count++;
+        if (u_shadow.write_bucket_q[entry] != 2'(u_entries.write_bucket_q[entry])) begin
+          write_buckets_kept = 1'b0;
+        end
+      end
+      if (place_count != 32'(u_entries.write_pushed_q[entry])) begin
+        writes_placed = 1'b0;
+      end
+      if (write_busy[entry] != u_entries.write_held_q[entry]) begin
+        writes_placed = 1'b0;
+      end
+      if (u_entries.write_pushed_q[entry] && !u_entries.write_held_q[entry]) begin
+        writes_placed = 1'b0;
+      end
+      if (write_busy[entry] && ((write_bucket[entry] != u_entries.write_bucket_q[entry])
+          || (32'(write_bucket[entry]) >= BUCKETS))) begin
+        write_buckets_kept = 1'b0;
+      end
+    end
+    for (int tag = WRITES; tag < 4; tag++) begin
+      if (u_shadow.write_open_q[tag]) begin
+        writes_placed = 1'b0;
+      end
+    end
+    for (int slot = 0; slot < WRITES; slot++) begin
+      if ((slot < 32'(queue_level)) && (queued[WID_W'(queue_read + WID_W'(slot))].id >= MEM_ID_W'(WRITES))) begin
+        writes_placed = 1'b0;
+      end
+    end
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      open_count = 0;
+      for (int entry = 0; entry < WRITES; entry++) begin
+        if (u_shadow.write_open_q[entry] && (u_shadow.write_bucket_q[entry] == 2'(bucket))) begin
+          open_count++;
+        end
+      end
+      if (32'(u_shadow.bucket_writes_q[bucket]) != open_count) begin
+        writes_placed = 1'b0;
+      end
+    end
+
+    // Write job and the shadow's data count
+    write_job_consistent = !u_flowctx.u_mem.clear_active_q
+        && (!job_active || (!u_flowctx.u_mem.job_clear_q && (m_mem_awid < MEM_ID_W'(WRITES))))
+        && (job_active || (!job_address_sent && !job_data_sent))
+        && !(job_address_sent && job_data_sent)
+        && (m_mem_wvalid == (job_active && !job_data_sent))
+        && (job_data_sent || (u_flowctx.u_mem.job_beat_q <= 2'(RECORD_BEATS - 1)))
+        && (u_shadow.write_addresses_q == 4'(u_shadow.write_bursts_q
+            + 4'(job_active && job_address_sent) - 4'(job_active && job_data_sent)));
+
+    // Rule 1
+    writes_owed = 1'b1;
+    for (int id = 0; id < FILLS; id++) begin
+      owed_count = 0;
+      for (int entry = 0; entry < WRITES; entry++) begin
+        if (write_holds[entry] && (write_fill[entry] == FID_W'(id))) begin
+          owed_count++;
+        end
+        if (fill_unreturned[id] && !fill_place[id][0] && write_busy[entry]
+            && (write_bucket[entry] == fill_bucket[id])
+            && !(fill_place[id][1] && write_holds[entry] && (write_fill[entry] == FID_W'(id)))) begin
+          writes_owed = 1'b0;
+        end
+      end
+      if (32'(fill_owed[id]) != owed_count) begin
+        writes_owed = 1'b0;
+      end
+    end
+    for (int entry = 0; entry < WRITES; entry++) begin
+      if (write_holds[entry] && (!write_busy[entry] || !fill_place[write_fill[entry]][1]
+          || (write_bucket[entry] != fill_bucket[write_fill[entry]]))) begin
+        writes_owed = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      queues_consistent_inv : assert (queues_consistent);
+      fills_placed_inv : assert (fills_placed);
+      fill_buckets_kept_inv : assert (fill_buckets_kept);
+      reads_consistent_inv : assert (reads_consistent);
+      writes_placed_inv : assert (writes_placed);
+      write_buckets_kept_inv : assert (write_buckets_kept);
+      write_job_consistent_inv : assert (write_job_consistent);
+      writes_owed_inv : assert (writes_owed);
+    end
+  end
+
+  // ===========================================================================
+  // Slice rules
+  // ===========================================================================
+
+  always_comb begin
+    if (rst_n) begin
+      if (fill_alloc) begin
+        fill_alloc_with_room : assert (fill_alloc_has_room);
+        fill_alloc_after_bucket_returned : assert (fill_alloc_bucket_returned);
+      end
+      if (write_alloc) begin
+        write_alloc_with_room : assert (write_alloc_has_room);
+        write_alloc_after_bucket_returned : assert (write_alloc_bucket_returned);
+      end
+      if (write_push) begin
+        write_push_of_held_entry : assert (write_push_of_open_entry);
+      end
+      if (head_pop) begin
+        head_pop_of_returned_fill : assert (head_pop_of_head);
+      end
+      buckets_in_table : assert (bucket_in_table);
+    end
+  end
+
+  // ===========================================================================
+  // Invariants of the set-update pipeline and the data stages
+  // ===========================================================================
+
+  localparam int unsigned REF_W = $clog2(CFG.num_ports * CFG.ids_per_port + 1);
+  localparam int unsigned SETS = CFG.sets_per_slice;
+  localparam int unsigned LINES = CFG.lines_per_set;
+
+  typedef struct packed {
+    logic             valid;
+    logic             pending;
+    logic             dirty;
+    logic             transient;
+    logic             fresh;
+    logic             aged;
+    logic [REF_W-1:0] refs;
+    bucket_t          bucket;
+    logic             way;
+    logic [FID_W-1:0] fill;
+    logic [1:0]       rank;
+  } line_view_t;
+
+  typedef line_view_t [LINES-1:0] set_view_t;
+
+  typedef struct packed {
+    logic             active;
+    logic             closing;
+    bucket_t          bucket;
+    logic [FID_W-1:0] fill;
+  } visit_view_t;
+
+  set_view_t   [SETS-1:0] set_word;
+  visit_view_t [SETS-1:0] visit_word;
+  set_view_t              forward_state;
+  visit_view_t            forward_visit;
+  set_view_t              read_state;
+  visit_view_t            read_visit;
+
+  always_comb begin
+    for (int set = 0; set < SETS; set++) begin
+      set_word[set] = set_view_t'(u_flowctx.g_slice[0].u_slice.u_decide.u_sets.u_state.g_flops.mem_q[set]);
+      visit_word[set] = visit_view_t'(u_flowctx.g_slice[0].u_slice.u_decide.u_sets.u_visit.g_flops.mem_q[set]);
+    end
+    forward_state = set_view_t'(u_flowctx.g_slice[0].u_slice.u_decide.u_sets.w1_q.state);
+    forward_visit = visit_view_t'(u_flowctx.g_slice[0].u_slice.u_decide.u_sets.w1_q.visit);
+    read_state = set_view_t'(u_flowctx.g_slice[0].u_slice.u_decide.u_sets.u_state.g_flops.rdata_q);
+    read_visit = visit_view_t'(u_flowctx.g_slice[0].u_slice.u_decide.u_sets.u_visit.g_flops.rdata_q);
+  end
+
+  logic                    init_busy;
+  logic                    init_set;
+  logic                    pass_busy;
+  logic                    b_valid;
+  logic                    c_valid;
+  logic                    d_valid;
+  logic                    e_valid;
+  logic                    f_valid;
+  logic                    w1_valid;
+  logic                    w1_set;
+  op_kind_e                b_kind;
+  op_kind_e                c_kind;
+  op_kind_e                d_kind;
+  op_kind_e                e_kind;
+  op_kind_e                f_kind;
+  logic                    b_set;
+  logic                    c_set;
+  bucket_t                 b_bucket;
+  bucket_t                 c_bucket;
+  logic        [FID_W-1:0] b_fill;
+  logic        [FID_W-1:0] c_fill;
+  logic                    b_scan;
+  logic                    c_scan;
+  pass_phase_e             b_phase;
+  pass_phase_e             c_phase;
+
+  assign init_busy = u_flowctx.g_slice[0].u_slice.u_issue.init_busy_q;
+  assign init_set  = u_flowctx.g_slice[0].u_slice.u_issue.init_set_q;
+  assign pass_busy = u_flowctx.g_slice[0].u_slice.u_issue.pass_busy_q;
+  assign b_valid   = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.b_valid_q;
+  assign c_valid   = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.c_valid_q;
+  assign d_valid   = u_flowctx.g_slice[0].u_slice.u_data.d_valid_q;
+  assign e_valid   = u_flowctx.g_slice[0].u_slice.u_data.e_valid_q;
+  assign f_valid   = u_flowctx.g_slice[0].u_slice.u_data.f_valid_q;
+  assign w1_valid  = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.w1_valid_q;
+  assign w1_set    = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.w1_q.set;
+  assign b_kind    = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.b_q.kind;
+  assign c_kind    = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.c_q.op.kind;
+  assign d_kind    = u_flowctx.g_slice[0].u_slice.u_data.d_q.kind;
+  assign e_kind    = u_flowctx.g_slice[0].u_slice.u_data.e_q.kind;
+  assign f_kind    = u_flowctx.g_slice[0].u_slice.u_data.f_q.kind;
+  assign b_set     = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.b_q.set;
+  assign c_set     = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.c_q.op.set;
+  assign b_bucket  = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.b_q.bucket;
+  assign c_bucket  = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.c_q.op.bucket;
+  assign b_fill    = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.b_q.fill;
+  assign c_fill    = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.c_q.op.fill;
+  assign b_scan    = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.b_q.scan_fill;
+  assign c_scan    = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.c_q.op.scan_fill;
+  assign b_phase   = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.b_q.phase;
+  assign c_phase   = u_flowctx.g_slice[0].u_slice.u_decide.u_sets.c_q.op.phase;
+
+  function automatic logic kind_used(op_kind_e kind);
+    return (kind == OP_LOOKUP) || (kind == OP_END) || (kind == OP_WRITE) || (kind == OP_PASS);
+  endfunction
+
+  function automatic logic bucket_of_set(bucket_t bucket, int set);
+    return (32'(bucket) < BUCKETS) && (32'(bucket[0]) == set);
+  endfunction
+
+  logic features_off;
+  logic init_empty;
+  logic kinds_used;
+  logic ops_in_sets;
+  logic passes_of_head;
+  logic sets_forwarded;
+  logic lines_in_sets;
+  logic fills_pending;
+  logic writes_in_flight;
+  logic entries_counted;
+
+  int   pass_count;
+  int   fill_takers;
+  int   write_takers;
+
+  always_comb begin
+    // Scanner, aging and flush
+    features_off = !u_flowctx.g_slice[0].u_slice.u_issue.visit_valid_q
+        && !u_flowctx.g_slice[0].u_slice.u_issue.age_valid_q
+        && (u_flowctx.g_slice[0].u_slice.u_issue.flush_state_q == '0)
+        && (u_flowctx.g_slice[0].u_slice.u_issue.pass_phase_q == PHASE_LINES)
+        && (!setup_valid || !u_flowctx.g_slice[0].u_slice.u_fill.setup_scan_q)
+        && !u_flowctx.scan_request_q
+        && (!d_valid || (!u_flowctx.g_slice[0].u_slice.u_data.d_q.age_check))
+        && (!e_valid || (!u_flowctx.g_slice[0].u_slice.u_data.e_q.age_check))
+        && (!f_valid || (!u_flowctx.g_slice[0].u_slice.u_data.f_q.age_check));
+    for (int set = 0; set < SETS; set++) begin
+      if (visit_word[set].active && !(init_busy && (set >= 32'(init_set)))) begin
+        features_off = 1'b0;
+      end
+    end
+    for (int id = 0; id < FILLS; id++) begin
+      if (fill_held[id] && !fill_place[id][0] && u_flowctx.g_slice[0].u_slice.u_fill.fill_scan_q[id]) begin
+        features_off = 1'b0;
+      end
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      if (u_flowctx.g_slice[0].u_slice.u_issue.lookup_entry_q[slot].packet.parse.table_hash[BUCKET_W-1:2] != '0) begin
+        features_off = 1'b0;
+      end
+    end
+
+    // Start-up walk
+    init_empty = !init_busy || (!b_valid && !c_valid && !d_valid && !e_valid && !f_valid
+        && !w1_valid && !pass_busy && (u_entries.fill_held_q == '0)
+        && (u_entries.write_held_q == '0) && (!init_set || (set_word[0] == '0)));
+
+    // Ops in flight
+    kinds_used = (!b_valid || kind_used(b_kind)) && (!c_valid || kind_used(c_kind)) &&
+        (!d_valid || kind_used(d_kind)) && (!e_valid || kind_used(e_kind)) &&
+        (!f_valid || kind_used(f_kind));
+    ops_in_sets = (!b_valid || !((b_kind == OP_LOOKUP) || (b_kind == OP_PASS)) ||
+                   bucket_of_set(b_bucket, 32'(b_set))) &&
+        (!c_valid || !((c_kind == OP_LOOKUP) || (c_kind == OP_PASS)) ||
+         bucket_of_set(c_bucket, 32'(c_set)));
+
+    // One pass at a time, for the fill at the head of the returned queue
+    pass_count = 32'(b_valid && (b_kind == OP_PASS)) + 32'(c_valid && (c_kind == OP_PASS))
+        + 32'(d_valid && (d_kind == OP_PASS)) + 32'(e_valid && (e_kind == OP_PASS))
+        + 32'(f_valid && (f_kind == OP_PASS));
+    passes_of_head = (pass_count == 32'(pass_busy)) && (!pass_busy || head_valid)
+        && (!(b_valid && (b_kind == OP_PASS)) || ((b_fill == head_id) && !b_scan
+            && (b_phase == PHASE_LINES) && (b_bucket == fill_bucket[head_id])))
+        && (!(c_valid && (c_kind == OP_PASS)) || ((c_fill == head_id) && !c_scan
+            && (c_phase == PHASE_LINES) && (c_bucket == fill_bucket[head_id])))
+        && (!(d_valid && (d_kind == OP_PASS)) || u_flowctx.g_slice[0].u_slice.u_data.d_q.pass_final
+            || u_flowctx.g_slice[0].u_slice.u_data.d_q.pass_resolved)
+        && (!(e_valid && (e_kind == OP_PASS)) || u_flowctx.g_slice[0].u_slice.u_data.e_q.pass_final
+            || u_flowctx.g_slice[0].u_slice.u_data.e_q.pass_resolved)
+        && (!(f_valid && (f_kind == OP_PASS)) || u_flowctx.g_slice[0].u_slice.u_data.f_q.pass_final
+            || u_flowctx.g_slice[0].u_slice.u_data.f_q.pass_resolved);
+
+    // Stage C sees the state of its set
+    sets_forwarded = (!w1_valid || ((forward_state == set_word[w1_set])
+                                    && (forward_visit == visit_word[w1_set])))
+        && (!c_valid || (w1_valid && (w1_set == c_set))
+            || ((read_state == set_word[c_set]) && (read_visit == visit_word[c_set])));
+
+    // Lines hold buckets of their own set, and every fill out has a pending
+    // line of its bucket
+    lines_in_sets = 1'b1;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < LINES; way++) begin
+        if ((set_word[set][way].valid || set_word[set][way].pending) && !bucket_of_set(
+                set_word[set][way].bucket, set
+            ) && !(init_busy && (set >= 32'(init_set)))) begin
+          lines_in_sets = 1'b0;
+        end
+      end
+    end
+    fills_pending = 1'b1;
+    for (int id = 0; id < FILLS; id++) begin
+      if (fill_unreturned[id]) begin
+        logic found;
+        found = 1'b0;
+        for (int way = 0; way < LINES; way++) begin
+          if (set_word[fill_bucket[id][0]][way].pending
+              && (set_word[fill_bucket[id][0]][way].bucket == fill_bucket[id])
+              && (set_word[fill_bucket[id][0]][way].fill == FID_W'(id))) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          fills_pending = 1'b0;
+        end
+      end
+    end
+
+    // Writes carried by the data stages
+    writes_in_flight = 1'b1;
+    if (d_valid && (u_flowctx.g_slice[0].u_slice.u_data.d_q.write_source != WRITE_NONE)) begin
+      if (!u_entries.write_held_q[u_flowctx.g_slice[0].u_slice.u_data.d_q.write_id]
+          || u_entries.write_pushed_q[u_flowctx.g_slice[0].u_slice.u_data.d_q.write_id]
+          || !record_of_bucket(
+              u_flowctx.g_slice[0].u_slice.u_data.d_q.write_addr,
+              u_entries.write_bucket_q[u_flowctx.g_slice[0].u_slice.u_data.d_q.write_id]
+          )) begin
+        writes_in_flight = 1'b0;
+      end
+    end
+    if (e_valid && (u_flowctx.g_slice[0].u_slice.u_data.e_q.write_source != WRITE_NONE)) begin
+      if (!u_entries.write_held_q[u_flowctx.g_slice[0].u_slice.u_data.e_q.write_id]
+          || u_entries.write_pushed_q[u_flowctx.g_slice[0].u_slice.u_data.e_q.write_id]
+          || !record_of_bucket(
+              u_flowctx.g_slice[0].u_slice.u_data.e_q.write_addr,
+              u_entries.write_bucket_q[u_flowctx.g_slice[0].u_slice.u_data.e_q.write_id]
+          )) begin
+        writes_in_flight = 1'b0;
+      end
+    end
+    if (f_valid && (u_flowctx.g_slice[0].u_slice.u_data.f_q.write_source != WRITE_NONE)) begin
+      if (!u_entries.write_held_q[u_flowctx.g_slice[0].u_slice.u_data.f_q.write_id]
+          || u_entries.write_pushed_q[u_flowctx.g_slice[0].u_slice.u_data.f_q.write_id]
+          || !record_of_bucket(
+              u_flowctx.g_slice[0].u_slice.u_data.f_q.write_addr,
+              u_entries.write_bucket_q[u_flowctx.g_slice[0].u_slice.u_data.f_q.write_id]
+          )) begin
+        writes_in_flight = 1'b0;
+      end
+    end
+    if (d_valid && e_valid && (u_flowctx.g_slice[0].u_slice.u_data.d_q.write_source != WRITE_NONE)
+        && (u_flowctx.g_slice[0].u_slice.u_data.e_q.write_source != WRITE_NONE)
+        && (u_flowctx.g_slice[0].u_slice.u_data.d_q.write_id
+            == u_flowctx.g_slice[0].u_slice.u_data.e_q.write_id)) begin
+      writes_in_flight = 1'b0;
+    end
+    if (d_valid && f_valid && (u_flowctx.g_slice[0].u_slice.u_data.d_q.write_source != WRITE_NONE)
+        && (u_flowctx.g_slice[0].u_slice.u_data.f_q.write_source != WRITE_NONE)
+        && (u_flowctx.g_slice[0].u_slice.u_data.d_q.write_id
+            == u_flowctx.g_slice[0].u_slice.u_data.f_q.write_id)) begin
+      writes_in_flight = 1'b0;
+    end
+    if (e_valid && f_valid && (u_flowctx.g_slice[0].u_slice.u_data.e_q.write_source != WRITE_NONE)
+        && (u_flowctx.g_slice[0].u_slice.u_data.f_q.write_source != WRITE_NONE)
+        && (u_flowctx.g_slice[0].u_slice.u_data.e_q.write_id
+            == u_flowctx.g_slice[0].u_slice.u_data.f_q.write_id)) begin
+      writes_in_flight = 1'b0;
+    end
+
+    // Free entries cover the ops in stages B and C that may take one
+    fill_takers = 32'(b_valid && (b_kind == OP_LOOKUP)) + 32'(c_valid && (c_kind == OP_LOOKUP));
+    write_takers = 32'(b_valid && ((b_kind == OP_LOOKUP) || (b_kind == OP_PASS)))
+        + 32'(c_valid && ((c_kind == OP_LOOKUP) || (c_kind == OP_PASS)));
+    entries_counted = (32'(fills_free) >= fill_takers) && (32'(writes_free) >= write_takers);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      features_off_inv : assert (features_off);
+      init_empty_inv : assert (init_empty);
+      kinds_used_inv : assert (kinds_used);
+      ops_in_sets_inv : assert (ops_in_sets);
+      passes_of_head_inv : assert (passes_of_head);
+      sets_forwarded_inv : assert (sets_forwarded);
+      lines_in_sets_inv : assert (lines_in_sets);
+      fills_pending_inv : assert (fills_pending);
+      writes_in_flight_inv : assert (writes_in_flight);
+      entries_counted_inv : assert (entries_counted);
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (read_fire) begin
+        fill_id_in_range : assert (read_id_in_range);
+        fill_id_not_in_use : assert (read_id_free);
+        at_most_one_fill_per_bucket : assert (one_fill_per_bucket);
+        no_fill_during_bucket_write : assert (fill_after_bucket_writes);
+      end
+      if (write_fire) begin
+        write_id_in_range_only : assert (write_id_in_range);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reachability
+  // ===========================================================================
+
+  // Fill IDs read before, and buckets written since their last read
+  logic [FILLS-1:0] id_read_before_q;
+  logic [      3:0] bucket_written_q;
+  logic [      1:0] read_bucket;
+  logic [      1:0] write_bucket_done;
+
+  assign read_bucket       = m_mem_araddr[9:8];
+  assign write_bucket_done = u_shadow.write_bucket_q[m_mem_bid[1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_read_before_q <= '0;
+      bucket_written_q <= '0;
+    end else begin
+      if (m_mem_bvalid && m_mem_bready) begin
+        bucket_written_q[write_bucket_done] <= 1'b1;
+      end
+      if (read_fire) begin
+        id_read_before_q[FID_W'(m_mem_arid)] <= 1'b1;
+        bucket_written_q[read_bucket]        <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover_fill_id_reused : cover (read_fire && id_read_before_q[FID_W'(m_mem_arid)]);
+      cover_write : cover (write_fire);
+      cover_fill_waits_for_write : cover (fill_owed != '0);
+      cover_fill_freed_by_write : cover (u_flowctx.g_slice[0].u_slice.u_fill.write_done_releases);
+      cover_read_after_write : cover (read_fire && bucket_written_q[read_bucket]);
+      cover_every_fill_open : cover (u_shadow.read_open_q == '1);
+      cover_both_writes_open : cover (u_shadow.write_open_q[1:0] == 2'b11);
+
+      // Within reach of the cover task
+      early_fill_allocated : cover (fill_alloc);
+      early_fill_resolved : cover (head_pop);
+      early_fill_shared : cover (u_flowctx.g_slice[0].u_slice.u_decide.victim_taken && !fill_alloc);
+    end
+  end
+
+endmodule
