@@ -78,18 +78,14 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        error verdict, is checked by ``dispatch.bmc`` to depth 16 and in
        simulation only.
    * - At most one fill is outstanding per flow
-     - ``flowctx.port``, ``flowctx.portcover``, ``flowctx.rules``,
-       ``flowctx.bmc``, ``flowctx.cover``, ``flowctx.reach``
+     - ``flowctx.rules``, ``flowctx.rulescover``, ``flowctx.portcover``,
+       ``flowctx.cover``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of the
        same bucket has not returned its last beat, never issues one while a
        write to the bucket waits for its response, and never reuses a fill
-       ID in flight. ``flowctx.port`` proves this unbounded for the fill
-       entries, the write tracker and the memory port, with ID reuse and
-       writes, on the condition that the set-update pipeline and the data
-       stages keep the slice rules of section 3.2. Those rules are checked
-       only for the first 15 cycles after reset by ``flowctx.rules``, which
-       hold no reused fill ID and no write, and in simulation (section
-       4.1).
+       ID in flight. ``flowctx.rules`` proves this unbounded for the whole
+       unit, with ID reuse and writes, together with the slice rules of
+       section 3.2 that the set-update pipeline and the data stages keep.
    * - Every accepted packet reaches exactly one verdict within a bound
      - ``verdict.known``, ``verdict.bound``, ``verdict.cover``,
        ``parse.bound``
@@ -185,6 +181,11 @@ follows a rule of the interface specification or of the unit port lists.
        and table clear and cache flush are not used, so no flow expires and
        the scanner does not run. Context reads are not issued.
 
+       The ``rules`` and ``rulescover`` tasks take lookups of any of the
+       sixteen flows and releases of any line, with no limit on packets in
+       flight, and free ready signals on the result, line event and
+       flow-end ports. Only the memory keeps the rules above.
+
        The ``port`` and ``portcover`` tasks cut the slice's set-update
        pipeline and data stages at their outputs toward the fill entries,
        the write tracker, the write queue and the returned-bucket queue. No
@@ -192,10 +193,11 @@ follows a rule of the interface specification or of the unit port lists.
        the memory keeps the rules above. The cut outputs are free within the
        slice rules below, which are rules of the unit and not of its
        interface.
-       ``flowctx.rules`` and the simulation checker (``jm_flowctx_slice_sva``)
-       assert them. The RTL asserts every rule but the bucket range
-       (``jm_flowctx_slice``, and ``jm_flowctx_fill`` for the free entry),
-       so every simulation of the unit and of the top level checks them.
+       ``flowctx.rules`` proves them, and the simulation checker
+       (``jm_flowctx_slice_sva``) asserts them. The RTL asserts every rule
+       but the bucket range (``jm_flowctx_slice``, and ``jm_flowctx_fill``
+       for the free entry), so every simulation of the unit and of the top
+       level checks them.
 
        - A fill or a write is allocated only with an entry free, for one of
          the four buckets.
@@ -310,21 +312,55 @@ cycle 9, and a fill ID read a second time in cycle 15. It runs with
 ``smtbmc bitwuzla``, which took 113 s on a version of the harness where
 ``yices`` took 184 s at a similar load.
 
-The slice rules that the cut assumes are not proved unbounded. They hold in
-the set-update pipeline because every fill in flight keeps a pending line of
-its bucket until the line's pass, a miss on a bucket with a pending line
-shares that line's fill, and a line of a bucket with a pending line is
-never evicted (``jm_flowctx_pick``). A proof of that needs invariants that
-tie every fill in flight to the pending lines of its bucket in the set RAM
-and the forwarding of stages B and C, which are not written. The rules are
-assertions of ``flowctx.rules``, a bounded check of the full harness
-without the properties, and of the simulation checker. With the rules added
-to ``flowctx.bmc``, its last cycle had not been checked after 200 s, and a
-run of the rules alone took more than 3 minutes on cycle 16, so the rules
-are checked to depth 15 on their own.
+The slice rules that the cut assumes are proved unbounded, together with
+property 4, by a one-step induction on the whole flow cache
+(``flowctx.rules``, harness ``jm_flowctx_rules_fv``). The harness keeps
+every invariant and property of the port proof, asserts the rules instead
+of assuming them, and adds invariants on the set-update pipeline and the
+data stages. They are these:
 
-The full flow cache harness is too large for an induction with the
-invariants written so far, so ``flowctx.bmc`` is bounded. Before the model
+- The scanner, aging and flush are idle. No scanner request or visit is
+  held, no age or flush op waits, the pass phase is that of pending lines,
+  no held fill entry past setup has its scan flag, and no visit is open in
+  the visit RAM. Every buffered lookup hashes to one of the four buckets.
+- While the start-up walk runs, stages B to F and the forwarding register
+  are empty, no pass is busy, no fill or write entry is held, and the set
+  already walked is clear.
+- Every op in stages B to F is a lookup, flow end, retirement or pass, and
+  a lookup or pass in stages B and C names the set of its bucket.
+- Exactly one pass is in stages B to F while the issue stage marks a pass
+  busy, and none otherwise. A pass in stages B and C is for the fill at the
+  head of the returned-bucket queue, with that fill's bucket, and a pass in
+  stages D to F is resolved or final.
+- The forwarding register, while valid, equals the set RAM word of its set.
+  The RAM output register equals the word of the stage C set unless the
+  forwarding register covers that set, so stage C sees the true state.
+- Every pending or valid line holds a bucket of its own set, and every held
+  fill that has not returned has a pending line with its bucket and fill ID
+  in that set. A miss on the bucket therefore shares the fill, and a line
+  of the bucket is never a victim, aged or flushed.
+- Each op in stages D to F that carries a write names a held tracker entry
+  not yet queued, at a record address of the entry's bucket, and no two
+  such ops name the same entry.
+- The free fill entries are never fewer than the lookups in stages B and
+  C, and the free tracker entries never fewer than the lookups and passes
+  there.
+
+Lookups, releases and the output ready signals are free in this harness,
+so its environment contains that of ``flowctx.bmc``. It asserts every
+property of ``flowctx.bmc``, and every property and invariant of
+``flowctx.port`` together with the rules that the port proof assumes. Both
+tasks have therefore left ``FORMAL_PROOFS``. The proof script is that of the port
+proof without the cut points. The cover task (``flowctx.rulescover``) shows
+on the same harness a fill allocated in cycle 7, a miss that shares a
+pending fill in cycle 8 and a fill resolved and popped in cycle 21. A planted fault that lets a miss on a bucket with a pending line
+allocate a new fill fails the induction on
+``fill_alloc_after_bucket_returned``, and one that moves a write-back to
+the neighbouring bucket's record fails it on ``write_push_of_held_entry``.
+Both faults were applied to a scratch copy of the RTL only.
+
+``flowctx.bmc`` is a bounded check of the full harness, kept in the proof
+file but not in ``FORMAL_PROOFS``. Before the model
 is built, the RAMs are mapped to flops and wide cells are split by bit
 usage, so that the record, context and packet bits that no property or
 assumption reads are removed. That leaves about 17,700 state bits of some
@@ -349,15 +385,18 @@ flush are off and retirements are release-only, a write is issued only when
 a miss evicts a dirty line, a line becomes dirty only when a fill inserts a
 new flow, and a dirty line is evicted only from a set with no free or clean
 line. A write therefore follows a completed fill, its passes, the release of
-the line's reference and a further miss in the set.
+the line's reference and a further miss in the set. The reach task is kept in
+the proof file but has left ``FORMAL_PROOFS``, because ``flowctx.rules``
+proves property 4 unbounded on the whole unit, and the same behaviours are
+reached by ``flowctx.portcover`` on the cut and by the simulation checker
+on the whole unit (section 5.1).
 
 Other engines reach no further. ``abc bmc3`` completed cycle 16 after 128 s
 of solver time and had not completed cycle 17 when it was stopped after
 360 s, and ``abc pdr`` was at frame 9 when it was stopped after 330 s. A
 three-step induction without invariants fails in 47 s, on
 ``write_id_in_range_only`` from a state that the step does not show to be
-reachable. The bound does not stand for the behaviour of the slice rules
-(section 7).
+reachable. These runs were made before ``flowctx.rules`` was written.
 
 The verdict harness is proved by a one-step induction with ``smtbmc
 bitwuzla``. With ``yices`` and ``boolector``, on the model before the data
@@ -658,10 +697,24 @@ times of the separate runs described above.
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
      - 79 s
+   * - ``flowctx.rules``
+     - ``smtbmc yices``
+     - 1
+     - Proved, unbounded (induction): the slice rules and property 4 on the
+       whole unit
+     - 193 to 199 s, load 41 to 47
+   * - ``flowctx.rulescover``
+     - ``smtbmc yices``
+     - 22
+     - Every cover reached: a fill allocated, a miss sharing a pending fill
+       and a fill resolved and popped, by cycle 21
+     - 186 s, load 42 to 47
    * - ``flowctx.port``
      - ``smtbmc yices``
      - 1
-     - Proved, unbounded (induction), on the cut of section 3.2
+     - Proved, unbounded (induction), on the cut of section 3.2. Not in
+       ``FORMAL_PROOFS``, because ``flowctx.rules`` proves the same
+       assertions on the whole unit.
      - 69 to 112 s, load 22 to 30
    * - ``flowctx.portcover``
      - ``smtbmc bitwuzla``
@@ -670,15 +723,11 @@ times of the separate runs described above.
        made ready by a write response, a read after a write and a fill ID
        read a second time, by cycle 15
      - 109 to 155 s, load 22
-   * - ``flowctx.rules``
-     - ``smtbmc yices``
-     - 15
-     - The slice rules hold to depth 15
-     - 121 to 185 s, load 16 to 25
    * - ``flowctx.bmc``
      - ``smtbmc yices``
      - 17
-     - Proved to depth 17
+     - Proved to depth 17. Not in ``FORMAL_PROOFS``, because
+       ``flowctx.rules`` proves the same assertions unbounded.
      - 98 to 187 s, load 15 to 25
    * - ``flowctx.cover``
      - ``smtbmc yices``
@@ -690,7 +739,8 @@ times of the separate runs described above.
      - ``smtbmc yices``
      - 17
      - Fails: no fill ID read a second time, no write, no fill waiting for
-       a write and no read after a write by cycle 17
+       a write and no read after a write by cycle 17. Not in
+       ``FORMAL_PROOFS`` (section 4.1).
      - 80 s, load 18 to 24
 
 No proof found a counterexample, so no fault of the RTL is known from these
@@ -810,54 +860,12 @@ these:
   the wait counter. The parse part of properties 3 and 5 therefore rests on
   ``parse.bmc`` (depth 16) and the simulation checks. Both proofs are listed
   as known issues, so they fail without failing ``make formal``.
-- Property 4 is proved unbounded (``flowctx.port``) only on the condition
-  of the slice rules of section 3.2, which the set-update pipeline and the
-  data stages must keep. Those rules are checked only to depth 15
-  (``flowctx.rules``), within which no fill ID is used twice and no write is
-  issued, and in simulation. ``flowctx.reach`` holds the covers of that
-  behaviour on the full harness and fails, and is listed as a known issue.
-  An unbounded proof of the rules needs invariants on the full harness that
-  are not written yet. They are listed below.
-
-  - Set state. Stage C must see the true state of its set, which takes
-    three invariants. The forwarding register, while valid, equals the
-    state RAM word of its set. The RAM output register equals the word of
-    the stage C set unless the forwarding register covers that set. Every
-    op in stages B and C has a defined kind, and a lookup, pass or scanner
-    op names the set of its bucket. Every pending or valid line and every
-    open scanner visit holds a bucket of its own set. No fill is held while
-    the start-up walk runs.
-  - Fills. Every held fill that has not returned has a pending line with
-    its bucket and fill ID in the set of its bucket, or is the fill of that
-    set's visit, open and not closing. A closing visit's fill has returned.
-    Every pass op in stages B to F is for the fill at the head of the
-    returned-bucket queue and for its bucket, and the pass lane clears only
-    pending lines of that fill. With these, a lookup that allocates finds
-    no unreturned fill of its bucket, because it would have shared it, and
-    a victim, aged line or flushed line is never of a bucket with one,
-    because ``line_fill_busy`` and the age check keep such lines.
-  - Data stages. Each op in stages D to F that carries a write names a held
-    tracker entry that is not yet queued, at a record address of the
-    entry's bucket, and no two such ops name the same entry. Only the final
-    pass of the head fill, in stage F, pops the head.
-  - Entry counts. The free fill and tracker entries are never fewer than
-    the ops in stages B and C that may take one, which the issue stage's
-    room checks keep.
-  - Returned fills. The invariants of ``flowctx.port`` on the fill
-    entries, the memory port and the returned-bucket queue (section 4.1)
-    must hold in the same proof, because the pop rule and the free counts
-    read the returned-bucket queue and the free list. Assuming them from
-    the port proof instead would make the two proofs rest on each other in
-    the same cycle.
-  - Features that are off. With the scanner, expiry and flush off, no
-    visit is open in the visit RAM, its output or forwarding register, no
-    fill entry has its scan flag, and no end, age, scanner or flush op is
-    in stages A to F.
-
-  A one-step induction of the rules alone, with none of these invariants,
-  fails at once on ``write_push_of_held_entry`` from a free state of the
-  data stages. Its model was built and checked in 65 s at a load of about
-  40.
+- Property 4 and the slice rules are proved unbounded (``flowctx.rules``)
+  with the scanner, expiry, flush, clear and context reads off and four
+  buckets. A fill ID read a second time, a write and a read after a write
+  are not reached by a cover of the whole harness within a depth that
+  completes (``flowctx.reach``, section 4.1). They are reached on the cut of
+  ``flowctx.portcover`` and in simulation.
 - The dispatch proofs run without fill errors, so the error drain of
   property 3 is covered by ``dispatch.bmc`` and the simulation checks only,
   and ``dispatch.order`` takes the packets of one port. ``dispatch.order``
@@ -886,7 +894,6 @@ the units not named in section 2 are not proved. In particular:
   time a packet spends in the flow cache, dispatch and the engines depends
   on the search budget, memory latency and queue depths and is not proved.
 - ``jm_flowctx`` is proved with expiry, the scanner, table clear, cache
-  flush and context reads off, with at most four buckets. Its slice rules
-  are proved only to the depth given in section 4.
+  flush and context reads off, with at most four buckets.
 - Reset is applied only at the start. Resets in mid-traffic are not
   explored.

@@ -17,8 +17,8 @@ FORMAL_PROOFS  := dispatch.order parse.order parse.bound verdict.bound \
                   cells.unique cells.starve \
                   release.prove release.cover \
                   dispatch.lock dispatch.cover dispatch.bmc \
-                  flowctx.portcover flowctx.bmc flowctx.rules flowctx.port \
-                  flowctx.cover flowctx.reach
+                  flowctx.rules flowctx.rulescover flowctx.portcover \
+                  flowctx.cover
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
                   $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)

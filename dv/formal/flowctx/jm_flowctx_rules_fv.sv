@@ -779,6 +779,8 @@ module jm_flowctx_rules_fv
   localparam int unsigned SETS = CFG.sets_per_slice;
   localparam int unsigned LINES = CFG.lines_per_set;
 
+  // Same layouts as the line state and visit types of jm_flowctx_slice,
+  // whose RAM words are read here as plain vectors
   typedef struct packed {
     logic             valid;
     logic             pending;
