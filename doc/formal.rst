@@ -338,7 +338,7 @@ data stages. They are these:
 - Every pending or valid line holds a bucket of its own set, and every held
   fill that has not returned has a pending line with its bucket and fill ID
   in that set. A miss on the bucket therefore shares the fill, and a line
-  of the bucket is never a victim, aged or flushed.
+  of the bucket is never evicted.
 - Each op in stages D to F that carries a write names a held tracker entry
   not yet queued, at a record address of the entry's bucket, and no two
   such ops name the same entry.
@@ -346,31 +346,31 @@ data stages. They are these:
   C, and the free tracker entries never fewer than the lookups and passes
   there.
 
-Lookups, releases and the output ready signals are free in this harness,
-so its environment contains that of ``flowctx.bmc``. It asserts every
-property of ``flowctx.bmc``, and every property and invariant of
-``flowctx.port`` together with the rules that the port proof assumes. Both
-tasks have therefore left ``FORMAL_PROOFS``. The proof script is that of the port
-proof without the cut points. The cover task (``flowctx.rulescover``) shows
-on the same harness a fill allocated in cycle 7, a miss that shares a
-pending fill in cycle 8 and a fill resolved and popped in cycle 21. A planted fault that lets a miss on a bucket with a pending line
-allocate a new fill fails the induction on
-``fill_alloc_after_bucket_returned``, and one that moves a write-back to
-the neighbouring bucket's record fails it on ``write_push_of_held_entry``.
-Both faults were applied to a scratch copy of the RTL only.
+Lookups, releases and the output ready signals are free in this harness, so
+its environment contains that of ``flowctx.bmc``. It asserts every property
+of ``flowctx.bmc``, and every property and invariant of ``flowctx.port``
+together with the rules that the port proof assumes. Both tasks have
+therefore left ``FORMAL_PROOFS``. The proof script is that of the port proof
+without the cut points. The cover task (``flowctx.rulescover``) shows on the
+same harness a fill allocated in cycle 7, a miss that shares a pending fill
+in cycle 8 and a fill resolved and popped in cycle 21. A planted fault that
+lets a miss on a bucket with a pending line allocate a new fill fails the
+induction on ``fill_alloc_after_bucket_returned``, and one that moves a
+write-back to the neighbouring bucket's record fails it on
+``write_push_of_held_entry``. Both faults were applied to a scratch copy of
+the RTL only.
 
 ``flowctx.bmc`` is a bounded check of the full harness, kept in the proof
-file but not in ``FORMAL_PROOFS``. Before the model
-is built, the RAMs are mapped to flops and wide cells are split by bit
-usage, so that the record, context and packet bits that no property or
-assumption reads are removed. That leaves about 17,700 state bits of some
-122,000, and ``smtbmc yices`` then checks 17 cycles in about a minute. Each
-further cycle takes several times longer than the one before, and the check
-of cycle 17 had not finished after 3 minutes. The depth covers the first
-fills after reset only. The cover task (``flowctx.cover``) shows the first
-read in cycle 10, the first burst returned in cycle 14 and all four fill IDs
-in flight in cycle 15. Longer cover runs found the second burst returned
-in cycle 18.
+file but not in ``FORMAL_PROOFS``. Before the model is built, the RAMs are
+mapped to flops and wide cells are split by bit usage, so that the record,
+context and packet bits that no property or assumption reads are removed.
+That leaves about 17,700 state bits of some 122,000, and ``smtbmc yices``
+then checks 17 cycles in about a minute. Each further cycle takes several
+times longer than the one before, and the check of cycle 17 had not finished
+after 3 minutes. The depth covers the first fills after reset only. The
+cover task (``flowctx.cover``) shows the first read in cycle 10, the first
+burst returned in cycle 14 and all four fill IDs in flight in cycle 15.
+Longer cover runs found the second burst returned in cycle 18.
 
 The reach task (``flowctx.reach``) holds covers of what property 4 is about:
 a fill ID read a second time, a write address taken, a fill entry that waits
