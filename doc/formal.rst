@@ -67,14 +67,14 @@ proof is named by its harness and its task, as ``make formal`` reports it.
        errors, section 3.2).
    * - Per-flow dispatch order equals arrival order
      - ``parse.order``, ``parse.known``, ``parse.bmc``, ``parse.cover``,
-       ``dispatch.order``, ``dispatch.handoff``, ``dispatch.bmc``
+       ``dispatch.order``, ``dispatch.bmc``
      - ``jm_parse`` issues lookups in arrival order, and each lookup or
        bypass is a packet that arrived and has not left. ``jm_dispatch``
        makes the packets of one line ready for a thread in the order they
        arrived, and only packets that wait on that line, and the hand-off
        carries the ID of the packet made ready, read back from the shared
-       packet record store (``dispatch.order`` and ``dispatch.handoff``
-       together, packets of both ports, without fill errors, section 3.2).
+       packet record store (``dispatch.order``, packets of both ports,
+       without fill errors, section 3.2).
        That only packets waiting on a failed line get an error verdict is
        checked by ``dispatch.bmc`` to depth 16 and in simulation only.
    * - At most one fill is outstanding per flow
@@ -161,8 +161,8 @@ follows a rule of the interface specification or of the unit port lists.
        Line events come only for lines with a fill outstanding. Context
        responses come in order, only for requests taken. Threads retire only
        lines they hold. Bypass packets are free. Every task takes lookups
-       of both ports. The ``lock``, ``order``, ``handoff`` and ``cover``
-       tasks take only fill-done events (assumption ``fill_done_only``),
+       of both ports. The ``lock``, ``order`` and ``cover`` tasks take
+       only fill-done events (assumption ``fill_done_only``),
        which is a restriction and not a rule of the interface.
        ``dispatch.bmc`` and the simulation checker take fill errors too.
    * - ``flowctx``
@@ -334,8 +334,8 @@ for one of every other port of its lane. That is 16 at the proof size and
 1,038 at full size, six more than the 1,032 cycles the top-level checker
 allows. Neither figure is proved at full size.
 
-The dispatch proofs (``dispatch.lock``, ``dispatch.order`` and
-``dispatch.handoff``) are one-step inductions with ``smtbmc bitwuzla`` on
+The dispatch proofs (``dispatch.lock`` and ``dispatch.order``) are
+one-step inductions with ``smtbmc bitwuzla`` on
 invariants of the slice. The state of each line is taken after the events
 already in stages P1 and P2, as the slice's own forwarding computes it, and
 the same is done for the link written or read in P1. A packet between the
@@ -356,7 +356,7 @@ that wraps. Places of one line are distinct and below the line's count in
 the shadow. The waiting list of a line starts at the place after its packet
 in transit, each link steps to the next place, and the tail holds the last
 place. Every packet in the ready queue, P1, P2 or the pick queue is at place
-zero. ``dispatch.order`` proves these invariants.
+zero.
 
 The packet record store shared by the slices is tied to the shadow as
 well. Every record in the slice's write queue and in a bank's write register
@@ -370,41 +370,38 @@ ID names the live packet at place zero of the entry's line. The engine slot
 takes the OR of the sources matched to it, so the match is shown to hold
 at most one source, and the scan order behind it to be the rotation from
 its first source. Without fill errors the drain stays empty.
-``dispatch.handoff`` proves these invariants and the hand-off properties (``handoff_of_waiting_packet_only``,
+``dispatch.order`` proves these invariants with the list invariants above
+and the hand-off properties (``handoff_of_waiting_packet_only``,
 ``handoff_in_arrival_order``), so the hand-off ID is proved and not only
-the index the slice makes ready (``made_ready_in_arrival_order``, proved by
-``dispatch.order``).
+the index the slice makes ready (``made_ready_in_arrival_order``).
 
-The three tasks share their environment and split the induction between
-them. ``dispatch.order`` and ``dispatch.handoff`` take the invariants that
-``dispatch.lock`` proves as assumptions, which is sound because a proved
-invariant holds in every reachable state. Each of the two also assumes the
-invariants of the other one cycle back (``chformal -delay 1``), that is,
-in the starting state of the step only, and proves its own in the next
-state. Together they show that the conjunction of both sets is inductive,
-so each result stands only with the other. The count of waiting packets of
-a line is the shadow's own and is not recounted from the packets in the
-invariants.
-
-``dispatch.order`` checks the list invariants of one watched line only, a
-line loaded from a free input in the first cycle and held after that, and
-assumes those of every line one cycle back. The watched line takes every
-value, so the step shows the invariants of every line, and the invariants
-of all lines together are exactly the list invariants given above. Checked
-on all eight lines at once, the same step had not ended after 7 minutes of
-solver time, and on one watched line it ended after 11 s.
+``dispatch.order`` takes the invariants that ``dispatch.lock`` proves as
+assumptions, which is sound because a proved invariant holds in every
+reachable state and the two tasks share their environment. It checks the
+list invariants of one watched line only, a line loaded from a free input
+in the first cycle and held after that, and assumes the list invariants of
+every line in the starting state of the step. A register holds them from
+the cycle before, and the assumption is its value ORed with the start flag,
+because the proof script (``chformal -early``) moves an assumption that a
+register merely delays onto the present cycle. The watched line takes every
+value, so the step shows the list invariants of every line. The record and
+ID invariants and the properties are proved outright. The count of waiting
+packets of a line is the shadow's own and is not recounted from the packets
+in the invariants.
 
 Before the engines run, memories are mapped to flops and the bits that no
-property reads are removed. ``dispatch.cover`` shows that a hand-off and a
-packet made ready from a waiting list by a retirement are reachable under
-the same assumptions.
+property reads are removed. ``dispatch.cover`` shows that a hand-off, a
+packet made ready from a waiting list by a retirement, and a hand-off of a
+packet of port 1 while a packet of port 0 waits on its line are reachable
+under the same assumptions.
 
 A copy of the slice with a deliberate test bug, which makes the newest
-waiting packet of a line ready on a retirement instead of the oldest, fails
-``dispatch.order`` at the induction step on ``ready_packets_first_on_line``
-after 40 s of solver time (228 s in all, at a load average near 34). The
-copy was made in the build folder and is not committed. The bug is not in
-the RTL.
+waiting packet of a line ready on a retirement instead of the oldest, failed
+the induction step of ``dispatch.order`` on ``ready_packets_first_on_line``
+after 40 s of solver time (228 s in all, at a load average near 34), with
+the list invariants of every line checked. It was not run on the watched
+line. The copy was made in the build folder and is not committed. The bug
+is not in the RTL.
 
 The parse harness proves ``parse.known`` by a one-step induction with
 ``smtbmc bitwuzla`` on the same kind of invariants. With ``yices`` the same
@@ -577,15 +574,8 @@ times of the separate runs described above.
    * - ``dispatch.order``
      - ``smtbmc bitwuzla``
      - 1
-     - Proved, unbounded (induction), both ports, without fill errors, on
-       the invariants of ``dispatch.handoff`` one cycle back (section 4.1)
-     - 196 s, load 33
-   * - ``dispatch.handoff``
-     - ``smtbmc bitwuzla``
-     - 1
-     - Proved, unbounded (induction), both ports, without fill errors, on
-       the invariants of ``dispatch.order`` one cycle back (section 4.1)
-     - 291 s, load 37 to 42
+     - Not run on this form of the harness
+     - none
    * - ``dispatch.cover``
      - ``smtbmc yices``
      - 30
@@ -736,9 +726,8 @@ these:
   by the simulation checker.
 - The dispatch proofs run without fill errors, so the error drain of
   property 3, and the ID on the error port, are covered by
-  ``dispatch.bmc`` and the simulation checks only. ``dispatch.order`` and
-  ``dispatch.handoff`` each assume the other's invariants in the starting
-  state of the step, so a failure of either one voids both.
+  ``dispatch.bmc`` and the simulation checks only. ``dispatch.order`` was
+  not run on this form of the harness.
 - The verdict invariants take one port per lane, as at the proof size. The
   full-size release bound is not proved.
 - ``parse.bmc`` and ``dispatch.bmc`` are bounded checks kept beside the

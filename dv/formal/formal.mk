@@ -11,7 +11,7 @@ FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS    ?= 4
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2 boolector bitwuzla
 # The longest proofs come first, so that they start first under -j
-FORMAL_PROOFS  := dispatch.order dispatch.handoff parse.order parse.bound verdict.bound \
+FORMAL_PROOFS  := dispatch.order parse.order parse.bound verdict.bound \
                   parse.known parse.cover parse.bmc \
                   verdict.known verdict.cover \
                   cells.unique cells.starve \

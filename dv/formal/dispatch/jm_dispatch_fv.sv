@@ -875,9 +875,27 @@ module jm_dispatch_fv
   end
 
   // The order task checks the lists of one line, loaded from a free input in
-  // the first cycle and then held, so that it stands for every line
+  // the first cycle and then held, so that it stands for every line. The
+  // lists of every line are assumed on the cycle before only. The OR with
+  // the start flag keeps the proof script from moving that assumption onto
+  // the present cycle, which would make it assume what it proves.
   logic [SLOT_BITS-1:0] watched_q;
   logic                 watched_lists;
+  logic                 lists_held;
+  logic                 lists_held_q;
+
+  assign lists_held = init_busy || ((&list_consistent) && (&link_consistent)
+      && (&place_distinct) && (&ready_of_first_packet));
+
+  always_ff @(posedge clk) begin
+    lists_held_q <= !rst_n || lists_held;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      lists_of_every_line_before : assume (lists_held_q || !started_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!started_q) begin
@@ -950,13 +968,28 @@ module jm_dispatch_fv
   // Reachability
   // ===========================================================================
 
-  // The antecedents of the properties occur: a hand-off, and a packet made
-  // ready from a waiting list by a retirement
+  // The antecedents of the properties occur: a hand-off, a packet made
+  // ready from a waiting list by a retirement, and a hand-off of a packet of
+  // the second port while a packet of the first port waits on its line
+  logic other_port_waiting;
+
+  always_comb begin
+    other_port_waiting = 1'b0;
+    for (int unsigned index = 0; index < CFG.ids_per_port; index++) begin
+      if (live[index] && (u_shadow.line_q[index] == slot_of(handoff.line))) begin
+        other_port_waiting = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && !init_busy) begin
       handoff_seen : cover (handoff_fire);
       ready_after_retirement :
       cover (ready_used[IDS+1] && u_dispatch.g_slice[0].u_slice.p2_write_q);
+      handoff_with_both_ports_on_line :
+      cover (handoff_fire && (32'(handoff.packet.id[PKT_ID_W-1-:PORT_W]) == 1)
+             && other_port_waiting);
     end
   end
 
