@@ -91,6 +91,11 @@ VERILATOR_CC   := verilator --cc --exe --prefix Vtb $(VERILATOR_FLAGS) \
                   $(CURDIR)/dv/cover/jm_sim_main.cpp
 COVER_RUN       = +verilator+coverage+file+$(1)/coverage.dat
 
+# A unit model runs for seconds, so it is compiled at -O1, in about half the
+# compiler's time of the default -Os. The top-level model keeps the default,
+# because its runs are long.
+UNIT_OPT        := -O1
+
 # Verdict of one run from its log and exit code
 define judge
 if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(TEST_TIMEOUT) s"; \
@@ -108,29 +113,32 @@ timeout --kill-after=10 $(TEST_TIMEOUT) $(3) > $$log 2>&1; code=$$?; \
 { $(judge); } > $(1)
 endef
 
-# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST)
+# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST,OPTIMIZATION)
 define verilator_build
 +@mkdir -p $(dir $(1)); \
 log=$(dir $(1))build.log; \
 if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
 elif TIMEFORMAT='build: %R s wall, %U s user, %S s system'; \
      { time { $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
-              && $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk; } > $$log 2>&1; } 2>> $$log; then \
+              && $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk $(if $(5),OPT_FAST=$(5)); } > $$log 2>&1; } 2>> $$log; then \
   echo ok > $(1); \
 else echo "FAIL: build failed, see $$log" > $(1); fi
 endef
 
-# $(call file_status,STATUS,FILE)
-define file_status
-@mkdir -p $(dir $(1)); \
-if [ -f $(2) ]; then echo ok; else echo "FAIL: $(2) missing"; fi > $(1)
-endef
-
 # $(call checked,STATUS,RESULT) ends the recipe line early, with the status as
-# the result, unless the build or file behind STATUS is good.
+# the result, unless the build behind STATUS is good.
 define checked
 mkdir -p $(dir $(2)); \
 if [ "$$(cat $(1))" != ok ]; then cat $(1) > $(2); exit 0; fi
+endef
+
+# $(call listed,FILE_LIST,RESULT) ends the recipe line early, with a failing
+# result, when FILE_LIST is missing. The check runs in the recipe of the test
+# instead of a job of its own, so that a long test starts in the first slots
+# of make -j.
+define listed
+mkdir -p $(dir $(2)); \
+if [ ! -f $(1) ]; then echo "FAIL: $(1) missing" > $(2); exit 0; fi
 endef
 
 UNIT_VL  = $(BUILD)/verilator/unit/$*
@@ -139,16 +147,21 @@ UNIT_SIM = $(BUILD)/sim/unit/$*
 TOP_SIM  = $(BUILD)/sim/top/$*
 
 $(BUILD)/verilator/unit/%/build.status: FORCE
-	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*)
+	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*,,$(UNIT_OPT))
 
+# make ci builds the top level beside make test and names the build's process
+# in TOP_BUILDER, so that make test waits for that build instead of starting
+# its own
+TOP_BUILDER ?=
+
+ifeq ($(TOP_BUILDER),)
 $(BUILD)/verilator/top/build.status: FORCE
 	$(call verilator_build,$@,dv/top/tb.f,tb_top,$(COVER_POINTS))
-
-$(BUILD)/files/unit/%.status: FORCE
-	$(call file_status,$@,dv/unit/$*/tb.f)
-
-$(BUILD)/files/top.status: FORCE
-	$(call file_status,$@,dv/top/tb.f)
+else
+$(BUILD)/verilator/top/build.status: FORCE
+	@while kill -0 $(TOP_BUILDER) 2> /dev/null; do sleep 2; done; \
+	[ -s $@ ] || { mkdir -p $(dir $@); echo "FAIL: top-level build gave no status" > $@; }
+endif
 
 $(BUILD)/results/verilator/unit/%.result: $(BUILD)/verilator/unit/%/build.status
 	@rm -f $(UNIT_VL)/coverage.dat; \
@@ -160,12 +173,12 @@ $(BUILD)/results/verilator/top/%.result: $(BUILD)/verilator/top/build.status
 	$(call checked,$<,$@); \
 	$(call run_test,$@,$(TOP_VL)/$*,$(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +OUTDIR=$(TOP_VL)/$*)
 
-$(BUILD)/results/sim/unit/%.result: $(BUILD)/files/unit/%.status
-	@$(call checked,$<,$@); \
+$(BUILD)/results/sim/unit/%.result: FORCE
+	@$(call listed,dv/unit/$*/tb.f,$@); \
 	$(call run_test,$@,$(UNIT_SIM),$(call sim_run,dv/unit/$*/tb.f,tb_$*,+OUTDIR=$(UNIT_SIM)))
 
-$(BUILD)/results/sim/top/%.result: $(BUILD)/files/top.status
-	@$(call checked,$<,$@); \
+$(BUILD)/results/sim/top/%.result: FORCE
+	@$(call listed,dv/top/tb.f,$@); \
 	$(call run_test,$@,$(TOP_SIM),$(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +OUTDIR=$(TOP_SIM)))
 
 $(BUILD)/results/%/list/unit.result:
@@ -174,11 +187,17 @@ $(BUILD)/results/%/list/unit.result:
 $(BUILD)/results/%/list/top.result:
 	@mkdir -p $(dir $@); echo "FAIL: $(TOP_LIST) missing" > $@
 
-# Builds are named first so that the top-level one, the longest, starts first
-VL_BUILDS := $(BUILD)/verilator/top/build.status \
-             $(patsubst unit/%,$(BUILD)/verilator/unit/%/build.status,$(filter unit/%,$(TESTS)))
+# Start order under make -j: the top-level build, the longest top-level tests
+# in both simulators, and then the rest, so that no long run is left to run
+# alone at the end. The summary keeps the order of the lists.
+TOP_LONG   := insert_curve aging reset_mid_frame smoke fill_reorder target_capture \
+              bidir_conversations far_seek_load ring_disable_reconfig
+LONG_TESTS := $(foreach test,$(TOP_LONG),$(filter top/$(test),$(TESTS)))
+LONG_FIRST := $(foreach simulator,$(SIMULATORS),$(LONG_TESTS:%=$(BUILD)/results/$(simulator)/%.result))
+VL_BUILDS  := $(patsubst unit/%,$(BUILD)/verilator/unit/%/build.status,$(filter unit/%,$(TESTS)))
 
-test-results: $(VL_BUILDS) $(RESULTS)
+test-results: $(BUILD)/verilator/top/build.status $(LONG_FIRST) $(VL_BUILDS) \
+              $(filter-out $(LONG_FIRST),$(RESULTS))
 
 # Known issues are run and reported, and fail no build
 test:
@@ -241,21 +260,34 @@ coverage:
 # CI
 # =============================================================================
 
-# The six checks of CI. The proofs and the mutants are long runs of one or two
-# threads each, so they run beside make test on a few jobs, and their output
-# follows that of make coverage. The tests run at a lower priority, because a
-# proof has a hard time limit and a test has ample time. Every check runs
-# whatever the others give.
+# The six checks of CI. The top-level Verilator build and its longest runs are
+# the critical path, so the build starts first, on the cores that the proofs
+# leave, and make test waits for it. The proofs and the build run at full
+# priority, because a proof has a hard time limit. Lint, elaboration, the
+# mutants and the tests run at a lower priority on the cores left over. The
+# output keeps the order of the checks, and every check runs whatever the
+# others give.
 CI_FORMAL_JOBS ?= 3
 CI_MUTANT_JOBS ?= 2
+CI_BUILD_JOBS  ?= 5
+CI_NICE        := nice -n 10
 
 ci:
-	@mkdir -p $(BUILD); status=0; \
-	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
+	@mkdir -p $(TOP_VL); status=0; \
+	rm -f $(TOP_VL)/build.status; \
+	$(MAKE) --no-print-directory -j$(CI_BUILD_JOBS) $(TOP_VL)/build.status & build=$$!; \
 	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) > $(BUILD)/ci_formal.log 2>&1 & formal=$$!; \
-	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
-	nice -n 10 $(MAKE) --no-print-directory test || status=1; \
+	$(CI_NICE) $(MAKE) --no-print-directory lint > $(BUILD)/ci_lint.log 2>&1 & lint=$$!; \
+	$(CI_NICE) $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1 & elab=$$!; \
+	$(CI_NICE) $(MAKE) --no-print-directory test TOP_BUILDER=$$build > $(BUILD)/ci_test.log 2>&1 & test=$$!; \
+	$(CI_NICE) $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
+	wait $$lint || status=1; \
+	cat $(BUILD)/ci_lint.log; \
+	wait $$elab || status=1; \
+	cat $(BUILD)/ci_elab.log; \
+	wait $$build; \
+	wait $$test || status=1; \
+	cat $(BUILD)/ci_test.log; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	wait $$formal || status=1; \
 	cat $(BUILD)/ci_formal.log; \
