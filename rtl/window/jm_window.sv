@@ -164,19 +164,48 @@ module jm_window
   end
 
   // Byte positions of the new window
-  // One subtraction gives the bytes left in the packet, and each window byte
-  // compares its index with it, which keeps the adders off the merge path.
+  // A byte is past the end when the length is at most its offset. The
+  // compare is split below the lane's low bits, so each byte adds its index
+  // to three bits only and no carry runs the length of the offset.
+  localparam int unsigned INDEX_W = $clog2(WINDOW_BYTES);
+  localparam int unsigned UPPER_W = OFFSET_W - INDEX_W;
+
   logic [WINDOW_BYTES-1:0] seek_byte_high;
   logic [WINDOW_BYTES-1:0] seek_byte_past_end;
-  logic [      OFFSET_W:0] seek_remaining;
+  logic [     UPPER_W-1:0] length_upper;
+  logic [     UPPER_W-1:0] offset_upper;
+  logic [     UPPER_W-1:0] offset_carry;
+  logic                    length_below;
+  logic                    length_equal;
+  logic                    length_next;
 
-  assign seek_remaining = {1'b0, seek_length} - {1'b0, seek_offset};
+  assign length_upper = seek_length[OFFSET_W-1:INDEX_W];
+  assign offset_upper = seek_offset[OFFSET_W-1:INDEX_W];
+  assign length_below = length_upper < offset_upper;
+  assign length_equal = length_upper == offset_upper;
+
+  // Upper length one above the upper offset, with the carries of the
+  // increment formed in parallel
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < UPPER_W; bit_index++) begin
+      offset_carry[bit_index] = 1'b1;
+      for (int unsigned below = 0; below < bit_index; below++) begin
+        offset_carry[bit_index] &= offset_upper[below];
+      end
+    end
+    length_next = !(&offset_upper) && (length_upper == (offset_upper ^ offset_carry));
+  end
 
   always_comb begin
+    logic [INDEX_W:0] lower;
+    logic             lower_fits;
     for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
       seek_byte_high[index] = (32'(seek_lane) + index) >= BEAT_BYTES;
-      seek_byte_past_end[index] = seek_remaining[OFFSET_W]
-                                  || (seek_remaining[OFFSET_W-1:0] <= OFFSET_W'(index));
+      lower = {1'b0, seek_offset[INDEX_W-1:0]} + (INDEX_W + 1)'(index);
+      lower_fits = seek_length[INDEX_W-1:0] <= lower[INDEX_W-1:0];
+      seek_byte_past_end[index] = lower[INDEX_W]
+          ? (length_below || length_equal || (length_next && lower_fits))
+          : (length_below || (length_equal && lower_fits));
     end
   end
 
@@ -306,34 +335,60 @@ module jm_window
   // Responses merged into waiting windows
   // ===========================================================================
 
-  logic                                response_seek;
-  offset_t                             response_offset;
-  logic        [             1:0]      response_wait;
-  logic        [             1:0]      response_hit;
-  beat_count_t                         response_low_beat;
-  logic        [WINDOW_BYTES-1:0]      response_past_end;
-  logic        [WINDOW_BYTES-1:0]      merge_enable;
-  logic        [WINDOW_BYTES-1:0][7:0] merge_bytes;
+  logic                                             response_seek;
+  logic        [      LANE_W-1:0]                   response_lane;
+  beat_count_t                                      response_beat;
+  beat_count_t                                      response_beat_before;
+  logic        [             1:0]                   seek_hit;
+  logic        [WINDOW_BYTES-1:0]                   seek_merge;
+  logic        [           T-1:0][             1:0] response_hit;
+  logic        [           T-1:0][WINDOW_BYTES-1:0] merge_enable;
+  logic        [WINDOW_BYTES-1:0][             7:0] merge_bytes;
 
   // A response for the thread seeking in this cycle is matched against the
   // new window, so a beat that lands during the seek is not missed.
   assign response_seek = seek_valid && seek_select[response_tag_q.thread];
-  assign response_offset = response_seek ? seek_offset : offset_q[response_tag_q.thread];
-  assign response_wait = response_seek ? seek_wait : wait_q[response_tag_q.thread];
-  assign response_low_beat = BEAT_COUNT_W'(response_offset[OFFSET_W-1:LANE_W]);
-  assign response_past_end = response_seek ? seek_byte_past_end : past_end_q[response_tag_q.thread];
+  assign response_lane = response_seek ? seek_lane : offset_q[response_tag_q.thread][LANE_W-1:0];
+
+  // Hits against every thread's stored window and against the seek
+  // Each thread compares the response beat with its own offset, and the seek
+  // picks between the two hits late, so neither the response tag nor the
+  // seek selects a thread's state ahead of the compares. The high beat is
+  // matched as the response beat less one, which takes the adder off the
+  // seek side.
+  assign response_beat = BEAT_COUNT_W'(response_tag_q.beat);
+  assign response_beat_before = response_beat - 1'b1;
+
+  always_comb begin
+    seek_hit[0] = seek_wait[0] && (response_beat == seek_beat[0]);
+    seek_hit[1] = seek_wait[1] && (response_beat_before == seek_beat[0]);
+    for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+      seek_merge[index] = seek_hit[seek_byte_high[index]] && !seek_byte_past_end[index];
+    end
+    for (int unsigned thread = 0; thread < T; thread++) begin
+      beat_count_t       low_beat;
+      logic        [1:0] stored_hit;
+      logic              here;
+      logic              seeking;
+      logic              stored_merge;
+      low_beat = BEAT_COUNT_W'(offset_q[thread][OFFSET_W-1:LANE_W]);
+      stored_hit[0] = wait_q[thread][0] && (response_beat == low_beat);
+      stored_hit[1] = wait_q[thread][1] && (response_beat_before == low_beat);
+      here = response_valid_q && (response_tag_q.thread == TW'(thread));
+      seeking = seek_valid && seek_select[thread];
+      response_hit[thread] = !here ? '0 : seeking ? seek_hit : stored_hit;
+      for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+        stored_merge = stored_hit[(32'(offset_q[thread][LANE_W-1:0]) + index) >= BEAT_BYTES]
+                       && !past_end_q[thread][index];
+        merge_enable[thread][index] = here && (seeking ? seek_merge[index] : stored_merge);
+      end
+    end
+  end
 
   always_comb begin
     logic [LANE_W-1:0] lane;
-    logic              high;
-    response_hit[0] = response_valid_q && response_wait[0]
-                      && (BEAT_COUNT_W'(response_tag_q.beat) == response_low_beat);
-    response_hit[1] = response_valid_q && response_wait[1]
-                      && (BEAT_COUNT_W'(response_tag_q.beat) == response_low_beat + 1'b1);
     for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
-      lane = response_offset[LANE_W-1:0] + LANE_W'(index);
-      high = (32'(response_offset[LANE_W-1:0]) + index) >= BEAT_BYTES;
-      merge_enable[index] = response_hit[high] && !response_past_end[index];
+      lane = response_lane + LANE_W'(index);
       merge_bytes[WINDOW_BYTES-1-index] = response_data_q[8*lane+:8];
     end
   end
@@ -342,27 +397,28 @@ module jm_window
   // Read requests
   // ===========================================================================
 
-  logic  [        2*T-1:0] slot_request;
-  // The index selects, the one-hot grants are not needed
+  logic    [        2*T-1:0] slot_request;
+  logic    [        2*T-1:0] slot_grant;
+  logic                      slot_grant_valid;
+  // The parity of a slot grant is taken from the one-hot grant
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [        2*T-1:0] slot_grant;
-  logic                    slot_grant_valid;
-  logic  [$clog2(2*T)-1:0] slot_grant_index;
-  logic  [          T-1:0] load_request;
-  logic  [          T-1:0] load_grant;
+  logic    [$clog2(2*T)-1:0] slot_grant_index;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                    load_grant_valid;
-  logic  [         TW-1:0] load_grant_index;
-  logic                    tag_ready;
-  logic                    read_fire;
-  logic                    issue;
-  logic                    issue_slot;
-  logic  [         TW-1:0] issue_thread;
-  logic                    issue_parity;
-  tag_t                    issue_tag;
-  logic                    pending_valid_q;
-  read_t                   pending_req_q;
-  tag_t                    pending_tag_q;
+  logic    [          T-1:0] load_request;
+  logic    [          T-1:0] load_grant;
+  logic                      load_grant_valid;
+  logic    [         TW-1:0] load_grant_index;
+  logic                      tag_ready;
+  logic                      read_fire;
+  logic                      issue;
+  logic                      issue_slot;
+  logic    [         TW-1:0] issue_thread;
+  pkt_id_t                   issue_id;
+  cell_t                     issue_first_cell;
+  tag_t                      issue_tag;
+  logic                      pending_valid_q;
+  read_t                     pending_req_q;
+  tag_t                      pending_tag_q;
 
   always_comb begin
     for (int unsigned thread = 0; thread < T; thread++) begin
@@ -399,12 +455,27 @@ module jm_window
   // Prefetch and far reads go ahead of first-cell loads
   assign issue_slot   = slot_grant_valid;
   assign issue_thread = issue_slot ? slot_grant_index[TW:1] : load_grant_index;
-  assign issue_parity = slot_grant_index[0];
 
+  // Request fields by AND-OR on the one-hot grants
+  // A mux on the thread number would wait for the grant's encoder.
   always_comb begin
     issue_tag.thread = issue_thread;
-    issue_tag.beat   = issue_slot ? slot_beat_q[issue_thread][issue_parity]
-                                  : BEAT_IDX_W'(load_beat_q[issue_thread]);
+    issue_tag.beat   = '0;
+    issue_id         = '0;
+    issue_first_cell = '0;
+    for (int unsigned thread = 0; thread < T; thread++) begin
+      logic chosen;
+      chosen = issue_slot ? (slot_grant[2*thread] || slot_grant[2*thread+1]) : load_grant[thread];
+      if (issue_slot) begin
+        for (int unsigned parity = 0; parity < 2; parity++) begin
+          issue_tag.beat |= slot_grant[2*thread+parity] ? slot_beat_q[thread][parity] : '0;
+        end
+      end else begin
+        issue_tag.beat |= load_grant[thread] ? BEAT_IDX_W'(load_beat_q[thread]) : '0;
+      end
+      issue_id |= chosen ? id_q[thread] : '0;
+      issue_first_cell |= chosen ? first_cell_q[thread] : '0;
+    end
   end
 
   // Request register
@@ -424,8 +495,8 @@ module jm_window
   always_ff @(posedge clk) begin
     if (issue) begin
       pending_tag_q            <= issue_tag;
-      pending_req_q.id         <= id_q[issue_thread];
-      pending_req_q.first_cell <= first_cell_q[issue_thread];
+      pending_req_q.id         <= issue_id;
+      pending_req_q.first_cell <= issue_first_cell;
       pending_req_q.beat       <= issue_tag.beat;
     end
   end
@@ -476,13 +547,13 @@ module jm_window
       for (int unsigned thread = 0; thread < T; thread++) begin
         logic       here_start;
         logic       here_seek;
-        logic       here_issue;
+        logic       here_load;
         logic       here_response;
         logic       here_finish;
         logic [1:0] next_wait;
         here_start    = start_valid && (start_thread == TW'(thread));
         here_seek     = seek_valid && seek_select[thread];
-        here_issue    = issue && (issue_thread == TW'(thread));
+        here_load     = issue && !issue_slot && load_grant[thread];
         here_response = response_valid_q && (response_tag_q.thread == TW'(thread));
         here_finish   = finish_valid && finish_select[thread];
 
@@ -500,32 +571,35 @@ module jm_window
               set_request |= seek_fetch[half] && (seek_parity[half] == parity[0]);
             end
           end
-          issued   = here_issue && issue_slot && (issue_parity == parity[0]);
+          issued   = issue && slot_grant[2*thread+parity];
           returned = here_response && !response_in_cell && (response_tag_q.beat[0] == parity[0]);
           if (set_request) begin
             request_q[thread][parity] <= 1'b1;
           end else if (issued || here_finish) begin
             request_q[thread][parity] <= 1'b0;
           end
-          inflight_q[thread][parity] <= inflight_q[thread][parity]
-                                        + INFLIGHT_W'(issued) - INFLIGHT_W'(returned);
+          if (issued && !returned) begin
+            inflight_q[thread][parity] <= inflight_q[thread][parity] + 1'b1;
+          end else if (returned && !issued) begin
+            inflight_q[thread][parity] <= inflight_q[thread][parity] - 1'b1;
+          end
         end
 
         // First-cell loads
         if (here_start) begin
           loading_q[thread] <= (start_beat_count != '0);
-        end else if (here_issue && !issue_slot && (load_beat_q[thread] == load_last_q[thread])) begin
+        end else if (here_load && (load_beat_q[thread] == load_last_q[thread])) begin
           loading_q[thread] <= 1'b0;
         end
-        load_inflight_q[thread] <= load_inflight_q[thread]
-                                   + LOAD_COUNT_W'(here_issue && !issue_slot)
-                                   - LOAD_COUNT_W'(here_response && response_in_cell);
+        if (here_load && !(here_response && response_in_cell)) begin
+          load_inflight_q[thread] <= load_inflight_q[thread] + 1'b1;
+        end else if (here_response && response_in_cell && !here_load) begin
+          load_inflight_q[thread] <= load_inflight_q[thread] - 1'b1;
+        end
 
         // Waits for beats still to arrive
         next_wait = here_seek ? seek_wait : wait_q[thread];
-        if (response_tag_q.thread == TW'(thread)) begin
-          next_wait &= ~response_hit;
-        end
+        next_wait &= ~response_hit[thread];
         if (here_start) begin
           next_wait = {1'b0, start_beat_count != '0};
         end
@@ -560,14 +634,13 @@ module jm_window
             end
           end
         end
-        if (issue && !issue_slot && (issue_thread == TW'(thread))) begin
+        if (issue && !issue_slot && load_grant[thread]) begin
           load_beat_q[thread] <= load_beat_q[thread] + 1'b1;
         end
         for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
           if (fill_valid_q && (fill_thread_q == TW'(thread)) && fill_enable_q[index]) begin
             data_q[thread][8*(WINDOW_BYTES-1-index)+:8] <= fill_bytes[WINDOW_BYTES-1-index];
-          end else if (response_valid_q && (response_tag_q.thread == TW'(thread))
-                       && merge_enable[index]) begin
+          end else if (merge_enable[thread][index]) begin
             data_q[thread][8*(WINDOW_BYTES-1-index)+:8] <= merge_bytes[WINDOW_BYTES-1-index];
           end
         end
