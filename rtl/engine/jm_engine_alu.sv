@@ -19,12 +19,35 @@ module jm_engine_alu
 );
 
   // Adder shared by ADD, SUB and CMP
-  // subtract is decoded a stage early, so it drives the adder from a register
-  reg_t           addend;
-  logic [REG_W:0] sum;
+  // subtract is decoded a stage early, so it drives the adder from a register.
+  // The upper half is added for both carries out of the lower half, so no
+  // carry runs the full width.
+  localparam int unsigned LOW_W = REG_W / 2;
+  localparam int unsigned HIGH_W = REG_W - LOW_W;
+
+  reg_t            addend;
+  logic [ LOW_W:0] sum_low;
+  logic [HIGH_W:0] sum_high;
+  logic [HIGH_W:0] sum_high_carry;
+  logic [ REG_W:0] sum;
 
   assign addend = subtract ? ~operand_b : operand_b;
-  assign sum    = {1'b0, operand_a} + {1'b0, addend} + (REG_W + 1)'(subtract);
+  assign sum_low = {1'b0, operand_a[LOW_W-1:0]} + {1'b0, addend[LOW_W-1:0]}
+                   + (LOW_W + 1)'(subtract);
+  assign sum_high = {1'b0, operand_a[REG_W-1:LOW_W]} + {1'b0, addend[REG_W-1:LOW_W]};
+  assign sum_high_carry = {1'b0, operand_a[REG_W-1:LOW_W]} + {1'b0, addend[REG_W-1:LOW_W]}
+                          + (HIGH_W + 1)'(1);
+  assign sum = {sum_low[LOW_W] ? sum_high_carry : sum_high, sum_low[LOW_W-1:0]};
+
+  // Zero sum without the carries
+  // A difference is zero when the operands are equal, and a sum is zero when
+  // the operands' XOR equals their OR shifted up by one.
+  logic sum_zero;
+  reg_t either_shifted;
+
+  assign either_shifted = {operand_a[REG_W-2:0] | operand_b[REG_W-2:0], 1'b0};
+  assign sum_zero = subtract ? (operand_a == operand_b)
+                             : ((operand_a ^ operand_b) == either_shifted);
 
   // Result select
   logic arithmetic;
@@ -50,7 +73,7 @@ module jm_engine_alu
   assign flags_valid = (opcode >= OP_ADD) && (opcode <= OP_TST);
 
   // Flags
-  assign flag_zero = (result == '0);
+  assign flag_zero = arithmetic ? sum_zero : (result == '0);
   assign flag_negative = result[REG_W-1];
   assign flag_carry = arithmetic && sum[REG_W];
   assign flag_overflow = arithmetic && (operand_a[REG_W-1] == addend[REG_W-1])
