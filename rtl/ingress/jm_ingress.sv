@@ -200,7 +200,6 @@ module jm_ingress
   // always finds one. The packet buffer sees no conflict among the writes.
   logic [PORT_IW-1:0]                         first_port_q;
   logic [     NP-1:0][WINDOW-1:0]             choose;
-  logic [     NB-1:0]                         claimed;
   logic [     NP-1:0][WINDOW-1:0][BANK_W-1:0] bank;
 
   for (genvar port = 0; port < NP; port++) begin : g_bank
@@ -210,21 +209,56 @@ module jm_ingress
     end
   end
 
+  // Bank compares between the slots of different ports
+  logic [NP-1:0][WINDOW-1:0][NP-1:0][WINDOW-1:0] same_bank;
+
   always_comb begin
-    logic [PORT_IW-1:0] port;
-    logic               found;
-    claimed = '0;
-    choose  = '0;
-    for (int unsigned turn = 0; turn < NP; turn++) begin
-      port  = first_port_q + PORT_IW'(turn);
-      found = 1'b0;
+    for (int unsigned port = 0; port < NP; port++) begin
       for (int unsigned slot = 0; slot < WINDOW; slot++) begin
-        if (!found && window_valid[port][slot] && !claimed[bank[port][slot]]) begin
-          found                     = 1'b1;
-          choose[port][slot]        = 1'b1;
-          claimed[bank[port][slot]] = 1'b1;
+        for (int unsigned other = 0; other < NP; other++) begin
+          for (int unsigned other_slot = 0; other_slot < WINDOW; other_slot++) begin
+            same_bank[port][slot][other][other_slot] = (other != port)
+                && (bank[port][slot] == bank[other][other_slot]);
+          end
         end
       end
+    end
+  end
+
+  // One schedule for each first port, chosen by the rotation
+  // Within a schedule the order of the ports is fixed, so no port number
+  // selects window data on the path from one turn to the next.
+  logic [NP-1:0][NP-1:0][WINDOW-1:0] schedule;
+
+  always_comb begin
+    logic [PORT_IW-1:0] port;
+    logic [PORT_IW-1:0] earlier;
+    logic               found;
+    logic               blocked;
+    schedule = '0;
+    for (int unsigned first = 0; first < NP; first++) begin
+      for (int unsigned turn = 0; turn < NP; turn++) begin
+        port  = PORT_IW'(first + turn);
+        found = 1'b0;
+        for (int unsigned slot = 0; slot < WINDOW; slot++) begin
+          blocked = 1'b0;
+          for (int unsigned prior = 0; prior < turn; prior++) begin
+            earlier = PORT_IW'(first + prior);
+            blocked |= (schedule[first][earlier] & same_bank[port][slot][earlier]) != '0;
+          end
+          if (!found && window_valid[port][slot] && !blocked) begin
+            found                       = 1'b1;
+            schedule[first][port][slot] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    choose = '0;
+    for (int unsigned first = 0; first < NP; first++) begin
+      choose |= (first_port_q == PORT_IW'(first)) ? schedule[first] : '0;
     end
   end
 

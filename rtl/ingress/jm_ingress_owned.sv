@@ -28,8 +28,11 @@ module jm_ingress_owned
     input  logic [    MARK_W-1:0] close_mark,
     output logic                  close_room,
 
-    // Place of the port's oldest beat not yet written
-    input logic [MARK_W-1:0] oldest,
+    // Places of the port's oldest beat not yet written, in the output
+    // register and in the window or queue, and which of the two is older
+    input logic [MARK_W-1:0] oldest_taken,
+    input logic [MARK_W-1:0] oldest_queued,
+    input logic              taken_older,
 
     // Cells and ID of dropped frames
     output logic                   return_cell_valid,
@@ -111,7 +114,14 @@ module jm_ingress_owned
     return distance[MARK_W-1];
   endfunction
 
-  assign drained = !still_queued(oldest, close_head.mark);
+  // Both places are compared with the mark before the older one is known, so
+  // the two subtractions do not follow each other.
+  logic taken_drained;
+  logic queued_drained;
+
+  assign taken_drained  = !still_queued(oldest_taken, close_head.mark);
+  assign queued_drained = !still_queued(oldest_queued, close_head.mark);
+  assign drained        = taken_older ? taken_drained : queued_drained;
 
   always_comb begin
     owned_pop         = 1'b0;

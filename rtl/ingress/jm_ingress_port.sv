@@ -110,15 +110,26 @@ module jm_ingress_port
   // Input register
   // ===========================================================================
 
-  logic                   in_valid_q;
-  logic  [    BEAT_W-1:0] in_data_q;
-  logic  [BEAT_BYTES-1:0] in_keep_q;
-  logic                   in_last_q;
-  logic  [      TIME_W:0] in_user_q;
-  logic                   in_enable_q;
-  time_t                  in_time_q;
-  logic                   enable_last_q;
-  logic                   in_rise_q;
+  logic               in_valid_q;
+  logic  [BEAT_W-1:0] in_data_q;
+  logic  [KEEP_W-1:0] in_bytes_q;
+  logic               in_last_q;
+  logic  [  TIME_W:0] in_user_q;
+  logic               in_enable_q;
+  time_t              in_time_q;
+  logic               enable_last_q;
+  logic               in_rise_q;
+
+  // Bytes of a beat, counted before the register so that the frame length
+  // of the beat decisions starts at a register
+  function automatic logic [KEEP_W-1:0] keep_count(input logic [BEAT_BYTES-1:0] keep);
+    logic [KEEP_W-1:0] count;
+    count = '0;
+    for (int unsigned lane = 0; lane < BEAT_BYTES; lane++) begin
+      count += KEEP_W'(keep[lane]);
+    end
+    return count;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,7 +146,7 @@ module jm_ingress_port
   always_ff @(posedge clk) begin
     if (tvalid) begin
       in_data_q   <= tdata;
-      in_keep_q   <= tkeep;
+      in_bytes_q  <= keep_count(tkeep);
       in_last_q   <= tlast;
       in_user_q   <= tuser;
       in_enable_q <= enable;
@@ -176,7 +187,6 @@ module jm_ingress_port
   logic                     last;
   logic    [BEAT_IDX_W-1:0] beat_index;
   logic                     cell_boundary;
-  logic    [    KEEP_W-1:0] keep_count;
   logic    [WIDE_LEN_W-1:0] length;
   logic                     resync_now;
   logic                     begin_frame;
@@ -198,14 +208,7 @@ module jm_ingress_port
   assign beat_index    = first ? '0 : beat_q;
   assign cell_boundary = (beat_index[2:0] == 3'd0);
   assign resync_now    = resync_q || in_rise_q;
-  assign length        = {beat_index, 5'd0} + WIDE_LEN_W'(keep_count);
-
-  always_comb begin
-    keep_count = '0;
-    for (int unsigned lane = 0; lane < BEAT_BYTES; lane++) begin
-      keep_count += KEEP_W'(in_keep_q[lane]);
-    end
-  end
+  assign length        = {beat_index, 5'd0} + WIDE_LEN_W'(in_bytes_q);
 
   // A frame is only started with everything it needs at its first beat, so
   // a frame that is discarded from the start sends nothing to the parser.
@@ -344,8 +347,6 @@ module jm_ingress_port
   // The FIFO feeds a window of the oldest beats. The write scheduler in the
   // ingress top may write any window slot, so a bank conflict on the oldest
   // beat need not stall the port. The window stays packed toward slot 0.
-  localparam int unsigned KEPT_W = $clog2(WINDOW + 1);
-
   queued_t              write_in;
   logic                 queue_valid;
   logic                 queue_pop;
@@ -353,7 +354,11 @@ module jm_ingress_port
   logic    [WINDOW-1:0] slot_valid_q;
   queued_t [WINDOW-1:0] slot_q;
   logic    [WINDOW-1:0] shift;
-  logic    [KEPT_W-1:0] kept;
+  logic                 taken_any;
+  logic    [WINDOW-1:0] last_filled;
+  logic    [WINDOW-1:0] first_free;
+  logic    [WINDOW-1:0] stays_filled;
+  logic    [WINDOW-1:0] fill;
   logic    [WINDOW-1:0] slot_valid_next;
   queued_t [WINDOW-1:0] slot_next;
 
@@ -382,25 +387,37 @@ module jm_ingress_port
 
   // Slots above the written one move down, and the FIFO head fills the
   // first free slot
+  // The window is packed and at most one slot is taken, so the free slot is
+  // found from the valid bits alone and the write picks one of two answers.
   always_comb begin
     logic taken;
-    kept  = '0;
     taken = 1'b0;
     for (int unsigned slot = 0; slot < WINDOW; slot++) begin
-      kept += KEPT_W'(slot_valid_q[slot] && !take[slot]);
       taken |= take[slot];
       shift[slot] = taken;
+      last_filled[slot] = slot_valid_q[slot]
+                          && ((slot + 1 == WINDOW) || !slot_valid_q[(slot+1)%WINDOW]);
+      first_free[slot] = !slot_valid_q[slot]
+                         && ((slot == 0) || slot_valid_q[(slot+WINDOW-1)%WINDOW]);
+      stays_filled[slot] = taken_any ? ((slot + 1 < WINDOW) && slot_valid_q[(slot+1)%WINDOW])
+                                     : slot_valid_q[slot];
     end
-    queue_pop = queue_valid && (32'(kept) < WINDOW);
+  end
+
+  assign taken_any = take != '0;
+  assign fill      = taken_any ? last_filled : first_free;
+  assign queue_pop = queue_valid && (!slot_valid_q[WINDOW-1] || taken_any);
+
+  always_comb begin
     for (int unsigned slot = 0; slot < WINDOW; slot++) begin
       slot_next[slot] = slot_q[slot];
       if (shift[slot] && (slot + 1 < WINDOW)) begin
         slot_next[slot] = slot_q[(slot+1)%WINDOW];
       end
-      if (32'(kept) == slot) begin
+      if (fill[slot]) begin
         slot_next[slot] = queue_head;
       end
-      slot_valid_next[slot] = (slot < 32'(kept)) || ((slot == 32'(kept)) && queue_pop);
+      slot_valid_next[slot] = stays_filled[slot] || (fill[slot] && queue_pop);
     end
   end
 
@@ -428,6 +445,7 @@ module jm_ingress_port
   logic [MARK_W-1:0] taken_order_q;
   logic [MARK_W-1:0] queued_oldest;
   logic [MARK_W-1:0] order_gap;
+  logic              taken_older;
 
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < WINDOW; slot++) begin
@@ -440,7 +458,8 @@ module jm_ingress_port
   assign queued_oldest = slot_valid_q[0] ? slot_q[0].order
       : (queue_valid ? queue_head.order : push_count_q);
   assign order_gap = taken_order_q - queued_oldest;
-  assign oldest = (write_pending && order_gap[MARK_W-1]) ? taken_order_q : queued_oldest;
+  assign taken_older = write_pending && order_gap[MARK_W-1];
+  assign oldest = taken_older ? taken_order_q : queued_oldest;
 
   // ===========================================================================
   // Header beats, cell list and statistics
@@ -574,7 +593,9 @@ module jm_ingress_port
       .close_id         (id_q),
       .close_mark       (mark),
       .close_room       (close_room),
-      .oldest           (oldest),
+      .oldest_taken     (taken_order_q),
+      .oldest_queued    (queued_oldest),
+      .taken_older      (taken_older),
       .return_cell_valid(return_cell_valid),
       .return_cell_ready(return_cell_ready),
       .return_cell      (return_cell),
