@@ -109,12 +109,12 @@ Unit              Cells      Registers  Area (um2)   Macros  Estimate  in2reg   
 ================  =========  =========  ===========  ======  ========  =======  =======  =======  ======
 ``jm_csr``           48,480     11,854        8,296       0         8        1       21    1,124
 ``jm_verdict``       48,522     13,362       29,572      80        32      607      -19    1,275
-``jm_parse``        161,943     45,765      114,870     376         1      407       78      556
+``jm_parse``        157,724     45,005      114,363     376        11      277       -1      695
 ``jm_tcam``         635,262    119,825      102,475      32       102      826      215      837
-``jm_window``        17,186      3,649        4,661       8        12     -186        4    1,079
-``jm_engine``       110,384     25,745       20,471      19       110       56     -105      342     775
+``jm_window``        18,798      3,665        4,805       8        11      -42      -38      971
+``jm_engine``       111,386     25,765       20,580      19        56       28      -20      279     775
 ``jm_dispatch``     237,546     65,324      132,541     408         1      340   -1,385      560     145
-``jm_ingress``      102,263     26,034       39,107     108        48      165     -223      411
+``jm_ingress``       93,864     25,930       38,370     108         4      266      -95      361
 ``jm_capdma``       172,431     42,877      100,091     296         0      397     -167      641
 ``jm_flowctx``      485,196    127,808      254,857     852        67   -1,043   -2,182      340     578
 ``jm_pktbuf``       174,987     30,894      784,262     576        44      723   -1,601      941     124
@@ -122,17 +122,21 @@ Unit              Cells      Registers  Area (um2)   Macros  Estimate  in2reg   
 
 Each ``jm_engine`` contains its own ``jm_window``, and the block has four
 engines. The eleven units took 8 minutes with three units at a time on two
-threads each. The ``jm_dispatch`` row was measured again on its own by
-``make build/pnr/synth/jm_dispatch/status`` and ``make synth-summary``.
+threads each. The rows of ``jm_parse``, ``jm_window``, ``jm_engine``,
+``jm_dispatch`` and ``jm_ingress`` were measured again, one unit at a time,
+by the unit's own target (``make build/pnr/synth/jm_window/status`` for
+``jm_window``) and ``make synth-summary``.
 
 The worst plain path of every unit with a negative group slack was traced.
-Those of ``jm_capdma``, ``jm_tcam`` and ``jm_flowctx`` were changed in the
-RTL without a change of cycle behaviour, and the others are listed as found.
+Those of ``jm_capdma``, ``jm_tcam``, ``jm_flowctx``, ``jm_window``,
+``jm_engine`` and ``jm_ingress`` were changed in the RTL without a change of
+cycle behaviour, and the others are listed as found.
 The table below gives each path with its group, its logic levels (cells on
 the path) and its slack in ps. The slack before a change was measured by
-``make synth`` on the RTL before it, and the slack after is that of the same
-group in the table above, which may be a different path. The rows of ``jm_tcam``,
-``jm_window``, ``jm_engine``, ``jm_dispatch``, ``jm_capdma`` and
+``make synth`` or by the unit's own target on the RTL before it, and the
+slack after is that of the same group in the table above, which may be a
+different path. The rows of ``jm_parse``, ``jm_tcam``, ``jm_window``,
+``jm_engine``, ``jm_dispatch``, ``jm_ingress``, ``jm_capdma`` and
 ``jm_flowctx`` in that table were measured again, one unit at a time on one
 or two threads, and the other rows are from the earlier run.
 
@@ -152,13 +156,13 @@ Unit              Group    Path                                               Le
                            the issue choice, to ``context_write_ready``
 ``jm_flowctx``    in2reg   ``cfg`` through the stage F write push into the    23      -1,057    -1,043
                            level count of the write-back queue
-``jm_window``     in2reg   ``seek_valid`` (fan-out 63) into the beat data     20      -186
+``jm_window``     in2reg   ``seek_valid`` (fan-out 69) into the beat data     20      -205      -42
                            registers
-``jm_engine``     reg2reg  Response tag of the window into its beat data      18      -105
+``jm_engine``     reg2reg  Response tag of the window into its beat data      25      -176      -20
                            registers
 ``jm_dispatch``   reg2reg  Read address of a slice's link RAM, which drives           -1,385
                            16 RAM tiles unbuffered
-``jm_ingress``    reg2reg  Bank scheduler into the write window                       -223
+``jm_ingress``    reg2reg  Bank scheduler into the write window               49      -223      -95
 ``jm_verdict``    reg2reg  Slot decode into the valid bits (fan-out 28)               -19
 ``jm_pktbuf``     reg2reg  Cell-list table address, which drives 64 RAM               -1,601
                            tiles, logic arriving at 1,355 ps
@@ -182,7 +186,36 @@ changes, with the host writer in one module or split in two, 2 ps with the
 one-hot select alone and 0 ps with both. Each time its latest path was in
 the admission or copy stage, which the changes do not touch.
 
-The paths of ``jm_ingress``, ``jm_verdict`` and ``jm_pktbuf`` were traced
+The before figures of ``jm_window`` and ``jm_engine`` were measured on the
+RTL just before the change, and were -186 and -105 ps on earlier RTL. In
+``jm_window`` a response is compared with the offset of every thread, and
+the seek chooses between the stored hit and the seek's own hit last, so that
+neither ``seek_valid`` nor the response tag selects thread state ahead of the
+compares. The past-end compare of a seek is split at the byte index of the
+window, and the read request is formed from the arbiters' one-hot grants.
+The window's in2reg path now runs from ``seek_select`` through the beat count
+of the seeking thread and its in-packet compare into the beat data registers
+(21 cells). Its reg2reg path lies inside the 32-way round-robin arbiter, from
+the pointer through the grant back into the pointer (40 cells). That group
+was -63 ps on the RTL before the change, and the arbiter is a common block
+that was not changed. In ``jm_engine`` the window's beat data registers are
+no longer among the 40 worst endpoints. With the window changed, the flags
+of the ALU became the worst path (-122 ps, a ripple carry of 32 bits), so
+the ALU adds its upper half for both carries of the lower half and forms the
+zero flag of an add or subtract from the operands. The engine's worst path
+now runs from ``pick_valid_q`` of the retirement stage (fan-out 160) into
+the pointer of its round-robin arbiter (27 cells). In ``jm_ingress`` one
+schedule is formed for each first port from a table of bank compares, and
+the rotation picks one. The write window finds its free slot from the valid
+bits, the byte count of a beat is formed ahead of the input register, and
+the owned-cell queue compares both places of the oldest unwritten beat with
+the frame mark before it knows which is older. The worst path now runs from
+the read pointer of a port's write queue through the drained check into the
+ready of the owned-cell queue (32 cells), and the scheduler's path into the
+write window is at -65 ps. The estimate of ``jm_ingress`` fell from 48 to
+4 ps, and its latest path is the owned-cell path above.
+
+The paths of ``jm_verdict`` and ``jm_pktbuf`` were traced
 on earlier RTL and were not measured again. The ``jm_dispatch`` row is of
 the shared packet record store's RTL, whose estimate's worst path runs from
 ``retire`` through the retirement arbitration to ``retire_ready``. The ``jm_pktbuf`` path was not
@@ -249,9 +282,9 @@ did not run, with the best figure measured.
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
 1     Negative path-group slack before repair in   See section 3. The estimate meets the
-      eight units                                  clock on every unit, by 0 to 110 ps
-2     ``jm_capdma``, ``jm_ingress`` and            -167, -223 and -19 ps by ideal clocks, 0,
-      ``jm_verdict`` logic paths                   +48 and +32 ps by estimate
+      nine units                                   clock on every unit, by 0 to 102 ps
+2     ``jm_capdma``, ``jm_ingress`` and            -167, -95 and -19 ps by ideal clocks, 0,
+      ``jm_verdict`` logic paths                   +4 and +32 ps by estimate
 3     The block is not synthesized whole at full   Stopped after 37 minutes in bit blasting
       size                                         at 16.6 GB (section 3)
 4     ``jm_parse`` is not laid out                 Placement of 201,001 cells and 304 macros
