@@ -109,22 +109,32 @@ module jm_engine_retire
   logic          verdict_valid_q;
   logic          out_complete;
   logic [ T-1:0] retire_request;
-  // The index selects, the one-hot grant is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ T-1:0] pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          pick_grant_valid;
+  logic [ T-1:0] picked_q;
+  logic [ T-1:0] leaving_q;
 
   assign out_complete = out_busy_q && (!retire_valid_q || retire_ready)
                         && (!verdict_valid_q || verdict_ready);
 
-  always_comb begin
-    for (int unsigned thread = 0; thread < T; thread++) begin
-      retire_request[thread] = done[thread]
-                               && !(pick_valid_q && (pick_thread_q == TW'(thread)))
-                               && !(out_busy_q && (out_thread_q == TW'(thread)));
+  // Threads in the pick and output stages, one-hot
+  // The requests are masked by these copies rather than by thread compares
+  // behind pick_valid_q, whose load enables give it a large fan-out.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked_q  <= '0;
+      leaving_q <= '0;
+    end else begin
+      picked_q <= pick ? pick_grant : '0;
+      if (pick_valid_q) begin
+        leaving_q <= picked_q;
+      end else if (out_complete) begin
+        leaving_q <= '0;
+      end
     end
   end
+
+  assign retire_request = done & ~picked_q & ~leaving_q;
 
   jm_rr_arb #(
       .N(T)
@@ -379,6 +389,12 @@ module jm_engine_retire
       end
     end
   end
+
+  pick_copies_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (picked_q == (pick_valid_q ? (T'(1) << pick_thread_q) : '0))
+      && (leaving_q == (out_busy_q ? (T'(1) << out_thread_q) : '0)))
+  else $error("%m: one-hot pick or output thread disagrees with its number");
 
   retire_once_per_handoff :
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid_q |-> !retired_q[out_thread_q])
