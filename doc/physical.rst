@@ -112,7 +112,7 @@ Unit              Cells      Registers  Area (um2)   Macros  Estimate  in2reg   
 ``jm_parse``        157,724     45,005      114,363     376        11      277       -1      695
 ``jm_tcam``         635,262    119,825      102,475      32       102      826      215      837
 ``jm_window``        18,798      3,665        4,805       8        11      -42      -38      971
-``jm_engine``       111,386     25,765       20,580      19        56       28      -20      279     775
+``jm_engine``       111,402     25,797       20,584      19        27      163       25      270     775
 ``jm_dispatch``     237,546     65,324      132,541     408         1      340   -1,385      560     145
 ``jm_ingress``       93,864     25,930       38,370     108         4      266      -95      361
 ``jm_capdma``       172,431     42,877      100,091     296         0      397     -167      641
@@ -158,7 +158,7 @@ Unit              Group    Path                                               Le
                            level count of the write-back queue
 ``jm_window``     in2reg   ``seek_valid`` (fan-out 69) into the beat data     20      -205      -42
                            registers
-``jm_engine``     reg2reg  Response tag of the window into its beat data      25      -176      -20
+``jm_engine``     reg2reg  Response tag of the window into its beat data      25      -176      25
                            registers
 ``jm_dispatch``   reg2reg  Read address of a slice's link RAM, which drives           -1,385
                            16 RAM tiles unbuffered
@@ -202,14 +202,19 @@ that was not changed. In ``jm_engine`` the window's beat data registers are
 no longer among the 40 worst endpoints. With the window changed, the flags
 of the ALU became the worst path (-122 ps, a ripple carry of 32 bits), so
 the ALU adds its upper half for both carries of the lower half and forms the
-zero flag of an add or subtract from the operands. The engine's worst path
-now runs from ``pick_valid_q`` of the retirement stage (fan-out 160) into
-the pointer of its round-robin arbiter (27 cells). In ``jm_ingress`` one
-schedule is formed for each first port from a table of bank compares, and
-the rotation picks one. The write window finds its free slot from the valid
-bits, the byte count of a beat is formed ahead of the input register, and
-the owned-cell queue compares both places of the oldest unwritten beat with
-the frame mark before it knows which is older. The worst path now runs from
+zero flag of an add or subtract from the operands. The retirement stage's
+pick arbiter was next (-20 ps, from ``pick_valid_q`` with a fan-out of 160
+into the arbiter's pointer), so its requests are masked by one-hot copies of
+the picked and the outgoing thread. Every group of the engine now meets the
+clock, and its worst path is the window's arbiter named above. The engine's
+estimate is 27 ps, on a path from the retirement event arbiter to
+``event_record``.
+
+In ``jm_ingress`` one schedule is formed for each first port from a table of
+bank compares, and the rotation picks one. The write window finds its free
+slot from the valid bits, the byte count of a beat is formed ahead of the
+input register, and the owned-cell queue compares both places of the oldest
+unwritten beat with the frame mark before it knows which is older. The worst path now runs from
 the read pointer of a port's write queue through the drained check into the
 ready of the owned-cell queue (32 cells), and the scheduler's path into the
 write window is at -65 ps. The estimate of ``jm_ingress`` fell from 48 to
@@ -282,7 +287,7 @@ did not run, with the best figure measured.
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
 1     Negative path-group slack before repair in   See section 3. The estimate meets the
-      nine units                                   clock on every unit, by 0 to 102 ps
+      eight units                                  clock on every unit, by 0 to 102 ps
 2     ``jm_capdma``, ``jm_ingress`` and            -167, -95 and -19 ps by ideal clocks, 0,
       ``jm_verdict`` logic paths                   +4 and +32 ps by estimate
 3     The block is not synthesized whole at full   Stopped after 37 minutes in bit blasting
