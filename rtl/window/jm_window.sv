@@ -165,8 +165,8 @@ module jm_window
 
   // Byte positions of the new window
   // A byte is past the end when the length is at most its offset. The
-  // compare is split below the lane's low bits, so each byte adds its index
-  // to three bits only and no carry runs the length of the offset.
+  // compare is split above the low three bits of the offset, so each byte
+  // adds its index to those bits only and no carry runs the whole offset.
   localparam int unsigned INDEX_W = $clog2(WINDOW_BYTES);
   localparam int unsigned UPPER_W = OFFSET_W - INDEX_W;
 
