@@ -335,8 +335,8 @@ for one of every other port of its lane. That is 16 at the proof size and
 allows. Neither figure is proved at full size.
 
 The dispatch proofs (``dispatch.lock`` and ``dispatch.order``) are
-one-step inductions with ``smtbmc bitwuzla`` on
-invariants of the slice. The state of each line is taken after the events
+one-step inductions with ``smtbmc bitwuzla`` on invariants of the slice.
+The state of each line is taken after the events
 already in stages P1 and P2, as the slice's own forwarding computes it, and
 the same is done for the link written or read in P1. A packet between the
 ready queue and the engine's register slice (ready queue, P1 and P2, the
@@ -370,10 +370,11 @@ ID names the live packet at place zero of the entry's line. The engine slot
 takes the OR of the sources matched to it, so the match is shown to hold
 at most one source, and the scan order behind it to be the rotation from
 its first source. Without fill errors the drain stays empty.
-``dispatch.order`` proves these invariants with the list invariants above
+``dispatch.order`` asserts these invariants with the list invariants above
 and the hand-off properties (``handoff_of_waiting_packet_only``,
-``handoff_in_arrival_order``), so the hand-off ID is proved and not only
-the index the slice makes ready (``made_ready_in_arrival_order``).
+``handoff_in_arrival_order``), so that, once it completes, the hand-off ID
+is proved and not only the index the slice makes ready
+(``made_ready_in_arrival_order``). It has not completed (section 4.2).
 
 ``dispatch.order`` takes the invariants that ``dispatch.lock`` proves as
 assumptions, which is sound because a proved invariant holds in every
@@ -385,9 +386,12 @@ the cycle before, and the assumption is its value ORed with the start flag,
 because the proof script (``chformal -early``) moves an assumption that a
 register merely delays onto the present cycle. The watched line takes every
 value, so the step shows the list invariants of every line. The record and
-ID invariants and the properties are proved outright. The count of waiting
-packets of a line is the shadow's own and is not recounted from the packets
-in the invariants.
+ID invariants and the properties are checked in full. The count of
+waiting packets of a line is the shadow's own and is not recounted from the
+packets in the invariants. Splitting the invariants between two tasks, each
+assuming the other's through ``chformal -delay 1``, is not sound in this
+flow, because ``chformal -early`` undoes that delay and each task would
+assume on the present cycle what the other proves.
 
 Before the engines run, memories are mapped to flops and the bits that no
 property reads are removed. ``dispatch.cover`` shows that a hand-off, a
@@ -396,12 +400,10 @@ packet of port 1 while a packet of port 0 waits on its line are reachable
 under the same assumptions.
 
 A copy of the slice with a deliberate test bug, which makes the newest
-waiting packet of a line ready on a retirement instead of the oldest, failed
-the induction step of ``dispatch.order`` on ``ready_packets_first_on_line``
-after 40 s of solver time (228 s in all, at a load average near 34), with
-the list invariants of every line checked. It was not run on the watched
-line. The copy was made in the build folder and is not committed. The bug
-is not in the RTL.
+waiting packet of a line ready on a retirement instead of the oldest, fails
+the induction step of ``dispatch.order`` on ``lists_of_watched_line`` after
+47 s of solver time (194 s in all, at a load average near 43). The copy was
+made in the build folder and is not committed. The bug is not in the RTL.
 
 The parse harness proves ``parse.known`` by a one-step induction with
 ``smtbmc bitwuzla`` on the same kind of invariants. With ``yices`` the same
@@ -470,11 +472,12 @@ three proofs and the verdict simulation, with ``FORMAL_JOBS`` of 2 at a
 load average between 15 and 18, took 179 s and passed (81 s, 178 s and
 67 s).
 The dispatch proofs were run on the RTL with the shared packet record
-store by ``sby -f`` under a 900 s limit, at most two at once, at a load
-average between 20 and 42, and the table gives their times, which include
-about three minutes of model building at that load. ``dispatch.cover`` and
-``dispatch.bmc`` were not run on the present harness. ``parse.known``,
-``parse.bmc`` and ``parse.cover`` were run the same way, at a load average
+store by their ``make`` targets or by ``sby -f`` under a 900 s limit, at
+most two at once, at a load
+average between 33 and 44, and the table gives their times, which include
+two to three minutes of model building at that load. ``dispatch.bmc`` was
+not run on the present harness. ``parse.known``, ``parse.bmc`` and
+``parse.cover`` were run by their ``make`` targets, at a load average
 between 11 and 36. The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
 3,000 s at a load average between 30 and 38, on the RTL of that time.
@@ -570,18 +573,21 @@ times of the separate runs described above.
      - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction), without fill errors
-     - 251 s, load 34
+     - 209 and 251 s, load 34 to 40
    * - ``dispatch.order``
      - ``smtbmc bitwuzla``
      - 1
-     - Not run on this form of the harness
-     - none
+     - Undecided. With both ports and the record and ID invariants, the
+       step had not ended after 12 minutes of solver time, when the
+       run was stopped
+     - over 900 s, load 38 to 44
    * - ``dispatch.cover``
      - ``smtbmc yices``
      - 30
-     - Both cover statements reached, the hand-off in cycle 21 and the
-       packet made ready by a retirement in cycle 24
-     - 108 s
+     - Every cover statement reached: a hand-off, and a hand-off of a
+       packet of port 1 while a packet of port 0 waits on its line, in
+       cycle 21, and a packet made ready by a retirement in cycle 24
+     - 143 s, load 43
    * - ``dispatch.bmc``
      - ``abc bmc3``
      - 16
@@ -726,8 +732,11 @@ these:
   by the simulation checker.
 - The dispatch proofs run without fill errors, so the error drain of
   property 3, and the ID on the error port, are covered by
-  ``dispatch.bmc`` and the simulation checks only. ``dispatch.order`` was
-  not run on this form of the harness.
+  ``dispatch.bmc`` and the simulation checks only. ``dispatch.order``, with
+  both ports and the record and ID invariants, has not completed (section
+  4.2), so property 3 in dispatch and the hand-off ID have no completed
+  proof, and the task is listed as a known issue. The deliberate test bug
+  of section 4.1 is caught by its step.
 - The verdict invariants take one port per lane, as at the proof size. The
   full-size release bound is not proved.
 - ``parse.bmc`` and ``dispatch.bmc`` are bounded checks kept beside the
