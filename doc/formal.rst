@@ -475,8 +475,7 @@ The dispatch proofs were run on the RTL with the shared packet record
 store by their ``make`` targets or by ``sby -f`` under a 900 s limit, at
 most two at once, at a load
 average between 33 and 44, and the table gives their times, which include
-two to three minutes of model building at that load. ``dispatch.bmc`` was
-not run on the present harness. ``parse.known``, ``parse.bmc`` and
+two to three minutes of model building at that load. ``parse.known``, ``parse.bmc`` and
 ``parse.cover`` were run by their ``make`` targets, at a load average
 between 11 and 36. The other proofs were not run again.
 Their results are from the earlier ``make formal`` run with a time limit of
@@ -592,7 +591,7 @@ times of the separate runs described above.
      - ``abc bmc3``
      - 16
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
-     - 79 s
+     - 118 s, load 40
    * - ``flowctx.bmc``
      - ``smtbmc yices``
      - 17
