@@ -578,7 +578,8 @@ times of the separate runs described above.
      - 1
      - Undecided. With both ports and the record and ID invariants, the
        step had not ended after 12 minutes of solver time, when the
-       run was stopped
+       run was stopped. A variant that also checks the records of one
+       watched index and place only had not ended after 12 minutes either
      - over 900 s, load 38 to 44
    * - ``dispatch.cover``
      - ``smtbmc yices``
