@@ -339,6 +339,8 @@ data stages. They are these:
   fill that has not returned has a pending line with its bucket and fill ID
   in that set. A miss on the bucket therefore shares the fill, and a line
   of the bucket is never evicted.
+- Every pending line belongs to a held fill of its bucket, and no pending
+  line of the head fill is left once its final pass has left stage C.
 - Each op in stages D to F that carries a write names a held tracker entry
   not yet queued, at a record address of the entry's bucket, and no two
   such ops name the same entry.
@@ -357,8 +359,16 @@ in cycle 8 and a fill resolved and popped in cycle 21. A planted fault that
 lets a miss on a bucket with a pending line allocate a new fill fails the
 induction on ``fill_alloc_after_bucket_returned``, and one that moves a
 write-back to the neighbouring bucket's record fails it on
-``write_push_of_held_entry``. Both faults were applied to a scratch copy of
-the RTL only.
+``write_push_of_held_entry``. A third, which pops the returned bucket at
+every pass instead of the final one, fails it on
+``lines_of_held_fills_inv``. Without that invariant the third fault passed,
+because the pending line it leaves behind stops progress but breaks none of
+the properties. The unit test catches it by its watchdog. The faults were
+applied to a scratch copy of the RTL only.
+
+The rules proof runs with ``smtbmc bitwuzla``. With the last invariant
+added, ``smtbmc yices`` had no result after 5 minutes of induction, and
+``smtbmc boolector`` had none after about 160 s, when it was stopped.
 
 ``flowctx.bmc`` is a bounded check of the full harness, kept in the proof
 file but not in ``FORMAL_PROOFS``. Before the model is built, the RAMs are
@@ -698,17 +708,17 @@ times of the separate runs described above.
      - Proved to depth 16 (the first 8 cycles after reset are the line state walk)
      - 79 s
    * - ``flowctx.rules``
-     - ``smtbmc yices``
+     - ``smtbmc bitwuzla``
      - 1
      - Proved, unbounded (induction): the slice rules and property 4 on the
        whole unit
-     - 193 to 199 s, load 41 to 47
+     - 119 to 136 s, load 30 to 40
    * - ``flowctx.rulescover``
      - ``smtbmc yices``
      - 22
      - Every cover reached: a fill allocated, a miss sharing a pending fill
        and a fill resolved and popped, by cycle 21
-     - 186 s, load 42 to 47
+     - 155 to 186 s, load 30 to 47
    * - ``flowctx.port``
      - ``smtbmc yices``
      - 1

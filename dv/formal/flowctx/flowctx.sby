@@ -27,7 +27,7 @@ portcover: depth 20
 bmc: smtbmc yices
 cover: smtbmc yices
 reach: smtbmc yices
-rules: smtbmc yices
+rules: smtbmc bitwuzla
 rulescover: smtbmc yices
 port: smtbmc yices
 portcover: smtbmc bitwuzla

@@ -890,6 +890,7 @@ module jm_flowctx_rules_fv
   logic sets_forwarded;
   logic lines_in_sets;
   logic fills_pending;
+  logic lines_of_held_fills;
   logic writes_in_flight;
   logic entries_counted;
 
@@ -990,6 +991,26 @@ module jm_flowctx_rules_fv
       end
     end
 
+    // Every pending line belongs to a held fill of its bucket, and none is
+    // left to the head fill once its final pass has left stage C
+    lines_of_held_fills = 1'b1;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < LINES; way++) begin
+        if (set_word[set][way].pending && !(init_busy && (set >= 32'(init_set)))) begin
+          if (!fill_held[set_word[set][way].fill]
+              || (fill_bucket[set_word[set][way].fill] != set_word[set][way].bucket)) begin
+            lines_of_held_fills = 1'b0;
+          end
+          if (((d_valid && (d_kind == OP_PASS) && u_flowctx.g_slice[0].u_slice.u_data.d_q.pass_final)
+              || (e_valid && (e_kind == OP_PASS) && u_flowctx.g_slice[0].u_slice.u_data.e_q.pass_final)
+              || (f_valid && (f_kind == OP_PASS) && u_flowctx.g_slice[0].u_slice.u_data.f_q.pass_final))
+              && (set_word[set][way].fill == head_id)) begin
+            lines_of_held_fills = 1'b0;
+          end
+        end
+      end
+    end
+
     // Writes carried by the data stages
     writes_in_flight = 1'b1;
     if (d_valid && (u_flowctx.g_slice[0].u_slice.u_data.d_q.write_source != WRITE_NONE)) begin
@@ -1058,6 +1079,7 @@ module jm_flowctx_rules_fv
       sets_forwarded_inv : assert (sets_forwarded);
       lines_in_sets_inv : assert (lines_in_sets);
       fills_pending_inv : assert (fills_pending);
+      lines_of_held_fills_inv : assert (lines_of_held_fills);
       writes_in_flight_inv : assert (writes_in_flight);
       entries_counted_inv : assert (entries_counted);
     end
