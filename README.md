@@ -136,14 +136,16 @@ their reasons in `dv/known_issues.txt`; they run and are reported. The other
 known issues are:
 
 - Formal: properties 1 (cell pool and release lane), 2 (flow lock in
-  dispatch) and 5 (verdict unit) are proved unbounded by induction, and
-  property 3 is proved unbounded in dispatch for one port and in the parser
-  for the packets it holds (`parse.known`), not for their order. The
-  dispatch proofs leave out fill errors and the packet IDs read from the
-  shared record store. `parse.order`, `parse.bound`, `dispatch.order` (which
-  can run past its time limit) and `flowctx.reach` are listed in
-  `dv/known_issues.txt`. Property 4 is proved only to depth 17, which
-  reaches no reuse of a fill ID and no write. `doc/formal.rst` section 7
+  dispatch), 4 (flow cache, with the scanner, expiry, flush, clear and
+  context reads off) and 5 (verdict unit) are proved unbounded by induction,
+  and property 3 is proved for the packets the parser holds (`parse.known`),
+  not for their order. `parse.order`, `parse.bound` and `dispatch.order` are
+  undecided at their time limit and listed in `dv/known_issues.txt`, so per-
+  flow order rests on the bounded checks (`parse.bmc`, `dispatch.bmc`, depth
+  16) and the simulation checkers. The dispatch proofs leave out fill
+  errors. On the whole flow cache, no cover of a reused fill ID or a write
+  completes within a feasible depth; both are reached on the memory-port
+  cut (`flowctx.portcover`) and in simulation. `doc/formal.rst` section 7
   gives the rest.
 - Timing at 480 MHz: every unit meets the clock in the synthesis estimate,
   but the plain reports before repair show negative slack in eight units.
