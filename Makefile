@@ -113,14 +113,14 @@ timeout --kill-after=10 $(TEST_TIMEOUT) $(3) > $$log 2>&1; code=$$?; \
 { $(judge); } > $(1)
 endef
 
-# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST,OPTIMIZATION)
+# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST,OPTIMIZATION,NICE)
 define verilator_build
 +@mkdir -p $(dir $(1)); \
 log=$(dir $(1))build.log; \
 if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
 elif TIMEFORMAT='build: %R s wall, %U s user, %S s system'; \
-     { time { $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
-              && $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk $(if $(5),OPT_FAST=$(5)); } > $$log 2>&1; } 2>> $$log; then \
+     { time { $(6) $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
+              && $(6) $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk $(if $(5),OPT_FAST=$(5)); } > $$log 2>&1; } 2>> $$log; then \
   echo ok > $(1); \
 else echo "FAIL: build failed, see $$log" > $(1); fi
 endef
@@ -147,7 +147,7 @@ UNIT_SIM = $(BUILD)/sim/unit/$*
 TOP_SIM  = $(BUILD)/sim/top/$*
 
 $(BUILD)/verilator/unit/%/build.status: FORCE
-	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*,,$(UNIT_OPT))
+	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*,,$(UNIT_OPT),$(RUN_NICE))
 
 # make ci builds the top level beside make test and names the build's process
 # in TOP_BUILDER, so that make test waits for that build instead of starting
@@ -166,20 +166,20 @@ endif
 $(BUILD)/results/verilator/unit/%.result: $(BUILD)/verilator/unit/%/build.status
 	@rm -f $(UNIT_VL)/coverage.dat; \
 	$(call checked,$<,$@); \
-	$(call run_test,$@,$(UNIT_VL),$(UNIT_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(UNIT_VL)) +OUTDIR=$(UNIT_VL))
+	$(call run_test,$@,$(UNIT_VL),$(RUN_NICE) $(UNIT_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(UNIT_VL)) +OUTDIR=$(UNIT_VL))
 
 $(BUILD)/results/verilator/top/%.result: $(BUILD)/verilator/top/build.status
 	@rm -f $(TOP_VL)/$*/coverage.dat; \
 	$(call checked,$<,$@); \
-	$(call run_test,$@,$(TOP_VL)/$*,$(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +OUTDIR=$(TOP_VL)/$*)
+	$(call run_test,$@,$(TOP_VL)/$*,$(call run_nice,$*) $(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +OUTDIR=$(TOP_VL)/$*)
 
 $(BUILD)/results/sim/unit/%.result: FORCE
 	@$(call listed,dv/unit/$*/tb.f,$@); \
-	$(call run_test,$@,$(UNIT_SIM),$(call sim_run,dv/unit/$*/tb.f,tb_$*,+OUTDIR=$(UNIT_SIM)))
+	$(call run_test,$@,$(UNIT_SIM),$(RUN_NICE) $(call sim_run,dv/unit/$*/tb.f,tb_$*,+OUTDIR=$(UNIT_SIM)))
 
 $(BUILD)/results/sim/top/%.result: FORCE
 	@$(call listed,dv/top/tb.f,$@); \
-	$(call run_test,$@,$(TOP_SIM),$(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +OUTDIR=$(TOP_SIM)))
+	$(call run_test,$@,$(TOP_SIM),$(call run_nice,$*) $(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +OUTDIR=$(TOP_SIM)))
 
 $(BUILD)/results/%/list/unit.result:
 	@mkdir -p $(dir $@); echo "FAIL: $(UNIT_LIST) missing" > $@
@@ -187,17 +187,25 @@ $(BUILD)/results/%/list/unit.result:
 $(BUILD)/results/%/list/top.result:
 	@mkdir -p $(dir $@); echo "FAIL: $(TOP_LIST) missing" > $@
 
-# Start order under make -j: the top-level build, the longest top-level tests
-# in both simulators, and then the rest, so that no long run is left to run
-# alone at the end. The summary keeps the order of the lists.
-TOP_LONG   := insert_curve aging reset_mid_frame smoke fill_reorder target_capture \
-              bidir_conversations far_seek_load ring_disable_reconfig
-LONG_TESTS := $(foreach test,$(TOP_LONG),$(filter top/$(test),$(TESTS)))
-LONG_FIRST := $(foreach simulator,$(SIMULATORS),$(LONG_TESTS:%=$(BUILD)/results/$(simulator)/%.result))
-VL_BUILDS  := $(patsubst unit/%,$(BUILD)/verilator/unit/%/build.status,$(filter unit/%,$(TESTS)))
+# Start order under make -j: the top-level build, the longest top-level tests,
+# the other top-level tests, the unit builds and the unit tests, so that no
+# long run is left to run alone at the end. The summary keeps the order of
+# the lists.
+TOP_LONG    := insert_curve aging reset_mid_frame
+LONG_TESTS  := $(foreach test,$(TOP_LONG),$(filter top/$(test),$(TESTS)))
+LONG_FIRST  := $(foreach simulator,$(SIMULATORS),$(LONG_TESTS:%=$(BUILD)/results/$(simulator)/%.result))
+TOP_RESULTS := $(foreach simulator,sim verilator,$(filter $(BUILD)/results/$(simulator)/top/%,$(RESULTS)))
+VL_BUILDS   := $(patsubst unit/%,$(BUILD)/verilator/unit/%/build.status,$(filter unit/%,$(TESTS)))
 
-test-results: $(BUILD)/verilator/top/build.status $(LONG_FIRST) $(VL_BUILDS) \
-              $(filter-out $(LONG_FIRST),$(RESULTS))
+# make ci sets RUN_NICE to a command that lowers the priority of the builds
+# and runs of make test, except the top-level build and the longest tests,
+# which are the critical path
+RUN_NICE ?=
+run_nice  = $(if $(filter $(1),$(TOP_LONG)),,$(RUN_NICE))
+
+test-results: $(BUILD)/verilator/top/build.status $(LONG_FIRST) \
+              $(filter-out $(LONG_FIRST),$(TOP_RESULTS)) $(VL_BUILDS) \
+              $(filter-out $(LONG_FIRST) $(TOP_RESULTS),$(RESULTS))
 
 # Known issues are run and reported, and fail no build
 test:
@@ -260,16 +268,15 @@ coverage:
 # CI
 # =============================================================================
 
-# The six checks of CI. The top-level Verilator build and its longest runs are
-# the critical path, so the build starts first, on the cores that the proofs
-# leave, and make test waits for it. The proofs and the build run at full
-# priority, because a proof has a hard time limit. Lint, elaboration, the
-# mutants and the tests run at a lower priority on the cores left over. The
-# output keeps the order of the checks, and every check runs whatever the
-# others give.
+# The six checks of CI. The top-level Verilator build and the longest tests
+# are the critical path, so they start first, at full priority beside the
+# proofs, and make test waits for that build. A proof has a hard time limit,
+# so lint, elaboration, the mutants and the other tests run at a lower
+# priority on the cores left over. The output keeps the order of the checks,
+# and every check runs whatever the others give.
 CI_FORMAL_JOBS ?= 3
 CI_MUTANT_JOBS ?= 2
-CI_BUILD_JOBS  ?= 5
+CI_BUILD_JOBS  ?= 4
 CI_NICE        := nice -n 10
 
 ci:
@@ -279,7 +286,7 @@ ci:
 	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) > $(BUILD)/ci_formal.log 2>&1 & formal=$$!; \
 	$(CI_NICE) $(MAKE) --no-print-directory lint > $(BUILD)/ci_lint.log 2>&1 & lint=$$!; \
 	$(CI_NICE) $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1 & elab=$$!; \
-	$(CI_NICE) $(MAKE) --no-print-directory test TOP_BUILDER=$$build > $(BUILD)/ci_test.log 2>&1 & test=$$!; \
+	$(MAKE) --no-print-directory test TOP_BUILDER=$$build RUN_NICE='$(CI_NICE)' > $(BUILD)/ci_test.log 2>&1 & test=$$!; \
 	$(CI_NICE) $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
 	wait $$lint || status=1; \
 	cat $(BUILD)/ci_lint.log; \
