@@ -270,13 +270,14 @@ coverage:
 
 # The six checks of CI. The top-level Verilator build and the longest tests
 # are the critical path, so they start first, at full priority beside the
-# proofs, and make test waits for that build. A proof has a hard time limit,
-# so lint, elaboration, the mutants and the other tests run at a lower
-# priority on the cores left over. The output keeps the order of the checks,
-# and every check runs whatever the others give.
+# proofs and the mutants, and make test waits for that build. A proof has a
+# hard time limit, and so has a mutant's run, so lint, elaboration and the
+# other tests run at a lower priority on the cores left over. The output
+# keeps the order of the checks, and every check runs whatever the others
+# give.
 CI_FORMAL_JOBS ?= 3
 CI_MUTANT_JOBS ?= 2
-CI_BUILD_JOBS  ?= 4
+CI_BUILD_JOBS  ?= 3
 CI_NICE        := nice -n 10
 
 ci:
@@ -287,7 +288,7 @@ ci:
 	$(CI_NICE) $(MAKE) --no-print-directory lint > $(BUILD)/ci_lint.log 2>&1 & lint=$$!; \
 	$(CI_NICE) $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1 & elab=$$!; \
 	$(MAKE) --no-print-directory test TOP_BUILDER=$$build RUN_NICE='$(CI_NICE)' > $(BUILD)/ci_test.log 2>&1 & test=$$!; \
-	$(CI_NICE) $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
 	wait $$lint || status=1; \
 	cat $(BUILD)/ci_lint.log; \
 	wait $$elab || status=1; \
