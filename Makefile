@@ -91,11 +91,6 @@ VERILATOR_CC   := verilator --cc --exe --prefix Vtb $(VERILATOR_FLAGS) \
                   $(CURDIR)/dv/cover/jm_sim_main.cpp
 COVER_RUN       = +verilator+coverage+file+$(1)/coverage.dat
 
-# A unit model runs for seconds, so it is compiled at -O1, in about half the
-# compiler's time of the default -Os. The top-level model keeps the default,
-# because its runs are long.
-UNIT_OPT        := -O1
-
 # Verdict of one run from its log and exit code
 define judge
 if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(TEST_TIMEOUT) s"; \
@@ -113,14 +108,14 @@ timeout --kill-after=10 $(TEST_TIMEOUT) $(3) > $$log 2>&1; code=$$?; \
 { $(judge); } > $(1)
 endef
 
-# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST,OPTIMIZATION,NICE)
+# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST,NICE)
 define verilator_build
 +@mkdir -p $(dir $(1)); \
 log=$(dir $(1))build.log; \
 if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
 elif TIMEFORMAT='build: %R s wall, %U s user, %S s system'; \
-     { time { $(6) $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
-              && $(6) $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk $(if $(5),OPT_FAST=$(5)); } > $$log 2>&1; } 2>> $$log; then \
+     { time { $(5) $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
+              && $(5) $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk; } > $$log 2>&1; } 2>> $$log; then \
   echo ok > $(1); \
 else echo "FAIL: build failed, see $$log" > $(1); fi
 endef
@@ -147,7 +142,7 @@ UNIT_SIM = $(BUILD)/sim/unit/$*
 TOP_SIM  = $(BUILD)/sim/top/$*
 
 $(BUILD)/verilator/unit/%/build.status: FORCE
-	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*,,$(UNIT_OPT),$(RUN_NICE))
+	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*,,$(RUN_NICE))
 
 # make ci builds the top level beside make test and names the build's process
 # in TOP_BUILDER, so that make test waits for that build instead of starting
