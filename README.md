@@ -66,10 +66,12 @@ The checks that CI runs, from `.ci/run`:
 make ci
 ```
 
-`make ci` runs the six checks below. `lint` and `elab` come first, `formal`
-(three jobs) and `mutants` (two jobs) then run beside `test`, which runs at a
-lower priority, and `coverage` follows `test`. Every check runs whatever the
-others give.
+`make ci` runs the six checks below. It starts the top-level Verilator build
+(three jobs) and the three longest top-level tests at full priority beside
+`formal` (three jobs) and `mutants` (two jobs). `lint`, `elab` and the other
+builds and tests of `test` run at a lower priority, `test` waits for that
+build, and `coverage` follows `test`. Every check runs whatever the others
+give, and the output keeps the order of the checks.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
