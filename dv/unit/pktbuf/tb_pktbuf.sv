@@ -1038,7 +1038,9 @@ module tb_pktbuf;
     // Sixteen cells and eight IDs a port run short all the time
     pressure = 1'b1;
 `endif
-    rst_n = 1'b0;
+    // Reset falls after time zero so that every register sees the edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
