@@ -166,7 +166,7 @@ $(BUILD)/results/verilator/unit/%.result: $(BUILD)/verilator/unit/%/build.status
 $(BUILD)/results/verilator/top/%.result: $(BUILD)/verilator/top/build.status
 	@rm -f $(TOP_VL)/$*/coverage.dat; \
 	$(call checked,$<,$@); \
-	$(call run_test,$@,$(TOP_VL)/$*,$(call run_nice,$*) $(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +OUTDIR=$(TOP_VL)/$*)
+	$(call run_test,$@,$(TOP_VL)/$*,$(call run_nice,$*) $(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_VL)/$*)
 
 $(BUILD)/results/sim/unit/%.result: FORCE
 	@$(call listed,dv/unit/$*/tb.f,$@); \
@@ -174,7 +174,7 @@ $(BUILD)/results/sim/unit/%.result: FORCE
 
 $(BUILD)/results/sim/top/%.result: FORCE
 	@$(call listed,dv/top/tb.f,$@); \
-	$(call run_test,$@,$(TOP_SIM),$(call run_nice,$*) $(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +OUTDIR=$(TOP_SIM)))
+	$(call run_test,$@,$(TOP_SIM),$(call run_nice,$*) $(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_SIM)))
 
 $(BUILD)/results/%/list/unit.result:
 	@mkdir -p $(dir $@); echo "FAIL: $(UNIT_LIST) missing" > $@

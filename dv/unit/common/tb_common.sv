@@ -323,8 +323,8 @@ module tb_common;
   initial begin
     phase_t phase;
 
-    rst_n           = 1'b0;
-    rst_n_async     = 1'b0;
+    rst_n           = 1'b1;
+    rst_n_async     = 1'b1;
     small_in_valid  = 1'b0;
     large_in_valid  = 1'b0;
     slice_in_valid  = 1'b0;
@@ -337,6 +337,10 @@ module tb_common;
     rf_we           = 1'b0;
     rf_re           = 1'b0;
 
+    // Reset falls after time zero so that every register sees the edge
+    #1;
+    rst_n       = 1'b0;
+    rst_n_async = 1'b0;
     repeat (3) @(posedge clk);
     check_reset_sync();
 

@@ -351,7 +351,9 @@ module tb_tcam;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       model_valid[entry] = 1'b0;
     end
-    rst_n = 1'b0;
+    // Reset falls after time zero so that every register sees the edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
