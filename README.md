@@ -73,6 +73,11 @@ builds and tests of `test` run at a lower priority, `test` waits for that
 build, and `coverage` follows `test`. Every check runs whatever the others
 give, and the output keeps the order of the checks.
 
+On this machine with 8 cores, `.ci/run` on a clean clone took 25 min 49 s
+with little else running: `make test` gave 80 passed and 2 failed (both
+`unit/verdict_bound`, a listed known issue), `make formal` took 20 minutes
+and `make mutants` 640 s beside it.
+
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
 simulator and prints `N passed, N failed`. The Verilator builds carry line,
@@ -122,9 +127,9 @@ are the requirements' figures.
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | 21 of 25 tasks pass: properties 1, 2 and 5 proved unbounded, 3 unbounded in dispatch (one port) and for the parser's held packets, 4 only to depth 17; 4 tasks listed (`parse.order`, `parse.bound`, `dispatch.order` undecided at 600 s, `flowctx.reach` failed) | `make formal` |
+| Proofs at proof size | unbounded | 23 of 26 tasks pass: properties 1, 2, 4 and 5 proved unbounded, 3 for the parser's held packets; 3 tasks listed (`parse.order`, `parse.bound`, `dispatch.order` undecided at 600 s), so per-flow order rests on `parse.bmc` and `dispatch.bmc` (depth 16) | `make formal` |
 | Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.4% of lines, 97.2% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.4% of lines, 97.0% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | see `doc/physical.rst` | `make synth` |
 | Layout of `jm_csr` | routed, no DRC, no negative slack | 0 DRC, +55.9/+59.3 ps setup/hold (WC), +784.8/+16.4 ps (BC), equivalent | `make pnr` |
 
@@ -182,14 +187,6 @@ known issues are:
   (interface specification, section 12.7). This was found by reading the
   RTL and was not run. An assertion reports it. A fix needs the free list
   to give each port cells in a rotation over all 16 start banks.
-- CI (`.ci/run`, `make ci`) took 34 min 10 s on this machine with 8 cores
-  and nothing else running, past its 30-minute aim, with the tests at the
-  same priority as the proofs. `make test` gave 80 passed and 0 failed.
-  Under that load `parse.known` took 572 s and `parse.cover` 549 s of their
-  600-second limit, so the tests now run at a lower priority. A second run
-  in that form was stopped after 35 minutes with 75 of 80 test results in,
-  all passed, `make formal` and `make mutants` done as in the table
-  (`parse.known` 224 s, `parse.cover` 215 s), and five long Verilator
-  top-level tests still running, so its total time is not known. The
-  undecided tasks run to the limit. A machine with two cores will take
-  several times as long, and this was not measured.
+- CI on a machine with two cores was not measured and will take several
+  times as long as on eight. The three undecided proofs run to their
+  600-second limit in every `make formal`.
