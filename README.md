@@ -75,7 +75,7 @@ give, and the output keeps the order of the checks.
 
 On this machine with 8 cores, `.ci/run` on a clean clone took 25 min 49 s
 with little else running: `make test` gave 80 passed and 2 failed (both
-`unit/verdict_bound`, a listed known issue), `make formal` took 20 minutes
+`unit/verdict_bound`, a listed known issue), `make formal` took about 20 minutes
 and `make mutants` 640 s beside it.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
