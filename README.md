@@ -73,10 +73,12 @@ builds and tests of `test` run at a lower priority, `test` waits for that
 build, and `coverage` follows `test`. Every check runs whatever the others
 give, and the output keeps the order of the checks.
 
-On this machine with 8 cores, `.ci/run` on a clean clone took 25 min 49 s
-with little else running: `make test` gave 80 passed and 2 failed (both
-`unit/verdict_bound`, a listed known issue), `make formal` took about 20 minutes
-and `make mutants` 640 s beside it.
+On this machine with 8 cores and nothing else running, `.ci/run` on a clean
+clone took 24 min 27 s. `make test` gave 80 passed and 2 failed (both
+`unit/verdict_bound`, a listed known issue), and `make mutants` took 511 s
+beside it. An earlier run of nearly the same files with a little other work
+on the machine took 25 min 49 s, of which `make formal` took about 20
+minutes.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
