@@ -22,4 +22,15 @@ package jm_verdict_pkg;
     reg_t [NUM_PACKET_GLOBALS-1:0] globals;
   } verdict_entry_t;
 
+  // Release bound, in cycles with every lane ready
+  // Two rounds of a port arbiter, the table pipeline and the lane register,
+  // then one turn of the lane arbiter for each packet of the window.
+  function automatic int unsigned release_bound(jm_cfg_t cfg);
+    int unsigned sources;
+    int unsigned lane_ports;
+    sources    = cfg.num_engines + 1;
+    lane_ports = (cfg.num_ports + CAPTURE_LANES - 1) / CAPTURE_LANES;
+    return 2 * sources + 4 + lane_ports * cfg.ids_per_port;
+  endfunction
+
 endpackage

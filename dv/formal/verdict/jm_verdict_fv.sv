@@ -5,9 +5,7 @@
 module jm_verdict_fv
   import jm_pkg::*;
   import jm_verdict_pkg::*;
-#(
-    parameter int unsigned BOUND = 16
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -24,6 +22,7 @@ module jm_verdict_fv
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
   localparam int unsigned NP = CFG.num_ports;
   localparam int unsigned SOURCES = CFG.num_engines + 1;
+  localparam int unsigned BOUND = release_bound(CFG);
 
   // ===========================================================================
   // Unit under proof

@@ -6,12 +6,9 @@
 // checked here as assertions on the stimulus.
 module jm_verdict_sva
   import jm_pkg::*;
+  import jm_verdict_pkg::*;
 #(
     parameter jm_cfg_t     CFG           = JM_CFG_PROOF,
-    // One release a lane per cycle, with every older packet of the lane's
-    // ports ahead, and eight cycles of pipeline: 16 at the proof size
-    parameter int unsigned BOUND         = ((CFG.num_ports + CAPTURE_LANES - 1) / CAPTURE_LANES)
-                                           * CFG.ids_per_port + 8,
     parameter int unsigned WATCHED_SLOTS = CFG.ids_per_port
 ) (
     input logic                               clk,
@@ -33,6 +30,7 @@ module jm_verdict_sva
   localparam int unsigned NP = CFG.num_ports;
   localparam int unsigned IDS = CFG.ids_per_port;
   localparam int unsigned SOURCES = CFG.num_engines + 1;
+  localparam int unsigned BOUND = release_bound(CFG);
   localparam int unsigned WAIT_W = ($clog2(BOUND + 2) > 6) ? $clog2(BOUND + 2) : 6;
 
   logic         [SOURCES-1:0] source_valid;

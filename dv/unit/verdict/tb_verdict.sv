@@ -16,11 +16,8 @@ module tb_verdict;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned PHASE_CYCLE_LIMIT = 60000;
   localparam int unsigned TRAILER_W = 256;
-  localparam int unsigned LANE_PORTS = (NP + LANES - 1) / LANES;
 
-  // Release bound: one release a lane per cycle with every older packet of
-  // the lane's ports ahead, plus eight cycles of pipeline
-  localparam int unsigned RELEASE_BOUND = LANE_PORTS * IDS + 8;
+  localparam int unsigned RELEASE_BOUND = jm_verdict_pkg::release_bound(CFG);
   localparam int unsigned WATCHED_PORT = 0;
   localparam int unsigned PARTNER_PORT = WATCHED_PORT + LANES;
   localparam int unsigned ARRANGED = 2 * SOURCES;
