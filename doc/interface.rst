@@ -1444,6 +1444,62 @@ to capture, and a dropped packet frees its cells. The kept packets of one port
 are therefore offered to capture in sequence order. Packets of different
 ports are released in any order relative to each other.
 
+Port *p* releases on lane *p* mod 2, kept packets on the lane's capture side
+and dropped ones on its release side. A packet leaves its lane within *R*
+cycles once its own verdict and the verdict of every older packet of its port
+have been taken, where
+
+   *R* = 2\ *S* + 4 + *L* *N*
+
+Only cycles in which every capture and release lane of the verdict unit is
+ready are counted, so the bound holds under any back-pressure. *S* is the
+number of verdict sources, one per engine and one for packets that end
+without a thread, *L* is the number of ports that share a lane, and *N* is
+the number of packet IDs per port. The table below gives the figures of the
+two configurations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15
+
+   * - Term
+     - Full
+     - Proof
+   * - Verdict sources *S*
+     - 5
+     - 2
+   * - Ports per lane *L*
+     - 2
+     - 1
+   * - Packet IDs per port *N*
+     - 512
+     - 8
+   * - Release bound *R*
+     - 1,038
+     - 16
+
+The bound follows from the arbitration of the verdict unit. Each source has
+an input register of two entries, and each port's table takes one verdict a
+cycle from the sources, round robin. A verdict can therefore be handed in to
+the second entry of a source, behind a verdict of the same source that has
+not been taken. The verdict ahead is taken within *S* cycles, and the
+waiting verdict within *S* more, since every other source can be served
+first. Every open verdict is thus written to the table within 2\ *S* + 1
+cycles. The table is read in sequence order, one slot a cycle, into the
+port's outcome queue of four entries, and each lane serves the queue heads
+of its *L* ports round robin. The oldest open packet of a port therefore
+leaves its queue within 2\ *S* + 3 + *L* cycles, and the packet *k* places
+after it within 2\ *S* + 3 + *L* (*k* + 1) cycles, because the table read
+runs ahead of a lane that takes one packet of the port in every *L* cycles.
+At most *N* packets of a port are open, so the newest leaves the queue
+within 2\ *S* + 3 + *L* *N* cycles, and the lane register passes it on one
+cycle later.
+
+The unit proof of the release bound (``make formal``, ``verdict.bound``)
+holds *R* at the proof size. At full size *R* is checked in simulation on one
+packet slot of each port in the top-level tests, and the longest wait built
+so far, by ``unit/verdict_bound`` (``make test``), is 1,037 cycles.
+
 8.2 Rings
 ---------
 
