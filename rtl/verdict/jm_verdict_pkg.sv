@@ -25,12 +25,13 @@ package jm_verdict_pkg;
   // Release bound, in cycles with every lane ready
   // Two rounds of a port arbiter, the table pipeline and the lane register,
   // then one turn of the lane arbiter for each packet of the window.
-  function automatic int unsigned release_bound(jm_cfg_t cfg);
+  function automatic int unsigned release_bound(int unsigned num_ports, int unsigned num_engines,
+                                                int unsigned ids_per_port);
     int unsigned sources;
     int unsigned lane_ports;
-    sources    = cfg.num_engines + 1;
-    lane_ports = (cfg.num_ports + CAPTURE_LANES - 1) / CAPTURE_LANES;
-    return 2 * sources + 4 + lane_ports * cfg.ids_per_port;
+    sources    = num_engines + 1;
+    lane_ports = (num_ports + CAPTURE_LANES - 1) / CAPTURE_LANES;
+    return 2 * sources + 4 + lane_ports * ids_per_port;
   endfunction
 
 endpackage

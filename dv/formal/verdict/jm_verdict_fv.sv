@@ -22,7 +22,7 @@ module jm_verdict_fv
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
   localparam int unsigned NP = CFG.num_ports;
   localparam int unsigned SOURCES = CFG.num_engines + 1;
-  localparam int unsigned BOUND = release_bound(CFG);
+  localparam int unsigned BOUND = release_bound(CFG.num_ports, CFG.num_engines, CFG.ids_per_port);
 
   // ===========================================================================
   // Unit under proof

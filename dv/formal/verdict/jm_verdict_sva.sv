@@ -30,7 +30,7 @@ module jm_verdict_sva
   localparam int unsigned NP = CFG.num_ports;
   localparam int unsigned IDS = CFG.ids_per_port;
   localparam int unsigned SOURCES = CFG.num_engines + 1;
-  localparam int unsigned BOUND = release_bound(CFG);
+  localparam int unsigned BOUND = release_bound(CFG.num_ports, CFG.num_engines, CFG.ids_per_port);
   localparam int unsigned WAIT_W = ($clog2(BOUND + 2) > 6) ? $clog2(BOUND + 2) : 6;
 
   logic         [SOURCES-1:0] source_valid;

@@ -17,7 +17,8 @@ module tb_verdict;
   localparam int unsigned PHASE_CYCLE_LIMIT = 60000;
   localparam int unsigned TRAILER_W = 256;
 
-  localparam int unsigned RELEASE_BOUND = jm_verdict_pkg::release_bound(CFG);
+  localparam int unsigned RELEASE_BOUND =
+      jm_verdict_pkg::release_bound(CFG.num_ports, CFG.num_engines, CFG.ids_per_port);
   localparam int unsigned WATCHED_PORT = 0;
   localparam int unsigned PARTNER_PORT = WATCHED_PORT + LANES;
   localparam int unsigned ARRANGED = 2 * SOURCES;
