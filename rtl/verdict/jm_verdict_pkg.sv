@@ -22,4 +22,16 @@ package jm_verdict_pkg;
     reg_t [NUM_PACKET_GLOBALS-1:0] globals;
   } verdict_entry_t;
 
+  // Release bound, in cycles with every lane ready
+  // Two rounds of a port arbiter, the table pipeline and the lane register,
+  // then one turn of the lane arbiter for each packet of the window.
+  function automatic int unsigned release_bound(int unsigned num_ports, int unsigned num_engines,
+                                                int unsigned ids_per_port);
+    int unsigned sources;
+    int unsigned lane_ports;
+    sources    = num_engines + 1;
+    lane_ports = (num_ports + CAPTURE_LANES - 1) / CAPTURE_LANES;
+    return 2 * sources + 4 + lane_ports * ids_per_port;
+  endfunction
+
 endpackage
