@@ -113,8 +113,7 @@ The table below holds the findings of the first review.
        is dropped and counted as overload and its cells are freed, so verdicts
        never wait on the host bus. Admission and post-discard take two packets
        per cycle (section 8.4).
-     - ``top/target_64b`` (no ingress drop, fails on the verdict unit's
-       release-bound checker, see known issues), unit test of ``jm_capdma``
+     - ``top/target_64b`` (no ingress drop, passes), unit test of ``jm_capdma``
        (overload drops counted, passes).
    * - R8
      - Capture read one 256-bit beat per cycle (123 Gb/s), short of 200 Gb/s,
