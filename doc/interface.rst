@@ -378,9 +378,8 @@ cycles.
 2.6 Interrupts
 --------------
 
-Both interrupt outputs are levels and follow their sources within two cycles.
-``irq_ring[r]`` is high while ``RING_IRQ[r]`` bit 0 is set. ``irq_block`` is
-high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+Both interrupt outputs follow their sources within two cycles.
+``irq_ring[r]`` is high while ``RING_IRQ[r]`` bit 0 is set.
 
 3 Frame acceptance
 ==================
@@ -1296,7 +1295,7 @@ A context has expired at time *t* when ``t - last_seen > timeout``, with the
 subtraction in 64-bit unsigned arithmetic and the 48-bit timeout
 zero-extended. When a packet takes a context that has expired at the packet's
 ``arrival_time``, the context is ended with a flow-end record of reason
-HANDOFF and replaced by a new context in the same line and way. This test is
+HANDOFF and replaced by a new context in the same line and way. This check is
 made for every packet that takes a context, whether its line was a hit or
 was just filled. It is not made for a context created for the same packet.
 A flow whose packets are further apart than its timeout therefore always
@@ -2194,8 +2193,7 @@ the ring's ENABLE is 1 or its IDLE is 0 is rejected. So is a write of
 effect, gets SLVERR, sets ``RING_STATUS.CONFIG_REJECTED`` and
 ``IRQ_STATUS.CONFIG_REJECTED``, and increments the ``config_rejected``
 counter. The read pointers, interrupt settings and ``RING_IRQ`` may be written
-at any time. A read pointer ahead of its write pointer makes the ring look
-full.
+at any time.
 
 9.6 Counters
 ------------
@@ -2567,14 +2565,16 @@ staging buffer.
      - 17.8%
      - 0
 
-At 200 Gb/s no record is dropped and 197.4 Gb/s of frame bytes reach the host
-in the window. At 400 Gb/s the W channel is busy in every cycle and 236.9 Gb/s
-of frame bytes reach the host, while the excess is dropped as ``overload``.
-The idle cycles at 200 Gb/s are those of a bus that is not saturated. The
-packet buffer model draws its read latency at random, so the two simulators
-differ by up to 0.1% in that column. The model takes a read in every cycle of
-these phases, so the capture read port of the packet buffer, which needs two
-banks free of ingress writes in one cycle, is not part of these figures.
+At 200 Gb/s no record is dropped, 197.4 Gb/s of frame bytes reach the host in
+the window, and the cycles without a W beat are those of a bus that is not
+saturated. At 400 Gb/s the W channel is busy in every cycle and 236.9 Gb/s of
+frame bytes reach the host, while the excess is dropped as ``overload``.
+
+In this measurement the packet buffer is a model that takes a read in every
+cycle and returns it after a random latency. The figures therefore leave out
+the capture read port of the packet buffer, which needs two banks free of
+ingress writes in one cycle. Because of the random latency, the 200 Gb/s
+figures of the two simulators differ by up to 0.1%.
 
 12.7 Window read latency
 ------------------------
