@@ -433,13 +433,23 @@ module jm_dispatch
       .out_data (error)
   );
 
+  // Bypasses are summed as four-state bits, not by the two-state $countones
+  stat_count_t no_flow_count;
+
+  always_comb begin
+    no_flow_count = '0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      no_flow_count = no_flow_count + stat_count_t'(bypass_valid[port] && bypass_ready[port]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_fill_error <= '0;
       stat_no_flow    <= '0;
     end else begin
       stat_fill_error <= stat_count_t'(error_valid && error_ready);
-      stat_no_flow    <= stat_count_t'($countones(bypass_valid & bypass_ready));
+      stat_no_flow    <= no_flow_count;
     end
   end
 

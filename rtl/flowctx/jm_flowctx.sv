@@ -385,15 +385,28 @@ module jm_flowctx
   localparam int unsigned PENDING_W = $clog2(PENDING_MAX + 1);
 
   logic [PENDING_W-1:0] pending_q;
+  logic [PENDING_W-1:0] pending_up;
+  logic [PENDING_W-1:0] pending_down;
+
+  // The handshakes are summed as four-state bits instead of by $countones,
+  // whose two-state count would read an unknown handshake as zero in
+  // simulation while the netlist counts it either way.
+  always_comb begin
+    pending_up   = '0;
+    pending_down = '0;
+    for (int unsigned slice = 0; slice < NS; slice++) begin
+      pending_up = pending_up + PENDING_W'(read_valid[slice] && read_ready[slice])
+          + PENDING_W'(write_valid[slice] && write_ready[slice]);
+      pending_down = pending_down + PENDING_W'(fill_valid[slice] && fill_ready[slice])
+          + PENDING_W'(write_done_valid[slice]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
     end else begin
-      pending_q <= pending_q + PENDING_W'($countones(read_valid & read_ready))
-          + PENDING_W'($countones(write_valid & write_ready))
-          - PENDING_W'($countones(fill_valid & fill_ready))
-          - PENDING_W'($countones(write_done_valid));
+      pending_q <= pending_q + pending_up - pending_down;
     end
   end
 
