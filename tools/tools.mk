@@ -28,9 +28,17 @@ sim_elab = poppy elab --timescale 1ns/1ps -f $(1) --top $(2)
 # wrappers instantiate when SYNTHESIS is defined.
 MACRO_MODELS := $(shell cat rtl/common/macros/macros.f)
 
+# SV-217 marks an unknown, such as the x a macro model drives after an idle
+# cycle, carried into a two-state value that simulation reads as 0 and the
+# netlist as any value. gatesyn only warns on it, so the warning fails here.
 # $(call elab_lint,TOP,FILE_LIST)
-elab_lint = gatesyn lint --top $(1) --rules chip --no-latches \
-            $(addprefix --ours ,$(MACRO_MODELS)) -f $(2)
+elab_lint = ( log=$$(gatesyn lint --top $(1) --rules chip --no-latches \
+                     $(addprefix --ours ,$(MACRO_MODELS)) -f $(2) 2>&1); code=$$?; \
+              printf '%s\n' "$$log"; \
+              if [ $$code -eq 0 ] && printf '%s\n' "$$log" | grep -q '\[SV-217\]'; then \
+                echo "elab: $(1) carries an unknown into two-state logic (SV-217)"; code=1; \
+              fi; \
+              exit $$code )
 
 # -----------------------------------------------------------------------------
 # Versions
