@@ -86,7 +86,9 @@ simulator and prints `N passed, N failed`. The Verilator builds carry line,
 branch and cover-point coverage (`COVERAGE=0` builds without), and the
 top-level build binds the formal checkers of `dv/formal` into the units.
 `elab` reads the whole design in the synthesis tool and refuses latches,
-combinational loops, undriven and multiply driven nets. `coverage` merges the
+combinational loops, undriven and multiply driven nets, and any path on which
+an x written in the sources, such as the output of a RAM macro model after an
+idle cycle, can reach two-state logic, which simulation would read as zero. `coverage` merges the
 data that the Verilator runs of `make test` left, prints line and branch
 coverage by unit and every cover point with its hit count, and fails below
 90% or on a cover point never hit. Its exclusions, each with a reason, are in
