@@ -122,19 +122,21 @@ module jm_cells_fv
   // ===========================================================================
 
   // Induction needs the pool's own bookkeeping: every cell is in exactly one
-  // place, which is the fresh range, a user, a return lane, a free bank or a
-  // stash. The invariants are asserted, not assumed, so the proof covers
-  // them too. Bank count and FIFO depths repeat those of jm_cell_pool, and a
+  // place, which is the fresh range of its class, a user, a return lane, a
+  // free class or a stash, and every offer is the head of the class it is
+  // drawn from. The invariants are asserted, not assumed, so the proof covers
+  // them too. Class count and FIFO depths repeat those of jm_cell_pool, and a
   // change there fails the proof rather than passing it.
   localparam int unsigned CELLS = CFG.num_cells;
   localparam int unsigned CELL_AW = $clog2(CELLS);
-  localparam int unsigned BANKS = 4;
-  localparam int unsigned BANK_DEPTH = CELLS / BANKS;
-  localparam int unsigned PLACES = 2 * LANES + BANKS * BANK_DEPTH + 2 * NP;
+  localparam int unsigned CLASSES = 16;
+  localparam int unsigned START_W = 4;
+  localparam int unsigned CLASS_DEPTH = CELLS / CLASSES;
+  localparam int unsigned PLACES = 2 * LANES + CLASSES * CLASS_DEPTH + 2 * NP;
 
-  logic  [        PLACES-1:0] place_used;
-  cell_t [        PLACES-1:0] place_cell;
-  logic  [LANES+BANKS+NP-1:0] fifo_consistent;
+  logic  [          PLACES-1:0] place_used;
+  cell_t [          PLACES-1:0] place_cell;
+  logic  [LANES+CLASSES+NP-1:0] fifo_consistent;
 
   // A FIFO slot is used when it lies within level of the read pointer
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_view
@@ -157,29 +159,29 @@ module jm_cells_fv
         && (ready == (level != 2));
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_view
-    logic [2:0] level;
-    logic [1:0] read_pointer;
-    logic [1:0] write_pointer;
-    logic       ready;
+  // A class holds one cell at the proof size, so its pointers stay at zero
+  for (genvar index = 0; index < CLASSES; index++) begin : g_class_view
+    localparam int unsigned BASE = 2 * LANES + CLASS_DEPTH * index;
 
-    assign level         = u_pool.g_bank[bank].u_bank.g_flops.level_q;
-    assign read_pointer  = u_pool.g_bank[bank].u_bank.g_flops.read_pointer_q;
-    assign write_pointer = u_pool.g_bank[bank].u_bank.g_flops.write_pointer_q;
-    assign ready         = u_pool.g_bank[bank].u_bank.in_ready_q;
+    logic level;
+    logic read_pointer;
+    logic write_pointer;
+    logic ready;
 
-    for (genvar slot = 0; slot < BANK_DEPTH; slot++) begin : g_slot
-      assign place_used[2*LANES+BANK_DEPTH*bank+slot] = 3'(2'(slot - read_pointer)) < level;
-      assign place_cell[2*LANES+BANK_DEPTH*bank+slot] =
-          cell_t'({u_pool.g_bank[bank].u_bank.g_flops.entry_q[slot], 2'(bank)});
-    end
+    assign level = u_pool.g_class[index].u_queue.g_flops.level_q;
+    assign read_pointer = u_pool.g_class[index].u_queue.g_flops.read_pointer_q;
+    assign write_pointer = u_pool.g_class[index].u_queue.g_flops.write_pointer_q;
+    assign ready = u_pool.g_class[index].u_queue.in_ready_q;
 
-    assign fifo_consistent[LANES+bank] = (level <= 4)
-        && (write_pointer == 2'(read_pointer + level)) && (ready == (level != 4));
+    assign place_used[BASE] = level;
+    assign place_cell[BASE] = cell_t'(index);
+
+    assign fifo_consistent[LANES+index] = !read_pointer && !write_pointer && (ready == !level)
+        && (!level || (u_pool.g_class[index].u_queue.g_flops.entry_q[0] == '0));
   end
 
   for (genvar port = 0; port < NP; port++) begin : g_stash_view
-    localparam int unsigned BASE = 2 * LANES + BANKS * BANK_DEPTH + 2 * port;
+    localparam int unsigned BASE = 2 * LANES + CLASSES * CLASS_DEPTH + 2 * port;
 
     logic [1:0] level;
     logic       read_pointer;
@@ -196,24 +198,25 @@ module jm_cells_fv
       assign place_cell[BASE+slot] = u_pool.g_stash[port].u_stash.g_flops.entry_q[slot];
     end
 
-    assign fifo_consistent[LANES+BANKS+port] = (level <= 2)
+    assign fifo_consistent[LANES+CLASSES+port] = (level <= 2)
         && (write_pointer == 1'(read_pointer + level)) && (ready == (level != 2));
   end
 
   logic [CELLS-1:0]             cell_once;
   logic [CELLS-1:0][PLACES+1:0] cell_where;
   logic                         places_in_range;
+  logic [   NP-1:0]             offer_current;
 
   // Cells are matched on their low bits, and places_in_range clears the rest
   always_comb begin
-    places_in_range = (u_pool.fresh_q <= (CELL_AW + 1)'(CELLS));
+    places_in_range = 1'b1;
     for (int unsigned place = 0; place < PLACES; place++) begin
       if (place_used[place] && (32'(place_cell[place]) >= CELLS)) begin
         places_in_range = 1'b0;
       end
     end
     for (int unsigned index = 0; index < CELLS; index++) begin
-      cell_where[index][PLACES]   = (32'(u_pool.fresh_q) <= index);
+      cell_where[index][PLACES]   = (32'(u_pool.fresh_q[index%CLASSES]) <= index / CLASSES);
       cell_where[index][PLACES+1] = u_shadow.held_q[index];
       for (int unsigned place = 0; place < PLACES; place++) begin
         cell_where[index][place] = place_used[place]
@@ -221,6 +224,11 @@ module jm_cells_fv
       end
       cell_once[index] = (cell_where[index] != '0)
           && ((cell_where[index] & (cell_where[index] - 1'b1)) == '0);
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      offer_current[port] = !u_pool.offer_valid_q[port]
+          || (u_pool.class_valid[u_pool.own_class[port]]
+              && (u_pool.class_cell[u_pool.own_class[port]] == u_pool.offer_cell_q[port]));
     end
   end
 
@@ -231,6 +239,7 @@ module jm_cells_fv
       fifos_consistent : assert (&fifo_consistent);
       cells_in_range : assert (places_in_range);
       every_cell_in_one_place : assert (&cell_once);
+      offers_are_class_heads : assert (&offer_current);
     end
   end
 

@@ -37,6 +37,18 @@ module tb_pktbuf;
   localparam int unsigned CAPTURE_WINDOW = 4000;
   localparam real CAPTURE_RATE = 0.95;
 
+  // Bank hammer: two-beat frames back to back on every port, with the cells
+  // of two adjacent start banks returned in one run, while an engine reads
+  // the upper bank. HOT_CELLS cells of each start bank are held and then
+  // returned together, and the traffic runs long enough for the run to come
+  // out of the free list.
+  localparam int unsigned HAMMER_BANK = 9;
+  localparam int unsigned HAMMER_READ_BEAT = 4;
+  localparam int unsigned HOT_CELLS = 64;
+  localparam int unsigned HAMMER_CYCLES = 6000;
+  localparam int unsigned BANK_WAIT_LIMIT = 24;
+  localparam int unsigned BANK_SPAN = 21;
+
   // Stated bound of a window read from request to data, with no earlier read
   // of the engine outstanding
   localparam int unsigned READ_LATENCY_LIMIT = 47;
@@ -221,6 +233,7 @@ module tb_pktbuf;
     int unsigned capture_pairs;
     logic        capture_done;
     logic        releasing;
+    logic        held;
   endclass
 
   // ===========================================================================
@@ -300,6 +313,16 @@ module tb_pktbuf;
   int unsigned     capture_pairs_seen;
   int unsigned     read_wait_max;
   longint unsigned phase_latency_max;
+  logic            pace_off;
+  logic            hammer;
+  logic            hammer_collect;
+  logic            hammer_read;
+  int unsigned     hot_left            [            2];
+  packet_c         hammer_target;
+  int unsigned     hammer_run;
+  int unsigned     hammer_run_max;
+  int unsigned     hammer_writes;
+  int unsigned     span_writes_max;
 
   // Read, capture and release drivers
   packet_c         engine_packet       [           NE];
@@ -457,7 +480,7 @@ module tb_pktbuf;
           end else if (cycle >= next_start[port]) begin
             drive_frame[port] = new(port, random_length(), ($urandom_range(0, 99) < error_percent));
             drive_beat[port] = 0;
-            next_start[port] = cycle + line_cycles(drive_frame[port].length);
+            next_start[port] = pace_off ? cycle : cycle + line_cycles(drive_frame[port].length);
             frames_started++;
           end
         end
@@ -573,6 +596,30 @@ module tb_pktbuf;
     end
   endtask
 
+  // Packets of the bank hammer are neither read nor captured. While the run
+  // is collected, cells of the two hot start banks and one cell to read are
+  // held, and every other packet is released at once.
+  function automatic void hammer_packet(input packet_c packet);
+    int unsigned start_bank;
+    start_bank          = int'(packet.first_cell) % CFG.num_banks;
+    packet.reads_left   = 0;
+    packet.capture_done = 1'b1;
+    if (!hammer_collect) begin
+      return;
+    end
+    for (int unsigned hot = 0; hot < 2; hot++) begin
+      if (start_bank == (HAMMER_BANK + CFG.num_banks - hot) % CFG.num_banks && hot_left[hot] != 0) begin
+        hot_left[hot]--;
+        packet.held = 1'b1;
+      end
+    end
+    if (hammer_target == null
+        && start_bank == (HAMMER_BANK + CFG.num_banks - HAMMER_READ_BEAT) % CFG.num_banks) begin
+      hammer_target = packet;
+      packet.held   = 1'b1;
+    end
+  endfunction
+
   task automatic check_frame_end(input int unsigned port);
     end_expect_t item;
     packet_c     packet;
@@ -633,11 +680,16 @@ module tb_pktbuf;
       $fatal(1, "FAIL: packet %h first cell %0d, list says %0d", record.id, record.first_cell,
              packet.cells[0]);
     end
-    live[record.id] = packet;
+    live[record.id]  = packet;
+    packet.releasing = 1'b0;
+    packet.held      = 1'b0;
+    if (hammer) begin
+      hammer_packet(packet);
+      return;
+    end
     read_queue.push_back(packet);
     packet.reads_left    = 1;
     packet.capture_done  = 1'b0;
-    packet.releasing     = 1'b0;
     packet.capture_pairs = packet.cell_count * BEATS_PER_CELL / 2;
     if (fixed_length != 0) begin
       packet.capture_pairs = (item.frame.length + 2 * BEAT_BYTES - 1) / (2 * BEAT_BYTES);
@@ -834,6 +886,19 @@ module tb_pktbuf;
         release_taken[lane]  = 1'b0;
       end
     end else begin
+      // The hammer keeps engine 0 reading one beat of the hot bank
+      if (hammer_read) begin
+        if (engine_packet[0] == null) begin
+          engine_packet[0] = hammer_target;
+          engine_plan[0].delete();
+          hammer_target.reads_left++;
+        end
+        while (engine_plan[0].size() < 4) begin
+          engine_plan[0].push_back(HAMMER_READ_BEAT);
+          hammer_target.reads_left++;
+        end
+      end
+
       // Engine reads
       for (int unsigned engine = 0; engine < NE; engine++) begin
         logic free;
@@ -891,7 +956,7 @@ module tb_pktbuf;
       foreach (live[id]) begin
         packet_c packet;
         packet = live[id];
-        if (packet.reads_left == 0 && packet.capture_done && !packet.releasing) begin
+        if (packet.reads_left == 0 && packet.capture_done && !packet.releasing && !packet.held) begin
           packet.releasing = 1'b1;
           release_queue.push_back(packet);
         end
@@ -920,13 +985,15 @@ module tb_pktbuf;
   // Pool contents, for the leak check at the end
   // ===========================================================================
 
-  int unsigned cell_bank_level[4];
+  int unsigned cell_class_level[CFG.num_banks];
+  int unsigned cell_class_fresh[CFG.num_banks];
   int unsigned cell_stash_level[NP];
   int unsigned id_free_level[NP];
   int unsigned id_fresh[NP];
 
-  for (genvar bank = 0; bank < 4; bank++) begin : g_bank_level
-    assign cell_bank_level[bank] = int'(u_ingress.u_cell_pool.g_bank[bank].u_bank.level);
+  for (genvar index = 0; index < CFG.num_banks; index++) begin : g_class_level
+    assign cell_class_level[index] = int'(u_ingress.u_cell_pool.g_class[index].u_queue.level);
+    assign cell_class_fresh[index] = int'(u_ingress.u_cell_pool.fresh_q[index]);
   end
   for (genvar port = 0; port < NP; port++) begin : g_port_level
     assign cell_stash_level[port] = int'(u_ingress.u_cell_pool.g_stash[port].u_stash.level);
@@ -936,8 +1003,10 @@ module tb_pktbuf;
 
   task automatic check_no_leak();
     int unsigned free_cells;
-    free_cells = CELLS - int'(u_ingress.u_cell_pool.fresh_q);
-    for (int unsigned bank = 0; bank < 4; bank++) free_cells += cell_bank_level[bank];
+    free_cells = 0;
+    for (int unsigned index = 0; index < CFG.num_banks; index++) begin
+      free_cells += CELLS / CFG.num_banks - cell_class_fresh[index] + cell_class_level[index];
+    end
     for (int unsigned port = 0; port < NP; port++) free_cells += cell_stash_level[port];
     if (free_cells != CELLS) begin
       $fatal(1, "FAIL: %0d of %0d cells free after every packet was released", free_cells, CELLS);
@@ -992,6 +1061,80 @@ module tb_pktbuf;
     resets++;
   endtask
 
+  // Cells of start banks HAMMER_BANK and the one below are collected, held
+  // and returned in one run. Two-beat frames then run back to back on every
+  // port while engine 0 reads a beat of HAMMER_BANK, long enough for the free
+  // list to hand out the run, and the read's bank wait is checked.
+  task automatic bank_hammer();
+    int unsigned dropped;
+    hammer         = 1'b1;
+    hammer_collect = 1'b1;
+    hot_left[0]    = HOT_CELLS;
+    hot_left[1]    = HOT_CELLS;
+    hammer_target  = null;
+    pressure       = 1'b1;
+    release_burst  = 1'b1;
+    fixed_length   = 2 * BEAT_BYTES;
+
+    // Collect with gaps, so that cells of every start bank come by
+    set_phase(85, 6, 0);
+    @(negedge clk);
+    traffic_on = 1'b1;
+    wait (hot_left[0] == 0 && hot_left[1] == 0 && hammer_target != null);
+    traffic_on = 1'b0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      wait (drive_frame[port] == null);
+    end
+    repeat (FRAME_END_DELAY + 10) @(posedge clk);
+    wait (live.size() == 2 * HOT_CELLS + 1 && free_cells_expected.size() == 0
+          && free_ids_expected.size() == 0);
+
+    // Return the hot cells in one run
+    hammer_collect = 1'b0;
+    foreach (live[id]) begin
+      if (live[id] != hammer_target) begin
+        live[id].held = 1'b0;
+      end
+    end
+    wait (live.size() == 1 && free_cells_expected.size() == 0 && free_ids_expected.size() == 0);
+    repeat (20) @(posedge clk);
+
+    // Back-to-back frames on every port against one engine read
+    dropped        = outcome_count[OUT_NO_CELL] + outcome_count[OUT_NO_ID];
+    read_wait_max  = 0;
+    hammer_run_max = 0;
+    hammer_writes  = 0;
+    hammer_read    = 1'b1;
+    pace_off       = 1'b1;
+    set_phase(100, 0, 0);
+    @(negedge clk);
+    traffic_on = 1'b1;
+    repeat (HAMMER_CYCLES) @(posedge clk);
+    traffic_on  = 1'b0;
+    hammer_read = 1'b0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      wait (drive_frame[port] == null);
+    end
+    while (engine_packet[0] != null || hammer_target.reads_left != 0) @(posedge clk);
+    hammer_target.held = 1'b0;
+    drain();
+    dropped = outcome_count[OUT_NO_CELL] + outcome_count[OUT_NO_ID] - dropped;
+    $display("tb_pktbuf: bank hammer on bank %0d: %0d writes in %0d cycles, longest run %0d cycles",
+             HAMMER_BANK, hammer_writes, HAMMER_CYCLES, hammer_run_max);
+    $display(
+        "tb_pktbuf: bank hammer: read waited at most %0d cycles for its bank, %0d frames dropped",
+        read_wait_max, dropped);
+    if (read_wait_max > BANK_WAIT_LIMIT) begin
+      $fatal(1, "FAIL: engine read waited %0d cycles for bank %0d, more than %0d", read_wait_max,
+             HAMMER_BANK, BANK_WAIT_LIMIT);
+    end
+    hammer        = 1'b0;
+    pace_off      = 1'b0;
+    fixed_length  = 0;
+    pressure      = 1'b0;
+    release_burst = 1'b0;
+  endtask
+
   initial begin
     int unsigned seed;
     seed = SEED;
@@ -1012,6 +1155,15 @@ module tb_pktbuf;
     capture_latency_max = 0;
     release_burst       = 1'b0;
     short_only          = 1'b0;
+    pace_off            = 1'b0;
+    hammer              = 1'b0;
+    hammer_collect      = 1'b0;
+    hammer_read         = 1'b0;
+    hammer_target       = null;
+    hammer_run          = 0;
+    hammer_run_max      = 0;
+    hammer_writes       = 0;
+    span_writes_max     = 0;
     cycle               = 0;
     frames_started      = 0;
     packets_released    = 0;
@@ -1113,6 +1265,10 @@ module tb_pktbuf;
     fixed_length = 0;
     drain();
     check_no_leak();
+
+    // Back-to-back two-beat frames against a read of one bank
+    bank_hammer();
+    check_no_leak();
 `endif
 
     // Pools run dry while nothing is released: IDs with short frames, then
@@ -1192,12 +1348,47 @@ module tb_pktbuf;
              capture_taken_count, capture_offered, read_accepted, read_offered);
     $display("tb_pktbuf: read latency %0d to %0d cycles, capture %0d to %0d cycles",
              read_latency_min, read_latency_max, capture_latency_min, capture_latency_max);
+    $display("tb_pktbuf: at most %0d writes to one bank in %0d cycles", span_writes_max, BANK_SPAN);
     $display("PASS");
     $finish;
   end
 
   always @(posedge clk) begin
     block_time <= block_time + 64'd3;
+  end
+
+  // Writes to the hammered bank while the hammer reads it
+  always @(posedge clk) begin
+    if (rst_n && hammer_read) begin
+      if (u_pktbuf.write_busy_q[HAMMER_BANK]) begin
+        hammer_writes++;
+        hammer_run++;
+        hammer_run_max = (hammer_run > hammer_run_max) ? hammer_run : hammer_run_max;
+      end else begin
+        hammer_run = 0;
+      end
+    end
+  end
+
+  // Most writes to one bank in any BANK_SPAN cycles, over the whole test
+  logic        [CFG.num_banks-1:0] span_history[    BANK_SPAN];
+  int unsigned                     span_count  [CFG.num_banks];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (span_history[index]) span_history[index] = '0;
+      foreach (span_count[bank]) span_count[bank] = 0;
+    end else begin
+      for (int unsigned bank = 0; bank < CFG.num_banks; bank++) begin
+        span_count[bank] += int'(u_pktbuf.write_busy_q[bank]);
+        span_count[bank] -= int'(span_history[BANK_SPAN-1][bank]);
+        span_writes_max = (span_count[bank] > span_writes_max) ? span_count[bank] : span_writes_max;
+      end
+      for (int unsigned index = BANK_SPAN - 1; index > 0; index--) begin
+        span_history[index] = span_history[index-1];
+      end
+      span_history[0] = u_pktbuf.write_busy_q;
+    end
   end
 
   // Longest bank wait of an engine read in the capture rate window
