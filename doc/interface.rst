@@ -447,19 +447,28 @@ frame meets ``no_cell`` or ``no_id`` depends on the occupancy of the block,
 so a model must accept either for a frame that arrives while the buffer or
 the port's ID pool is nearly exhausted.
 
-Each port holds up to two free cells ready for its next cell boundaries. It
-refills them from the free list, which is split into four banks by the low
-bits of the cell number and which the port reads one bank a cycle in turn. The
-cells held ready by the other ports are out of a port's reach, so up to two
-free cells for each other port, six at full size, cannot be taken by a given
-frame. A cell is free once no packet and no frame holds it. A dropped frame
-holds its cells until its last beat has arrived and every beat it stored has
-been written, and a released packet holds them until its release lane has
-returned them. A frame of *n* cells that starts while no other frame is open,
-at least eight cycles after its port last took a cell, is therefore accepted
-if at least *n* + 6 cells are free and it passes the other checks. It is
-dropped as ``no_cell`` if fewer than *n* cells are free, and either may occur
-between these figures.
+The free list is split into 16 classes by the start bank of a cell, which is
+the low four bits of its number (section 12.7). In every cycle each port is
+offered the head of one class, and a port that starts a cell takes the offered
+cell. Each port also holds up to two free cells in a stash, which it takes
+from when its offered class is empty. A stash is refilled from two other
+classes in every cycle at full size, chosen so that it meets every class at
+least once in any eight cycles. The cells in the stashes of the other ports are out of a
+port's reach, so up to two free cells for each other port, six at full size,
+cannot be taken by a given frame. A cell is free once no packet and no frame
+holds it. A dropped frame holds its cells until its last beat has arrived and
+every beat it stored has been written, and a released packet holds them until
+its release lane has returned them.
+
+While free cells are in reach, a stash is full again at most 17 cycles after
+its port last took a cell, because it refills at most two cells, each within
+eight cycles, and a refill shows a cycle after it is made. The cells of one frame are taken at least eight cycles
+apart, so a stash that is full when a frame starts holds a cell at every take
+of that frame. A frame of *n* cells that starts while no other frame is open,
+at least 17 cycles after its port last took a cell, is therefore accepted if
+at least *n* + 6 cells are free and it passes the other checks. It is dropped
+as ``no_cell`` if fewer than *n* cells are free, and either may occur between
+these figures.
 
 3.3 Accepted packets
 --------------------
@@ -2585,14 +2594,14 @@ engine's read is taken to the cycle its beat is returned. For a read with no
 earlier read of the same engine outstanding it is made up of the parts in the
 table below, at full size.
 
-=====================  ========  ==========
+=====================  ========  ================================
 Part                   Cycles    Bound from
-=====================  ========  ==========
+=====================  ========  ================================
 Pipeline               5         Fixed
 Cell list lookup       0 to 18   Round robin over nine requesters
-Bank wait              0 to 24   Urgent reads
+Bank wait              0 to 24   Urgent reads, cell hand-out
 Total                  5 to 47
-=====================  ========  ==========
+=====================  ========  ================================
 
 A read past the first cell looks up the packet's cell list, unless the read
 before it on the same port used the same cell. The list of a port is shared
@@ -2607,27 +2616,49 @@ port reads on banks free of writes, and engine reads share what is left. An
 engine read refused for four cycles becomes urgent. From the next cycle the
 capture port leaves its bank alone and urgent reads are served first, round
 robin, so the read waits only for writes to its bank and for at most three
-urgent reads of other engines. The 24-cycle bank wait allows 16 cycles of
-writes to one bank within that time. A port writes one beat a cycle and the
-eight beats of a cell go to eight different banks, so a port returns to a
-bank only with a new cell. A longer run of writes to one bank needs the free
-list to hand out cells that start near that bank.
+urgent reads of other engines. The 24-cycle bank wait therefore holds if no
+bank is written in more than 16 of any 21 cycles, because the read is then
+granted within 16 + 3 + 1 cycles of becoming urgent.
 
-The design does not exclude such a run. A port refills its ready cells from
-the free-list bank that its turn gives it in the cycle of the refill, and each
-free-list bank hands out cells in the order in which they were returned, so
-nothing spaces the start banks of a port's consecutive cells. With frames of
-two beats back to back, a port takes a cell every other cycle and refills from
-the same pair of free-list banks, so every other cell of the port can start at
-a given bank or the one below it. If the returned cells come in such an order
-on all four ports, that bank is written in every cycle, and a read of it waits
-as long as the run lasts. The block asserts the 24-cycle bank wait on every
-read, so a test that met such a run would fail.
+The order in which the free list hands out cells keeps the writes to a bank
+below that rate (section 3.2). In cycle *t*, port *p* is offered a cell that
+starts at bank *t* + 4\ *p* (mod 16, at full size). A port takes at most one
+beat a cycle, and the beats of a cell go to consecutive banks. Counted without
+the wrap at 16, the bank of every beat of port *p* is therefore at most
+4\ *p* above the cycle in which the beat was taken, and every cell starts
+above the last bank of the cell before it. The banks of a port's beats rise,
+so a port takes a beat for a given bank at most once in 16 cycles, except that
+a cell that pauses below the bank can be followed at once by a cell that
+starts on it.
+
+The time from taking a beat to writing it varies by at most 20 cycles. While
+a port has four beats in its window their banks differ, because they rise by
+less than 16 from the oldest to the newest, so one of them is written in every
+cycle and a beat enters the window within four cycles. In the window a beat waits at most four cycles for each older beat and
+four for itself, because the port has the first claim on the banks once in
+four cycles. Of five beats of one port for one bank, the first is taken before
+the cell of the second, which starts at most on the second's bank, and the
+fifth lies at least 48 banks higher. They are therefore taken at least 49
+cycles apart and written at least 29 cycles apart, so a port writes a bank at
+most four times in any 21 cycles, and the four ports at most 16 times.
+
+The argument holds under two conditions. Every cell must come from the offer.
+A port takes a stash cell only while the class it is offered is empty, which
+needs all 512 cells of that start bank to be held by packets, frames and
+stashes, and such a cell can start on any bank. No frame may pause for 13
+cycles or more within a cell, because the banks of the beats in a window can
+otherwise rise by 16, and two of them then share a bank. The bound is not
+established for reads while either condition fails. The block asserts the
+24-cycle bank wait on every read.
 
 The unit test of the packet buffer
 (``make build/results/sim/unit/pktbuf.result``) checks the 47-cycle bound on
 every such read, and prints the longest bank wait and latency it saw with
-every port at line rate and the capture port reading at full rate.
+every port at line rate and the capture port reading at full rate. It also
+returns the cells of two adjacent start banks to the free list in one run and
+then sends two-beat frames back to back on all four ports while an engine
+reads the upper bank, and it checks the 24-cycle bank wait of that read and
+prints the most writes it saw to one bank in any 21 cycles.
 
 12.8 Flow packet rate of a cache slice
 --------------------------------------
