@@ -2657,8 +2657,10 @@ every such read, and prints the longest bank wait and latency it saw with
 every port at line rate and the capture port reading at full rate. It also
 returns the cells of two adjacent start banks to the free list in one run and
 then sends two-beat frames back to back on all four ports while an engine
-reads the upper bank, and it checks the 24-cycle bank wait of that read and
-prints the most writes it saw to one bank in any 21 cycles.
+reads the upper bank, and it checks the 24-cycle bank wait of that read. Over
+the whole test it prints the most writes it saw to one bank in any 21 cycles
+and the range of cycles from a beat entering its port's write FIFO to its
+write.
 
 12.8 Flow packet rate of a cache slice
 --------------------------------------

@@ -1349,6 +1349,8 @@ module tb_pktbuf;
     $display("tb_pktbuf: read latency %0d to %0d cycles, capture %0d to %0d cycles",
              read_latency_min, read_latency_max, capture_latency_min, capture_latency_max);
     $display("tb_pktbuf: at most %0d writes to one bank in %0d cycles", span_writes_max, BANK_SPAN);
+    $display("tb_pktbuf: beats written %0d to %0d cycles after they entered the write FIFO",
+             write_delay_min, write_delay_max);
     $display("PASS");
     $finish;
   end
@@ -1388,6 +1390,36 @@ module tb_pktbuf;
         span_history[index] = span_history[index-1];
       end
       span_history[0] = u_pktbuf.write_busy_q;
+    end
+  end
+
+  // Cycles from a beat entering a port's write FIFO to its write, by the
+  // order number the port gives it
+  int unsigned write_delay_min;
+  int unsigned write_delay_max;
+
+  initial begin
+    write_delay_min = '1;
+    write_delay_max = 0;
+  end
+
+  for (genvar port = 0; port < NP; port++) begin : g_write_delay
+    longint unsigned pushed[1<<16];
+
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (u_ingress.g_port[port].u_port.push_beat) begin
+          pushed[u_ingress.g_port[port].u_port.push_count_q] = cycle;
+        end
+        for (int unsigned slot = 0; slot < NP; slot++) begin
+          if (u_ingress.take[port][slot]) begin
+            int unsigned delay;
+            delay = int'(cycle - pushed[u_ingress.g_port[port].u_port.slot_q[slot].order]);
+            write_delay_min = (delay < write_delay_min) ? delay : write_delay_min;
+            write_delay_max = (delay > write_delay_max) ? delay : write_delay_max;
+          end
+        end
+      end
     end
   end
 
