@@ -62,3 +62,44 @@ class jm_search_stats;
     near_max = 0;
   endfunction
 endclass
+
+// Window reads and bank writes seen at the packet buffer pins
+class jm_bank_stats;
+  static int unsigned     latency_limit = 47;
+  static longint unsigned reads, alone_reads, over_limit;
+  static longint unsigned latency_max, alone_latency_max;
+  static longint unsigned run_max, run_max_cycle;
+  static int unsigned     run_max_bank;
+
+  static function void clear();
+    reads = 0;
+    alone_reads = 0;
+    over_limit = 0;
+    latency_max = 0;
+    alone_latency_max = 0;
+    run_max = 0;
+    run_max_cycle = 0;
+    run_max_bank = 0;
+  endfunction
+
+  static function void add_read(bit alone, longint unsigned latency);
+    reads++;
+    if (latency > latency_max) latency_max = latency;
+    if (!alone) return;
+    alone_reads++;
+    if (latency > alone_latency_max) alone_latency_max = latency;
+    if (latency > latency_limit) begin
+      over_limit++;
+      if (over_limit <= 10)
+        jm_report::error($sformatf("window read alone took %0d cycles, above the %0d-cycle bound", latency,
+                                   latency_limit));
+    end
+  endfunction
+
+  static function void add_run(int unsigned bank, longint unsigned cycles, longint unsigned cycle);
+    if (cycles <= run_max) return;
+    run_max = cycles;
+    run_max_bank = bank;
+    run_max_cycle = cycle;
+  endfunction
+endclass

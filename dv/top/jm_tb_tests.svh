@@ -1767,6 +1767,107 @@ class jm_tests;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Window reads against a run of writes to one packet buffer bank
+  // ---------------------------------------------------------------------------
+
+  // A frame without a flow, two beats with the FCS unless it is made longer.
+  // The last byte of the destination address tells the program what to do.
+  static function bytes_t plain_frame(int n, logic [7:0] kind, int bytes = 60);
+    bytes_t frame = '{8'h02, 8'h00, 8'h00, 8'h00, 8'h00, kind, 8'h02, 8'h00, 8'h00, 8'h00, 8'h00, 8'h04, 8'h88,
+                      8'hB5};
+    while (frame.size() < bytes) frame.push_back(8'(n + frame.size()));
+    return frame;
+  endfunction
+
+  // Cells 16 to 19 of every 32 are given back early. They start at banks 0
+  // to 3, one start bank in each free-list bank.
+  static function bit early_cell(int number);
+    return number % 32 >= 16 && number % 32 < 20;
+  endfunction
+
+  // A run of writes to one packet buffer bank, with window reads against it.
+  // Never-used cells are handed out in order before returned ones, so port 0
+  // alone walks the whole buffer: frames with a bad FCS give back at once the
+  // cells that start at banks 0 to 3, and kept-waiting TCP frames hold every
+  // other cell behind fills that memory does not answer. Each free-list bank
+  // is then left with cells of one start bank. Two-beat frames back to back
+  // on all four ports write banks 1, 2 and 3 about once a cycle each, while
+  // long frames read windows in the first two beats of their later cells.
+  task bank_run();
+    jm_program       prog;
+    int              cells[$];
+    int              first;
+    int              run_frames = 240;
+    int              long_at[6] = '{8, 40, 72, 104, 136, 168};
+    longint unsigned held = 0;
+    longint unsigned longs = 0;
+    longint unsigned no_cell;
+    longint unsigned no_id;
+    void'($value$plusargs("RUN_FRAMES=%d", run_frames));
+    env.max_cycles = 200_000;
+    bring_up();
+    load_program_named("bankrun", prog);
+    env.configure_block(0);
+    go();
+    jm_bank_stats::clear();
+    jm_search_stats::clear();
+
+    // Cells in the order port 0 takes them: its two ready cells, then the
+    // counter past the ready cells of every port
+    cells = '{0, 4};
+    for (int c = 2 * 4; c < BUFFER_CELLS; c++) cells.push_back(c);
+
+    // One frame for each run of early or held cells, 28 cells at most
+    env.memory.r_valid_percent = 0;
+    first = 0;
+    while (first < cells.size()) begin
+      int count = 1;
+      bit early = early_cell(cells[first]);
+      while (first + count < cells.size() && early_cell(cells[first+count]) == early) count++;
+      if (early) begin
+        void'(env.send(0, plain_frame(first, 8'h03, count * BUFFER_CELL_BYTES - 20), -1, 0, 1));
+      end else begin
+        void'(env.send(0, tcp_frame(32'h0a200000 + held % 8, 32'h0a210001, 16'(held % 8), 16'd80,
+                                    count * BUFFER_CELL_BYTES - 74), -1, 0));
+        held++;
+      end
+      first += count;
+    end
+    env.wait_ports_idle();
+    jm_report::info($sformatf("bank_run: %0d frames of port 0 wait on their fills", held));
+
+    // The run, long frames staggered over the ports
+    for (int n = 0; n < run_frames; n++)
+      for (int p = 0; p < 4; p++) begin
+        bit long_frame = 0;
+        foreach (long_at[i]) if (n == long_at[i] + 4 * p) long_frame = 1;
+        if (long_frame) begin
+          void'(env.send(p, plain_frame(n, 8'h05, 1496), -1, 0));
+          longs++;
+        end else begin
+          void'(env.send(p, plain_frame(n, 8'h03), -1, 0));
+        end
+      end
+    env.wait_ports_idle();
+    repeat (2000) @(env.ctrl.monitor);
+    env.memory.r_valid_percent = 100;
+    env.wait_drained();
+
+    read_port_counter(PORT_NO_CELL, no_cell);
+    read_port_counter(PORT_NO_ID, no_id);
+    $display("FIGURE bank_run window read latency max %0d cycles over %0d reads alone, %0d over all %0d reads",
+             jm_bank_stats::alone_latency_max, jm_bank_stats::alone_reads, jm_bank_stats::latency_max,
+             jm_bank_stats::reads);
+    $display("FIGURE bank_run longest run of writes to one bank %0d cycles (bank %0d, cycle %0d)",
+             jm_bank_stats::run_max, jm_bank_stats::run_max_bank, jm_bank_stats::run_max_cycle);
+    jm_report::check(no_cell == 0 && no_id == 0, $sformatf("bank_run: %0d frames dropped as no_cell and %0d as no_id",
+                                                           no_cell, no_id));
+    jm_report::check(jm_search_stats::far_count >= 16 * longs,
+                     $sformatf("bank_run: %0d searches after a far seek, %0d long frames make 16 each",
+                               jm_search_stats::far_count, longs));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
 
@@ -1803,6 +1904,7 @@ class jm_tests;
       "ring_irq": ring_irq();
       "alu_flush": alu_flush();
       "exhaustion": exhaustion();
+      "bank_run": bank_run();
       default: begin
         jm_report::error($sformatf("unknown test '%s'", name));
         env.finish_now();

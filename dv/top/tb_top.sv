@@ -157,6 +157,23 @@ module tb_top;
       .result_action(result_action)
   );
 
+  // Window reads and bank writes at the packet buffer pins
+  bind jm_pktbuf jm_tb_bank_probe #(
+      .CFG(CFG)
+  ) u_bank_probe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write_valid    (write_valid),
+      .write_ready    (write_ready),
+      .write_data     (write_data),
+      .read_valid     (read_valid),
+      .read_ready     (read_ready),
+      .read_data_valid(read_data_valid),
+      .cell_free_valid(cell_free_valid),
+      .cell_free_ready(cell_free_ready),
+      .cell_free      (cell_free)
+  );
+
   // ===========================================================================
   // Test
   // ===========================================================================
