@@ -92,6 +92,14 @@ class jm_env;
     end
     memory = new(memory_if);
     host = new(host_if);
+
+    // Bus timing knobs for runs with other seeds; a test may set its own
+    void'($value$plusargs("MEM_JITTER=%d", memory.jitter));
+    if ($value$plusargs("MEM_READY=%d", memory.ar_ready_percent)) begin
+      memory.aw_ready_percent = memory.ar_ready_percent;
+      memory.w_ready_percent = memory.ar_ready_percent;
+    end
+    if ($value$plusargs("HOST_READY=%d", host.aw_ready_percent)) host.w_ready_percent = host.aw_ready_percent;
     csr = new(csr_if);
     rings = new(host, csr, scoreboard);
     foreach (resync[p]) resync[p] = 1;
