@@ -16,7 +16,7 @@ FORMAL_PROOFS  := dispatch.order parse.order parse.bound verdict.bound \
                   verdict.known verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.cover \
-                  dispatch.lock dispatch.cover dispatch.bmc \
+                  dispatch.handoff dispatch.lock dispatch.cover dispatch.bmc \
                   flowctx.rules flowctx.rulescover flowctx.portcover \
                   flowctx.cover
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx

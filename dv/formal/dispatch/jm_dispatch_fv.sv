@@ -24,7 +24,8 @@ module jm_dispatch_fv
     input logic              retire_has_flow,
     input line_t             retire_line,
     input logic              error_ready,
-    input line_t             watched_line
+    input line_t             watched_line,
+    input pkt_id_t           watched_packet
 );
 
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
@@ -874,12 +875,14 @@ module jm_dispatch_fv
     end
   end
 
-  // The order task checks the lists of one line, loaded from a free input in
-  // the first cycle and then held, so that it stands for every line. The
+  // The order task checks the lists of one line and the link and place of
+  // one packet index, each loaded from a free input in the first cycle and
+  // then held, so that they stand for every line and index. The
   // lists of every line are assumed on the cycle before only. The OR with
   // the start flag keeps the proof script from moving that assumption onto
   // the present cycle, which would make it assume what it proves.
   logic [SLOT_BITS-1:0] watched_q;
+  index_t               watched_index_q;
   logic                 watched_lists;
   logic                 lists_held;
   logic                 lists_held_q;
@@ -899,17 +902,14 @@ module jm_dispatch_fv
 
   always_ff @(posedge clk) begin
     if (!started_q) begin
-      watched_q <= slot_of(watched_line);
+      watched_q       <= slot_of(watched_line);
+      watched_index_q <= index_t'(watched_packet);
     end
   end
 
   always_comb begin
-    watched_lists = list_consistent[watched_q];
-    for (int unsigned index = 0; index < IDS; index++) begin
-      if (live[index] && (u_shadow.line_q[index] == watched_q)) begin
-        watched_lists &= link_consistent[index] && place_distinct[index];
-      end
-    end
+    watched_lists = list_consistent[watched_q] && link_consistent[watched_index_q]
+        && place_distinct[watched_index_q];
     for (int unsigned entry = 0; entry < READY_PLACES; entry++) begin
       if (ready_used[entry] && (slot_of(ready_line[entry]) == watched_q)) begin
         watched_lists &= ready_of_first_packet[entry];
