@@ -17,7 +17,9 @@ module jm_parse_fv
     input pkt_id_t [1:0]      frame_end_id,
     input seq_t    [1:0]      frame_end_seq,
     input logic               lookup_ready,
-    input logic    [1:0]      bypass_ready
+    input logic    [1:0]      bypass_ready,
+    input logic    [1:0]      first_pick,
+    input logic    [1:0]      second_pick
 );
 
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
@@ -199,6 +201,8 @@ module jm_parse_fv
   logic [NP-1:0][IDS-1:0][4:0] places;
   logic [NP-1:0][IDS-1:0]      held;
   logic [NP-1:0]               port_ok;
+  logic [NP-1:0]               slice_queue_ok;
+  logic [NP-1:0]               slice_push_ok;
 
   // Slice output queue, shared by the ports
   logic                        slice_out_ok;
@@ -408,6 +412,8 @@ module jm_parse_fv
     end
 
     assign port_ok[port] = &ok;
+    assign slice_queue_ok[port] = ok[0];
+    assign slice_push_ok[port] = !u_parse.queue_push[port][0] || u_parse.queue_in_ready[port][0];
   end
 
   // Slice output queue and the table reads toward it
@@ -458,175 +464,336 @@ module jm_parse_fv
   always_comb begin
     if (rst_n) begin
       ports_consistent : assert (&port_ok);
+      slice_queues_in_step : assert (&slice_queue_ok);
+      slice_push_taken : assert (&slice_push_ok);
       slice_output_consistent : assert (slice_out_ok);
       slice_issue_consistent : assert (slice_issue_ok);
     end
   end
 
   // ===========================================================================
-  // Order invariants
+  // Order of a watched pair
   // ===========================================================================
 
-  // Only the order task reads these, because they double the time to build
-  // the model
+  // Lookup order is proved on two packets picked by free inputs as they
+  // arrive: a first one, then one that arrives later, in a later cycle or in
+  // the same cycle on the higher port. The picks take every value, so the
+  // pair stands for every two packets, and the later one must never be looked
+  // up ahead of the first. Each is followed through the unit by its port and
+  // local ID. Only the order task reads this part.
 `ifdef ORDER_INVARIANTS
-
-  // Packets on the way to the lookup output keep arrival order, as the
-  // shadow records it, in this list: the slice output queue from its head,
-  // the table read, the table address, the two slice queues merged by stamp
-  // age (a tie goes to port 0), then the parser stages from the deepest (a
-  // tie goes to port 0). Every pair of the list is checked, because the
-  // shadow's relation is not known to be transitive. The stamp ages in the
-  // slice queues run from 1 without a gap, so they stay within the span of
-  // the wrapped compare. Every packet of the list arrived after the last
-  // lookup.
-  localparam int unsigned PACKETS = NP * IDS;
-  localparam int unsigned GRANTED = OUT_DEPTH + 2;
   localparam int unsigned QUEUED = NP * IDS;
-  localparam int unsigned STAGED = NP * STAGES;
-  localparam int unsigned ITEMS = GRANTED + QUEUED + STAGED;
+  localparam int unsigned KEY_W = 6;
+  localparam int unsigned QUEUE_KEY = OUT_DEPTH + 2;
+  localparam int unsigned STAGE_KEY = QUEUE_KEY + 2 * QUEUED;
 
-  typedef struct packed {
-    logic            valid;
-    logic            port;
-    logic [ID_W-1:0] slot;
-  } item_t;
+  typedef logic [KEY_W-1:0] key_t;
 
-  logic   [PACKETS-1:0][PACKETS-1:0] shadow_before;
-  logic   [PACKETS-1:0]              shadow_after_last;
-  stamp_t                            stamp_count;
+  // Picks
+  logic            first_take;
+  logic            first_take_port;
+  logic            second_take;
+  logic            second_take_port;
+  logic            first_q;
+  logic            first_live_q;
+  logic            first_port_q;
+  logic [ID_W-1:0] first_id_q;
+  logic [ID_W-1:0] first_slot_q;
+  logic            second_q;
+  logic            second_live_q;
+  logic            second_port_q;
+  logic [ID_W-1:0] second_id_q;
+  logic [ID_W-1:0] second_slot_q;
+  logic            second_looked_up_q;
+  logic            first_looked_up;
+  logic            first_leaves;
+  logic            second_looked_up;
+  logic            second_leaves;
 
-  assign shadow_before     = u_shadow.before_q;
-  assign shadow_after_last = u_shadow.after_last_q;
-  assign stamp_count       = u_parse.stamp_q[0];
+  always_comb begin
+    first_take       = !first_q && ((arrival & first_pick) != '0);
+    first_take_port  = !(arrival[0] && first_pick[0]);
+    second_take      = 1'b0;
+    second_take_port = 1'b1;
+    if (!second_q && first_q) begin
+      second_take      = (arrival & second_pick) != '0;
+      second_take_port = !(arrival[0] && second_pick[0]);
+    end else if (!second_q && first_take && !first_take_port) begin
+      second_take = arrival[1] && second_pick[1];
+    end
+  end
 
-  function automatic item_t item_of(logic valid, pkt_t packet);
-    item_t item;
-    item.valid = valid;
-    item.port  = packet.id[LOCAL_ID_W];
-    item.slot  = packet.seq[ID_W-1:0];
-    return item;
+  function automatic logic leaves(logic port, logic [ID_W-1:0] slot, logic lookup_now,
+                                  pkt_t lookup_packet, logic [NP-1:0] bypass_now,
+                                  pkt_t [NP-1:0] bypass_packet);
+    return (lookup_now && (lookup_packet.id[LOCAL_ID_W] == port)
+        && (lookup_packet.seq[ID_W-1:0] == slot))
+        || (bypass_now[port] && (bypass_packet[port].seq[ID_W-1:0] == slot));
   endfunction
 
-  pkt_t [NP-1:0]          port_read_packet;
-  pkt_t [NP-1:0][IDS-1:0] port_table_packet;
+  assign first_looked_up = leaves(first_port_q, first_slot_q, lookup_fire, lookup.packet, '0,
+                                  bypass);
+  assign first_leaves = leaves(first_port_q, first_slot_q, lookup_fire, lookup.packet,
+                               bypass_fire, bypass);
+  assign second_looked_up = leaves(second_port_q, second_slot_q, lookup_fire, lookup.packet, '0,
+                                   bypass);
+  assign second_leaves = leaves(second_port_q, second_slot_q, lookup_fire, lookup.packet,
+                                bypass_fire, bypass);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q            <= 1'b0;
+      first_live_q       <= 1'b0;
+      second_q           <= 1'b0;
+      second_live_q      <= 1'b0;
+      second_looked_up_q <= 1'b0;
+    end else begin
+      if (first_take) begin
+        first_q      <= 1'b1;
+        first_live_q <= 1'b1;
+      end else if (first_live_q && first_leaves) begin
+        first_live_q <= 1'b0;
+      end
+      if (second_take) begin
+        second_q      <= 1'b1;
+        second_live_q <= 1'b1;
+      end else if (second_live_q && second_leaves) begin
+        second_live_q      <= 1'b0;
+        second_looked_up_q <= second_looked_up;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_take) begin
+      first_port_q <= first_take_port;
+      first_id_q   <= frame_end_id[first_take_port][ID_W-1:0];
+      first_slot_q <= frame_end_seq[first_take_port][ID_W-1:0];
+    end
+    if (second_take) begin
+      second_port_q <= second_take_port;
+      second_id_q   <= frame_end_id[second_take_port][ID_W-1:0];
+      second_slot_q <= frame_end_seq[second_take_port][ID_W-1:0];
+    end
+  end
+
+  // Stamp ages of the slice queues, by queue slot, so that a slot keeps its
+  // index from one cycle to the next
+  stamp_t                        stamp_count;
+  logic   [QUEUED-1:0]           queued_valid;
+  logic   [QUEUED-1:0]           queued_port;
+  logic   [QUEUED-1:0][ID_W-1:0] queued_id;
+  stamp_t [QUEUED-1:0]           queued_age;
+
+  assign stamp_count = u_parse.stamp_q[0];
+
+  for (genvar port = 0; port < NP; port++) begin : g_queued_port
+    for (genvar slot = 0; slot < IDS; slot++) begin : g_queued
+      logic [ID_W-1:0] offset;
+      assign offset = ID_W'(slot) - g_invariant_port[port].queue_read;
+      assign queued_valid[port*IDS+slot] = 32'(offset) < 32'(g_invariant_port[port].queue_level);
+      assign queued_port[port*IDS+slot] = 1'(port);
+      assign queued_id[port*IDS+slot] = g_invariant_port[port].queue_entry[slot].id;
+      assign queued_age[port*IDS+slot] = stamp_count - g_invariant_port[port].queue_entry[slot].stamp;
+    end
+  end
+
+  // Each queued packet keeps a count of the packets in the other port's
+  // queue that are at least as old as itself. It is set at the push to the
+  // other queue's next level, and falls with every pop of the other queue,
+  // because that queue pops only packets at least as old while this one
+  // waits.
+  localparam int unsigned OLDER_W = ID_W + 1;
+
+  logic [QUEUED-1:0][OLDER_W-1:0] older_q;
+  logic [NP-1:0][OLDER_W-1:0]     queue_level;
+  logic [NP-1:0][OLDER_W-1:0]     queue_level_next;
+  logic [NP-1:0]                  queue_push;
+  logic [NP-1:0]                  queue_pop;
+  logic [NP-1:0][ID_W-1:0]        queue_write;
+  logic [NP-1:0][ID_W-1:0]        queue_read;
+
+  for (genvar port = 0; port < NP; port++) begin : g_queue_view
+    assign queue_level[port] = g_invariant_port[port].queue_level;
+    assign queue_level_next[port] =
+        u_parse.g_port[port].g_slice_queue[0].u_queue.g_flops.level_next;
+    assign queue_push[port] = u_parse.queue_push[port][0];
+    assign queue_pop[port] = u_parse.queue_pop[port][0];
+    assign queue_write[port] = g_invariant_port[port].queue_write;
+    assign queue_read[port] = g_invariant_port[port].queue_read;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      for (int unsigned slot = 0; slot < IDS; slot++) begin
+        if (queue_push[port] && (queue_write[port] == ID_W'(slot))) begin
+          older_q[port*IDS+slot] <= queue_level_next[1-port];
+        end else if (queue_pop[1-port]) begin
+          older_q[port*IDS+slot] <= older_q[port*IDS+slot] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // A queued packet's age lies between 1 and the queue capacity and falls
+  // along its queue. The packets of the other queue are at least as old up
+  // to its count and younger after it. Every push cycle since its own left
+  // a younger packet in one of the queues, so its age less one is at most
+  // the packets behind it plus the younger ones of the other queue.
+  logic [QUEUED-1:0] age_ok;
+
+  for (genvar first = 0; first < QUEUED; first++) begin : g_age
+    localparam int unsigned PORT = first / IDS;
+    localparam int unsigned OTHER = 1 - PORT;
+
+    logic [   ID_W-1:0] offset;
+    logic [OLDER_W-1:0] older;
+    logic [  KEY_W-1:0] younger;
+
+    assign offset = ID_W'(first % IDS) - queue_read[PORT];
+    assign older = older_q[first];
+    assign younger = KEY_W'(queue_level[PORT]) - KEY_W'(offset) - 1'b1
+        + KEY_W'(queue_level[OTHER]) - KEY_W'(older);
+
+    always_comb begin
+      age_ok[first] = !queued_valid[first] || ((queued_age[first] != '0)
+          && (32'(queued_age[first]) <= QUEUED) && (older <= queue_level[OTHER])
+          && (KEY_W'(queued_age[first]) <= younger + 1'b1));
+      for (int unsigned slot = 0; slot < IDS; slot++) begin
+        logic [ID_W-1:0] own_offset;
+        logic [ID_W-1:0] other_offset;
+        own_offset   = ID_W'(slot) - queue_read[PORT];
+        other_offset = ID_W'(slot) - queue_read[OTHER];
+        if (queued_valid[first] && queued_valid[PORT*IDS+slot]
+            && ((own_offset < offset) != (queued_age[PORT*IDS+slot] > queued_age[first]))) begin
+          age_ok[first] = 1'b0;
+        end
+        if (queued_valid[first] && queued_valid[OTHER*IDS+slot]
+            && ((OLDER_W'(other_offset) < older)
+                != (queued_age[OTHER*IDS+slot] >= queued_age[first]))) begin
+          age_ok[first] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Place of each watched packet on the way to the lookup output, as a key
+  // that falls toward the output: the slice output queue from its head, the
+  // table read, the table address, the slice queues by stamp age (a tie goes
+  // to port 0), then the parser stages from the deepest (a tie goes to port
+  // 0). A packet in stages 4 to 6 without a flow is bound for the bypass and
+  // has no key.
+  localparam int unsigned QUEUE_PLACE = OUT_DEPTH + 2 * NP;
+  localparam int unsigned PLACES = QUEUE_PLACE + QUEUED + NP * STAGES;
+
+  pkt_t [NP-1:0]             port_read_packet;
+  logic [NP-1:0][STAGES-1:0] port_stage_valid;
+  pkt_t [NP-1:0][STAGES-1:0] port_stage_packet;
 
   for (genvar port = 0; port < NP; port++) begin : g_port_view
     assign port_read_packet[port]  = g_invariant_port[port].read_packet;
-    assign port_table_packet[port] = g_invariant_port[port].table_packet;
+    assign port_stage_valid[port]  = g_invariant_port[port].stage_valid;
+    assign port_stage_packet[port] = g_invariant_port[port].stage_packet;
   end
 
-  // Items: granted lookups in output order, then each slice queue from its
-  // head, then the parser stages from the deepest
-  item_t  [  ITEMS-1:0]              items;
-  item_t  [GRANTED-1:0]              granted;
-  stamp_t [ QUEUED-1:0]              queued_age;
-  logic   [  ITEMS-1:0][PACKETS-1:0] item_row;
-  logic   [  ITEMS-1:0][PACKETS-1:0] item_column;
+  logic [PLACES-1:0]           place_valid;
+  logic [PLACES-1:0]           place_port;
+  logic [PLACES-1:0][ID_W-1:0] place_id;
+  key_t [PLACES-1:0]           place_key;
 
   always_comb begin
     for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
-      granted[entry] = item_of(entry < 32'(slice_out_level),
-                               slice_out_entry[2'(slice_out_read+2'(entry))].packet);
+      pkt_t       packet;
+      logic [1:0] offset;
+      packet                = slice_out_entry[entry].packet;
+      offset                = 2'(entry) - slice_out_read;
+      place_valid[entry]    = 32'(offset) < 32'(slice_out_level);
+      place_port[entry]     = packet.id[LOCAL_ID_W];
+      place_id[entry]       = packet.id[ID_W-1:0];
+      place_key[entry]      = key_t'(offset);
     end
-    granted[OUT_DEPTH]   = '0;
-    granted[OUT_DEPTH+1] = '0;
     for (int unsigned port = 0; port < NP; port++) begin
-      if (u_parse.read_pending_q[port] && !u_parse.read_owner_q[port][0]) begin
-        granted[OUT_DEPTH] = item_of(1'b1, port_read_packet[port]);
+      place_valid[OUT_DEPTH+port] = u_parse.read_pending_q[port] && !u_parse.read_owner_q[port][0];
+      place_port[OUT_DEPTH+port]  = 1'(port);
+      place_id[OUT_DEPTH+port]    = port_read_packet[port].id[ID_W-1:0];
+      place_key[OUT_DEPTH+port]   = key_t'(OUT_DEPTH);
+      place_valid[OUT_DEPTH+NP+port] = u_parse.address_valid_q[port]
+          && !u_parse.address_owner_q[port][0];
+      place_port[OUT_DEPTH+NP+port]  = 1'(port);
+      place_id[OUT_DEPTH+NP+port]    = u_parse.address_q[port];
+      place_key[OUT_DEPTH+NP+port]   = key_t'(OUT_DEPTH + 1);
+    end
+    for (int unsigned entry = 0; entry < QUEUED; entry++) begin
+      place_valid[QUEUE_PLACE+entry] = queued_valid[entry];
+      place_port[QUEUE_PLACE+entry]  = queued_port[entry];
+      place_id[QUEUE_PLACE+entry]    = queued_id[entry];
+      place_key[QUEUE_PLACE+entry]   = key_t'(QUEUE_KEY)
+          + key_t'({stamp_t'(QUEUED) - queued_age[entry], 1'b0}) + key_t'(queued_port[entry]);
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        int unsigned place;
+        place = QUEUE_PLACE + QUEUED + port * STAGES + stage;
+        // A packet in stages 4 to 6 without a flow is bound for the bypass
+        place_valid[place] = port_stage_valid[port][stage]
+            && ((stage < 3) || port_stage_packet[port][stage].parse.flow_valid);
+        place_port[place] = 1'(port);
+        place_id[place] = port_stage_packet[port][stage].id[ID_W-1:0];
+        place_key[place] = key_t'(STAGE_KEY + 2 * (STAGES - 1 - stage) + port);
       end
-      if (u_parse.address_valid_q[port] && !u_parse.address_owner_q[port][0]) begin
-        granted[OUT_DEPTH+1] = item_of(1'b1, port_table_packet[port][u_parse.address_q[port]]);
-      end
     end
   end
 
-  assign items[GRANTED-1:0] = granted;
+  // Places of the watched packets on the way to the lookup output
+  logic [PLACES-1:0] first_at;
+  logic [PLACES-1:0] second_at;
 
-  for (genvar port = 0; port < NP; port++) begin : g_order_port
-    for (genvar entry = 0; entry < IDS; entry++) begin : g_queued
-      entry_t queue_entry;
-      assign queue_entry = g_invariant_port[port].queue_entry[ID_W'(
-          g_invariant_port[port].queue_read + ID_W'(entry)
-      )];
-      assign items[GRANTED+port*IDS+entry] = item_of(
-          entry < 32'(g_invariant_port[port].queue_level),
-          g_invariant_port[port].table_packet[queue_entry.id]
-      );
-      assign queued_age[port*IDS+entry] = stamp_count - queue_entry.stamp;
-    end
-    for (genvar stage = 0; stage < STAGES; stage++) begin : g_staged
-      assign items[GRANTED+QUEUED+(STAGES-1-stage)*NP+port] = item_of(
-          g_invariant_port[port].stage_valid[stage], g_invariant_port[port].stage_packet[stage]
-      );
+  always_comb begin
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      first_at[place] = first_live_q && place_valid[place] && (place_port[place] == first_port_q)
+          && (place_id[place] == first_id_q);
+      second_at[place] = second_live_q && place_valid[place]
+          && (place_port[place] == second_port_q) && (place_id[place] == second_id_q);
     end
   end
 
-  // Relation rows and one-hot columns of the items
-  for (genvar index = 0; index < ITEMS; index++) begin : g_item
-    assign item_row[index]    = shadow_before[{items[index].port, items[index].slot}];
-    assign item_column[index] = PACKETS'(1) << {items[index].port, items[index].slot};
-  end
+  logic [PLACES-1:0] pair_ok;
 
-  function automatic logic first_before(logic [PACKETS-1:0] row, logic [PACKETS-1:0] column);
-    return (row & column) != '0;
-  endfunction
-
-  logic [ ITEMS-1:0] item_ok;
-  logic [QUEUED-1:0] age_ok;
-
-  for (genvar first = 0; first < ITEMS; first++) begin : g_item_order
+  for (genvar first = 0; first < PLACES; first++) begin : g_pair
     always_comb begin
-      item_ok[first] = 1'b1;
-      if (items[first].valid) begin
-        if (u_shadow.last_lookup_valid_q && !(|(shadow_after_last & item_column[first]))) begin
-          item_ok[first] = 1'b0;
-        end
-        for (int unsigned second = first + 1; second < ITEMS; second++) begin
-          if (items[second].valid) begin
-            // Queue entries of different ports go by stamp age
-            if ((first >= GRANTED) && (first < GRANTED + IDS) && (second >= GRANTED + IDS)
-                && (second < GRANTED + QUEUED)) begin
-              if (queued_age[first-GRANTED] >= queued_age[second-GRANTED]) begin
-                if (!first_before(item_row[first], item_column[second])) begin
-                  item_ok[first] = 1'b0;
-                end
-              end else if (!first_before(item_row[second], item_column[first])) begin
-                item_ok[first] = 1'b0;
-              end
-            end else if (!first_before(item_row[first], item_column[second])) begin
-              item_ok[first] = 1'b0;
-            end
-          end
+      pair_ok[first] = 1'b1;
+      for (int unsigned second = 0; second < PLACES; second++) begin
+        if (first_at[first] && second_at[second] && (place_key[first] >= place_key[second])) begin
+          pair_ok[first] = 1'b0;
         end
       end
     end
   end
 
-  // Stamp ages: from 1 to the queue capacity, falling along each queue, and
-  // each age above 1 has a queued packet one count younger
-  for (genvar first = 0; first < QUEUED; first++) begin : g_age
-    always_comb begin
-      logic below;
-      below = (queued_age[first] == stamp_t'(1));
-      for (int unsigned second = 0; second < QUEUED; second++) begin
-        if (items[GRANTED+second].valid && (queued_age[second] == queued_age[first] - 1'b1)) begin
-          below = 1'b1;
-        end
-      end
-      age_ok[first] = !items[GRANTED+first].valid || ((queued_age[first] != '0)
-          && (32'(queued_age[first]) <= QUEUED) && below);
-      if (((first % IDS) + 1 < IDS) && items[GRANTED+first].valid && items[GRANTED+first+1].valid
-          && (queued_age[first+1] >= queued_age[first])) begin
-        age_ok[first] = 1'b0;
-      end
-    end
-  end
+  // The watched packets are waiting packets of the shadow. While both are
+  // bound for the lookup output, the first is ahead, and once the second
+  // has been looked up, the first is bound for the bypass.
+  logic pair_tracked;
+
+  assign pair_tracked = (!first_live_q || first_q) && (!second_q || first_q)
+      && (!second_live_q || second_q) && (!second_looked_up_q || second_q)
+      && (!first_live_q || (shadow_pending[first_port_q][first_slot_q]
+      && (shadow_id[first_port_q][first_slot_q] == first_id_q)))
+      && (!second_live_q || (shadow_pending[second_port_q][second_slot_q]
+      && (shadow_id[second_port_q][second_slot_q] == second_id_q)));
 
   always_comb begin
     if (rst_n) begin
-      order_consistent : assert (&item_ok);
       stamps_consistent : assert (&age_ok);
+      watched_pair_waiting : assert (pair_tracked);
+      watched_pair_in_order : assert (&pair_ok);
+      first_bypassed_after_second_lookup : assert (!second_looked_up_q || (first_at == '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && first_live_q && first_looked_up) begin
+      lookup_of_pair_in_arrival_order : assert (!second_looked_up_q);
     end
   end
 `endif

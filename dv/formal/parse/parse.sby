@@ -50,10 +50,10 @@ prep -top jm_parse_fv
 flatten
 bmc: chformal -remove c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
 cutpoint w:u_parse.g_port?*?.u_parser.parse
-order: chformal -remove c:packet_leaves_within_bound
+order: chformal -remove c:packet_leaves_within_bound c:lookup_in_arrival_order
 order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:*of_waiting_packet
 known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
-bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
+bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken
 cover: chformal -remove -assert
 memory_map
 opt -full
@@ -63,6 +63,17 @@ opt_clean
 opt -full
 splitcells
 opt_clean
+bmuxmap
+pmuxtree
+demuxmap
+opt_clean
+splitcells
+splitnets -driver
+opt_clean
+opt -full
+splitcells
+splitnets -driver
+opt_clean -purge
 
 [files]
 rtl/common/macros/fakeram7_2048x39.sv
