@@ -881,11 +881,11 @@ module jm_dispatch_fv
   // lists of every line are assumed on the cycle before only. The OR with
   // the start flag keeps the proof script from moving that assumption onto
   // the present cycle, which would make it assume what it proves.
-  logic [SLOT_BITS-1:0] watched_q;
-  index_t               watched_index_q;
-  logic                 watched_lists;
-  logic                 lists_held;
-  logic                 lists_held_q;
+  logic   [SLOT_BITS-1:0] watched_q;
+  index_t                 watched_index_q;
+  logic                   watched_lists;
+  logic                   lists_held;
+  logic                   lists_held_q;
 
   assign lists_held = init_busy || ((&list_consistent) && (&link_consistent)
       && (&place_distinct) && (&ready_of_first_packet));

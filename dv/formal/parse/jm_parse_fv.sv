@@ -531,14 +531,18 @@ module jm_parse_fv
         || (bypass_now[port] && (bypass_packet[port].seq[ID_W-1:0] == slot));
   endfunction
 
-  assign first_looked_up = leaves(first_port_q, first_slot_q, lookup_fire, lookup.packet, '0,
-                                  bypass);
-  assign first_leaves = leaves(first_port_q, first_slot_q, lookup_fire, lookup.packet,
-                               bypass_fire, bypass);
-  assign second_looked_up = leaves(second_port_q, second_slot_q, lookup_fire, lookup.packet, '0,
-                                   bypass);
-  assign second_leaves = leaves(second_port_q, second_slot_q, lookup_fire, lookup.packet,
-                                bypass_fire, bypass);
+  assign first_looked_up = leaves(
+      first_port_q, first_slot_q, lookup_fire, lookup.packet, '0, bypass
+  );
+  assign first_leaves = leaves(
+      first_port_q, first_slot_q, lookup_fire, lookup.packet, bypass_fire, bypass
+  );
+  assign second_looked_up = leaves(
+      second_port_q, second_slot_q, lookup_fire, lookup.packet, '0, bypass
+  );
+  assign second_leaves = leaves(
+      second_port_q, second_slot_q, lookup_fire, lookup.packet, bypass_fire, bypass
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -606,12 +610,12 @@ module jm_parse_fv
   localparam int unsigned OLDER_W = ID_W + 1;
 
   logic [QUEUED-1:0][OLDER_W-1:0] older_q;
-  logic [NP-1:0][OLDER_W-1:0]     queue_level;
-  logic [NP-1:0][OLDER_W-1:0]     queue_level_next;
-  logic [NP-1:0]                  queue_push;
-  logic [NP-1:0]                  queue_pop;
-  logic [NP-1:0][ID_W-1:0]        queue_write;
-  logic [NP-1:0][ID_W-1:0]        queue_read;
+  logic [    NP-1:0][OLDER_W-1:0] queue_level;
+  logic [    NP-1:0][OLDER_W-1:0] queue_level_next;
+  logic [    NP-1:0]              queue_push;
+  logic [    NP-1:0]              queue_pop;
+  logic [    NP-1:0][   ID_W-1:0] queue_write;
+  logic [    NP-1:0][   ID_W-1:0] queue_read;
 
   for (genvar port = 0; port < NP; port++) begin : g_queue_view
     assign queue_level[port] = g_invariant_port[port].queue_level;
@@ -705,28 +709,28 @@ module jm_parse_fv
     for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
       pkt_t       packet;
       logic [1:0] offset;
-      packet                = slice_out_entry[entry].packet;
-      offset                = 2'(entry) - slice_out_read;
-      place_valid[entry]    = 32'(offset) < 32'(slice_out_level);
-      place_port[entry]     = packet.id[LOCAL_ID_W];
-      place_id[entry]       = packet.id[ID_W-1:0];
-      place_key[entry]      = key_t'(offset);
+      packet             = slice_out_entry[entry].packet;
+      offset             = 2'(entry) - slice_out_read;
+      place_valid[entry] = 32'(offset) < 32'(slice_out_level);
+      place_port[entry]  = packet.id[LOCAL_ID_W];
+      place_id[entry]    = packet.id[ID_W-1:0];
+      place_key[entry]   = key_t'(offset);
     end
     for (int unsigned port = 0; port < NP; port++) begin
       place_valid[OUT_DEPTH+port] = u_parse.read_pending_q[port] && !u_parse.read_owner_q[port][0];
-      place_port[OUT_DEPTH+port]  = 1'(port);
-      place_id[OUT_DEPTH+port]    = port_read_packet[port].id[ID_W-1:0];
-      place_key[OUT_DEPTH+port]   = key_t'(OUT_DEPTH);
+      place_port[OUT_DEPTH+port] = 1'(port);
+      place_id[OUT_DEPTH+port] = port_read_packet[port].id[ID_W-1:0];
+      place_key[OUT_DEPTH+port] = key_t'(OUT_DEPTH);
       place_valid[OUT_DEPTH+NP+port] = u_parse.address_valid_q[port]
           && !u_parse.address_owner_q[port][0];
-      place_port[OUT_DEPTH+NP+port]  = 1'(port);
-      place_id[OUT_DEPTH+NP+port]    = u_parse.address_q[port];
-      place_key[OUT_DEPTH+NP+port]   = key_t'(OUT_DEPTH + 1);
+      place_port[OUT_DEPTH+NP+port] = 1'(port);
+      place_id[OUT_DEPTH+NP+port] = u_parse.address_q[port];
+      place_key[OUT_DEPTH+NP+port] = key_t'(OUT_DEPTH + 1);
     end
     for (int unsigned entry = 0; entry < QUEUED; entry++) begin
       place_valid[QUEUE_PLACE+entry] = queued_valid[entry];
-      place_port[QUEUE_PLACE+entry]  = queued_port[entry];
-      place_id[QUEUE_PLACE+entry]    = queued_id[entry];
+      place_port[QUEUE_PLACE+entry] = queued_port[entry];
+      place_id[QUEUE_PLACE+entry] = queued_id[entry];
       place_key[QUEUE_PLACE+entry]   = key_t'(QUEUE_KEY)
           + key_t'({stamp_t'(QUEUED) - queued_age[entry], 1'b0}) + key_t'(queued_port[entry]);
     end
