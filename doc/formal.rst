@@ -474,10 +474,10 @@ The task is undecided at its time limit (section 9).
 5 Bounded checks and covers
 ===========================
 
-The tasks below hold for a stated depth only. A bounded check is kept
-beside the unbounded proofs of its harness, and none of them is counted as
-a proof of its property, except where the table gives the reason its
-depth covers the behaviour.
+The bounded checks and cover tasks hold for a stated depth only. A bounded
+check is kept beside the unbounded proofs of its harness and is not counted
+as a proof of its property, because no depth below covers the whole
+behaviour. The following table gives each depth and what it covers.
 
 .. list-table::
    :header-rows: 1
@@ -500,9 +500,9 @@ depth covers the behaviour.
        walk. It is the only formal check of the error drain (section 9).
    * - ``flowctx.bmc``
      - 17
-     - The properties of the full flow cache harness for the first fills
-       after reset. Not in ``FORMAL_PROOFS``, because ``flowctx.rules``
-       proves the same assertions unbounded.
+     - The properties of the full flow cache harness from reset. Not in
+       ``FORMAL_PROOFS`` and not run by ``make formal``, because
+       ``flowctx.rules`` proves the same assertions unbounded.
    * - ``parse.cover``
      - 24
      - A lookup and a bypass on each port, a packet slot taken a second
@@ -533,11 +533,12 @@ depth covers the behaviour.
      - A read, a burst returned and all four fill IDs in flight.
    * - ``flowctx.reach``
      - 17
-     - Not in ``FORMAL_PROOFS``. Its covers (a fill ID read a second time, a
-       write, a fill waiting for a write, a read after a write) are not
-       reached by cycle 17 on the whole unit, because a write needs a
-       completed fill, its passes, the release of the line and a further
-       miss in the set. ``flowctx.portcover`` reaches them on the cut.
+     - Not in ``FORMAL_PROOFS`` and not run by ``make formal``. Its covers
+       (a fill ID read a second time, a write, a fill waiting for a write, a
+       read after a write) need a completed fill, its passes, the release
+       of the line and a further miss in the set, which lies past the depth
+       that completes on the whole unit. ``flowctx.portcover`` reaches them
+       on the cut.
 
 6 Results
 =========
