@@ -15,13 +15,13 @@ one unit with its own sub-blocks, in a harness.
 
 A harness holds these parts:
 
-- the unit, built from the shipped RTL with ``JM_CFG_PROOF``;
+- the unit, built from the shipped RTL with ``JM_CFG_PROOF``,
 - a shadow model of the unit's neighbours, written from the interface
   contracts, which records the packets, cells, lines and memory requests in
-  flight;
+  flight,
 - assumptions that keep the free inputs within those contracts, and the
   properties as immediate assertions in clocked blocks, the form that the
-  formal flow of Yosys accepts;
+  formal flow of Yosys accepts,
 - for a proof by induction, invariants of the unit's own state, written as
   assertions on the present state and proved with the properties.
 
@@ -137,7 +137,7 @@ the unit's port list unless the table calls it a restriction.
        another lane.
    * - ``release``
      - A release names 1 to 38 cells and a first cell below 4,096. The cell
-       list is cut: it returns, the cycle after a granted lookup, an entry
+       list is cut. It returns, the cycle after a granted lookup, an entry
        that is a fixed function of the port, the low ID bits and the index,
        with bit 12 set, so every entry of a packet differs from its first
        cell and from its other entries. Lookup grants and the ready of the
@@ -218,7 +218,7 @@ folded to zero.
 
 Three engines are used. A proof by induction (``smtbmc`` with ``yices``,
 ``boolector`` or ``bitwuzla``, mode ``prove``) holds for every reachable
-state. Its depth is the induction length: the base case checks that many
+state. Its depth is the induction length. The base case checks that many
 cycles from reset, and the step shows that that many cycles in which every
 assertion holds are always followed by one more. Bounded checks
 (``abc bmc3`` or ``smtbmc``, mode ``bmc``) hold for every trace of the
@@ -427,8 +427,8 @@ The shadow keeps arrival order as a relation between its packet slots, set
 when a packet arrives, because stamps compared by their wrapped difference
 misorder two lookups once enough packets arrive between them and are
 bypassed. The simulation checker and ``parse.bmc`` check
-``lookup_in_arrival_order`` on that relation: every lookup arrived after
-the one before it.
+``lookup_in_arrival_order`` on that relation, which requires every lookup
+to have arrived after the one before it.
 
 ``jm_parse`` orders the heads of its slice queues by stamps that count the
 cycles in which the slice takes packets, so bypassed frames do not advance
