@@ -677,7 +677,8 @@ Each harness has a checker (``jm_<harness>_sva``) and a testbench
 20,000 cycles of random traffic with random back-pressure, drains the unit
 and fails unless every packet, cell or reference it started has left and
 both kinds of outcome were seen. The checkers hold every property of their
-harness, and every assumption as an assertion on the stimulus.
+harness, the parse order in its relation form (section 4.7), and every
+assumption as an assertion on the stimulus.
 
 The same run of ``make formal`` ran every testbench with seed 1, with the
 traffic and results in the following table.
