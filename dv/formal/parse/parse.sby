@@ -51,7 +51,7 @@ flatten
 bmc: chformal -remove c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
 cutpoint w:u_parse.g_port?*?.u_parser.parse
 order: chformal -remove c:packet_leaves_within_bound c:lookup_in_arrival_order
-order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:*of_waiting_packet
+order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken c:*of_waiting_packet
 known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
 bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken
 cover: chformal -remove -assert
