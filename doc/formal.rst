@@ -766,9 +766,9 @@ folder and log beside it, with the counterexample trace of a failed proof.
 The three proofs below are undecided at the time limit of ``make formal``
 and are listed in ``dv/known_issues.txt``, each with its reason.
 
-- ``parse.order``: the one-step induction of the stamp-age invariants of
-  the slice queues does not end, with or without the watched-pair
-  invariants. Lookup order in ``jm_parse`` therefore has no unbounded
+- ``parse.order``: the one-step induction, whose hard part is the
+  stamp-age invariants of the slice queues, does not end within the limit.
+  Lookup order in ``jm_parse`` therefore has no unbounded
   proof. ``parse.bmc`` checks it to depth 16, ``tb_parse_sva`` checks it in
   simulation, and every top-level test runs the unit's own assertion
   ``lookups_in_arrival_order``.
@@ -785,7 +785,6 @@ and are listed in ``dv/known_issues.txt``, each with its reason.
   checked only by ``tb_parse_sva``, which watches every packet slot.
   ``parse.bmc`` leaves the bound out.
 
-
 The proofs cover single units. The paths between them, the top level and
 the units not named in section 2 are not proved. In particular:
 
@@ -797,7 +796,8 @@ the units not named in section 2 are not proved. In particular:
 - The ingress ports, which take cells, drop frames and return their cells,
   are not in a proof. Their use of the pool is covered only as far as the
   pool's contract.
-- The bound of property 5 covers ``jm_parse`` and ``jm_verdict`` alone. The
+- The bound of property 5 is stated for ``jm_parse`` and ``jm_verdict``
+  alone and proved for ``jm_verdict`` only. The
   time a packet spends in the flow cache, dispatch and the engines depends
   on the search budget, memory latency and queue depths and is not proved.
 - ``jm_flowctx`` is proved with expiry, the scanner, table clear, cache
