@@ -766,9 +766,9 @@ folder and log beside it, with the counterexample trace of a failed proof.
 The three proofs below are undecided at the time limit of ``make formal``
 and are listed in ``dv/known_issues.txt``, each with its reason.
 
-- ``parse.order``: the one-step induction, whose hard part is the
-  stamp-age invariants of the slice queues, does not end within the limit.
-  Lookup order in ``jm_parse`` therefore has no unbounded
+- ``parse.order``: the one-step induction does not end within the limit,
+  and neither does the induction of its stamp-age invariants of the slice
+  queues alone. Lookup order in ``jm_parse`` therefore has no unbounded
   proof. ``parse.bmc`` checks it to depth 16, ``tb_parse_sva`` checks it in
   simulation, and every top-level test runs the unit's own assertion
   ``lookups_in_arrival_order``.
