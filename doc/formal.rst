@@ -666,6 +666,11 @@ three listed in ``dv/known_issues.txt``.
      - Every cover reached
      - 61
 
+``parse.order`` in its present form, which also takes the queue bookkeeping
+and the full-queue rule of ``parse.known`` as assumptions, was run again by
+its own target (``make build/formal/results/proof/parse.order.result``) and
+was undecided at 600 s as well.
+
 7 Assertion checks in simulation
 ================================
 
