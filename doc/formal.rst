@@ -285,11 +285,15 @@ the read pointer plus its level. The invariants take one port per lane, as
 at the proof size. ``verdict.known`` proves them with the exactly-once
 properties.
 
-The release bound is derived in the interface specification, section on
-the verdict unit. At the proof size the harness proves it as 16 cycles
-(``verdict.bound``), with one further invariant that adds to the watched
-packet's wait counter the most flowing cycles each open verdict up to the
-watched one can still need to leave the outcome queue.
+The release bound *R* = 2\ *S* + 4 + *L* *N* is derived in the interface
+specification (section 8.1), and the checker, the proof harness and
+``unit/verdict_bound`` take it from one function of ``jm_verdict_pkg``. At the
+proof size (*S* = 2, *L* = 1, *N* = 8) it is 16 cycles, which ``verdict.bound``
+proves with one further invariant that adds to the watched packet's wait
+counter the most flowing cycles each open verdict up to the watched one can
+still need to leave the outcome queue. At full size (*S* = 5, *L* = 2,
+*N* = 512) it is 1,038 cycles, which rests on the argument and on
+simulation: ``unit/verdict_bound`` builds a wait of 1,037 cycles.
 
 4.5 Flow cache
 --------------
