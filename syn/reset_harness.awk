@@ -2,16 +2,25 @@
 # reset_harness.awk : reset-from-unknown testbench for a unit netlist
 # =============================================================================
 
-# Reads the port declarations of a flat netlist and writes tb_reset, which
-# holds every input at zero, starts the netlist from unknown state, and
-# checks that each control output is known in reset and after it. Control
-# outputs are those of one bit and those named as handshakes or status.
+# Reads the port declarations of module top in a netlist and writes
+# tb_reset, which holds every input at zero, starts the netlist from unknown
+# state, and checks that each control output is known in reset and after
+# it. Control outputs are those of one bit and those named as handshakes,
+# interrupts or status.
 
 function control(name, width) {
-  return width == 1 || name ~ /(valid|ready|irq|busy|done|request|clear|flush|error)/
+  return width == 1 || name ~ /(valid|ready|irq|busy|done|request|clear|flush|error|status|idle)/
 }
 
-/^[ \t]*(input|output)[ \t]/ {
+$1 == "module" {
+  inside = ($2 == top || index($2, top "(") == 1)
+}
+
+$1 == "endmodule" {
+  inside = 0
+}
+
+inside && /^[ \t]*(input|output)[ \t]/ {
   line = $0
   sub(/;.*/, "", line)
   direction = $1
