@@ -8,21 +8,24 @@ LAYPNR        := /usr/local/bin/laypnr
 SYNTH_THREADS ?= 2
 SYNTH_JOBS    ?= 2
 
-.PHONY: synth synth-units synth-summary pnr pnr-units pnr-summary
+.PHONY: synth synth-units synth-summary synth-block synth-block-summary pnr pnr-units pnr-summary
 
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
 
-# $(call gatesyn_run,TOP,OUT_DIR)
+# $(call gatesyn_run,TOP,OUT_DIR[,BLACK_BOXES])
 define gatesyn_run
 mkdir -p $(2); \
-SYNTH_TOP=$(1) SYNTH_OUT=$(abspath $(2)) SYNTH_FILES="$(SYN_FILES)" \
+SYNTH_TOP=$(1) SYNTH_OUT=$(abspath $(2)) SYNTH_FILES="$(SYN_FILES)" SYNTH_BLACKBOXES="$(3)" \
 SYNTH_LIBS="$(SYN_STD_LIBS)" SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 SYNTH_DONT_USE="$(SYN_DONT_USE)" SYNTH_SDC=$(abspath $(SYN_SDC)) \
 SYNTH_THREADS=$(SYNTH_THREADS) \
-gatesyn tools/synth.tcl > $(2)/synth.log 2>&1
+$(RUN_TIMED) -o $(2)/usage.txt gatesyn tools/synth.tcl > $(2)/synth.log 2>&1
 endef
+
+# Wall time and peak memory of one run, read by the summaries
+RUN_TIMED := /usr/bin/time -f '%e s %M KB'
 
 $(PNR_BUILD)/synth/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.tcl
 	@echo "synth: $*"; mkdir -p $(dir $@); \
@@ -31,15 +34,21 @@ $(PNR_BUILD)/synth/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.
 
 synth-units: $(SYN_UNITS:%=$(PNR_BUILD)/synth/%/status)
 
-# One line a unit: cells, registers, area, macros, the estimate's slack and
-# the worst setup slack of each path group
+# One line a unit: cells, registers, area, macros, the estimate's slack,
+# the worst setup slack of each path group, run time and peak memory, then
+# the block report
 synth:
-	@$(MAKE) --no-print-directory -j$(SYNTH_JOBS) synth-units
-	@$(MAKE) --no-print-directory synth-summary
+	@$(MAKE) --no-print-directory -j$(SYNTH_JOBS) synth-units $(BLOCK_DIR)/glue/status
+	@$(MAKE) --no-print-directory synth-block
+	@status=0; \
+	$(MAKE) --no-print-directory synth-summary || status=1; \
+	$(MAKE) --no-print-directory synth-block-summary || status=1; \
+	exit $$status
 
 synth-summary:
 	@status=0; summary=$(PNR_BUILD)/synth/summary.txt; \
-	{ printf '%-12s %9s %9s %10s %6s %9s %9s %9s %9s %9s\n' unit cells registers area_um2 macros estimate in2reg reg2reg reg2out in2out; \
+	{ printf '%-12s %9s %9s %10s %6s %9s %9s %9s %9s %9s %7s %7s\n' unit cells registers area_um2 macros estimate \
+	    in2reg reg2reg reg2out in2out seconds peak_mb; \
 	for unit in $(SYN_UNITS); do \
 	  dir=$(PNR_BUILD)/synth/$$unit; log=$$dir/synth.log; \
 	  if [ "$$(cat $$dir/status 2>/dev/null)" != ok ]; then \
@@ -49,11 +58,146 @@ synth-summary:
 	  estimate=$$(sed -n 's/.*FLOW-040.* the clock of [0-9]* ps is \(met with\|missed by\) \([0-9]*\) ps.*/\1 \2/p' $$log | \
 	    awk '{print ($$1 == "met") ? $$3 : -$$3}'); \
 	  macros=$$(grep -c '^ *fake[a-z0-9_]* ' $$dir/$$unit.v); \
-	  printf '%-12s %9s %9s %10s %6s %9s %9s %9s %9s %9s\n' $$unit "$$(field cells)" "$$(field registers)" \
+	  read seconds kilobytes <<< "$$(awk '/ s .* KB$$/ {print $$1, $$3}' $$dir/usage.txt 2>/dev/null)"; \
+	  printf '%-12s %9s %9s %10s %6s %9s %9s %9s %9s %9s %7s %7s\n' $$unit "$$(field cells)" "$$(field registers)" \
 	    "$$(field area)" $$macros "$$estimate" "$$(group in2reg)" "$$(group reg2reg)" \
-	    "$$(group reg2out)" "$$(group in2out)"; \
+	    "$$(group reg2out)" "$$(group in2out)" "$${seconds:-none}" "$$(( $${kilobytes:-0} / 1024 ))"; \
 	done; } > $$summary; \
 	cat $$summary; exit $$status
+
+# -----------------------------------------------------------------------------
+# Block
+# -----------------------------------------------------------------------------
+
+# The top's own logic is synthesized with the units as black boxes and then
+# joined with the unit netlists, so that each unit is synthesized once and
+# the four engines share one netlist. That netlist is too large to be read
+# whole for timing on this machine, so the block is timed on the interface
+# logic of each unit (syn/interface_model.py), which holds every path that
+# crosses a unit port as it is. Each model is timed alone against its unit
+# first, and the summary lists the differences.
+BLOCK_DIR    := $(PNR_BUILD)/block
+BLOCK_FILLER := BUFx24_ASAP7_75t_R
+BLOCK_TIE_HIGH := TIEHIx1_ASAP7_75t_R:H
+MODEL_ARGS    = $(addprefix --lib ,$(SYN_STD_LIBS)) $(addprefix --macro-lib ,$(SYN_MACRO_LIBS)) \
+                --filler $(BLOCK_FILLER) --tie-high $(BLOCK_TIE_HIGH)
+
+# Timing of a netlist as it is written. Wide nets that synthesis leaves to
+# layout are timed unbuffered here, where the synthesis reports take them as
+# buffered, so a unit's figures are taken again from its whole netlist.
+# $(call timing_run,TOP,NETLIST,INSTANCES,LOG)
+define timing_run
+TIMING_TOP=$(1) TIMING_NETLIST=$(2) TIMING_INSTANCES=$(3) \
+SYNTH_LIBS="$(SYN_STD_LIBS)" SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+SYNTH_DONT_USE="$(SYN_DONT_USE)" SYNTH_SDC=$(abspath $(SYN_SDC)) \
+$(RUN_TIMED) -o $(4).usage gatesyn tools/block_timing.tcl > $(4) 2>&1
+endef
+
+# $(call join_run,NETLISTS,OUT)
+define join_run
+awk -v netlists='$(1)' -v instances=$(BLOCK_DIR)/instances.txt -f syn/join_netlist.awk \
+  $(BLOCK_DIR)/glue/jm_top.v > $(2).part 2> $(2).log && mv $(2).part $(2)
+endef
+
+$(BLOCK_DIR)/glue/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.tcl
+	@echo "synth: jm_top with the units as black boxes"; mkdir -p $(dir $@); \
+	if $(call gatesyn_run,jm_top,$(dir $@),$(SYN_UNITS)); then echo ok; \
+	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
+
+$(BLOCK_DIR)/model/%/status: $(PNR_BUILD)/synth/%/status syn/interface_model.py tools/block_timing.tcl
+	@echo "synth: interface model of $*"; dir=$(dir $@); mkdir -p $$dir; \
+	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no netlist"; \
+	elif ! $(RUN_TIMED) -o $${dir}model_usage.txt python3 syn/interface_model.py $(MODEL_ARGS) \
+	       $(PNR_BUILD)/synth/$*/$*.v $${dir}$*.v > $${dir}model.log 2>&1; then \
+	  echo "FAIL: see $${dir}model.log"; \
+	elif ! $(call timing_run,$*,$${dir}$*.v,,$${dir}model_timing.log); then \
+	  echo "FAIL: see $${dir}model_timing.log"; \
+	elif ! $(call timing_run,$*,$(PNR_BUILD)/synth/$*/$*.v,,$${dir}unit_timing.log); then \
+	  echo "FAIL: see $${dir}unit_timing.log"; \
+	else echo ok; fi > $@
+
+$(BLOCK_DIR)/join.status: $(BLOCK_DIR)/glue/status $(SYN_UNITS:%=$(PNR_BUILD)/synth/%/status) \
+                          syn/join_netlist.awk
+	@echo "synth: joining the block netlist"; rm -f $(BLOCK_DIR)/jm_top.v; \
+	failed=$$(grep -L '^ok$$' $(filter %/status,$^)); \
+	if [ -n "$$failed" ]; then echo "FAIL: no netlist from $$failed"; \
+	elif $(call join_run,$(PNR_BUILD)/synth/%/%.v,$(BLOCK_DIR)/jm_top.v); then echo ok; \
+	else echo "FAIL: see $(BLOCK_DIR)/jm_top.v.log"; fi > $@
+
+$(BLOCK_DIR)/model.status: $(BLOCK_DIR)/glue/status $(SYN_UNITS:%=$(BLOCK_DIR)/model/%/status) \
+                           syn/join_netlist.awk
+	@echo "synth: joining the interface models"; rm -f $(BLOCK_DIR)/jm_top_model.v; \
+	failed=$$(grep -L '^ok$$' $(filter %/status,$^)); \
+	if [ -n "$$failed" ]; then echo "FAIL: no model from $$failed"; \
+	elif $(call join_run,$(BLOCK_DIR)/model/%/%.v,$(BLOCK_DIR)/jm_top_model.v); then echo ok; \
+	else echo "FAIL: see $(BLOCK_DIR)/jm_top_model.v.log"; fi > $@
+
+$(BLOCK_DIR)/timing.status: $(BLOCK_DIR)/model.status tools/block_timing.tcl $(SYN_SDC) syn/jm_top.sdc
+	@echo "synth: timing of the block"; \
+	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no block model"; \
+	elif $(call timing_run,jm_top,$(BLOCK_DIR)/jm_top_model.v,$(BLOCK_DIR)/instances.txt,$(BLOCK_DIR)/timing.log); then echo ok; \
+	else echo "FAIL: see $(BLOCK_DIR)/timing.log"; fi > $@
+
+synth-block: $(BLOCK_DIR)/join.status $(BLOCK_DIR)/timing.status
+
+# The block's figures and run, the check of each interface model against
+# its whole unit, and the paths into each instance from the others. The
+# target fails if a step did not run or a figure is missing from a log.
+synth-block-summary:
+	@summary=$(BLOCK_DIR)/summary.txt; log=$(BLOCK_DIR)/timing.log; status=0; \
+	for check in glue/status join.status model.status timing.status; do \
+	  if [ "$$(cat $(BLOCK_DIR)/$$check 2>/dev/null)" != ok ]; then \
+	    echo "block: FAIL $$check: $$(cat $(BLOCK_DIR)/$$check 2>/dev/null || echo not run)"; status=1; fi; \
+	done; [ $$status = 0 ] || exit 1; \
+	field() { sed -n "/^==== results/,/^====/s/^$$1 //p" $$2 | head -1; }; \
+	group() { sed -n "/^==== group $$1/,/^====/{s/^Endpoint .*, slack //p}" $$2 | head -1; }; \
+	usage() { awk '/ s .* KB$$/ {print $$1, int($$3 / 1024)}' $$1; }; \
+	{ cells=0; registers=0; area=0; macros=0; \
+	  while read instance module; do \
+	    unit=$(PNR_BUILD)/synth/$$module; \
+	    cells=$$((cells + $$(field cells $$unit/synth.log))); \
+	    registers=$$((registers + $$(field registers $$unit/synth.log))); \
+	    area=$$(awk -v a=$$area -v b=$$(field area $$unit/synth.log) 'BEGIN {print a + b}'); \
+	    macros=$$((macros + $$(grep -c '^ *fake[a-z0-9_]* ' $$unit/$$module.v))); \
+	  done < $(BLOCK_DIR)/instances.txt; \
+	  glue=$(BLOCK_DIR)/glue/synth.log; \
+	  printf 'block cells %d registers %d area_um2 %.0f macros %d\n' \
+	    $$((cells + $$(field cells $$glue))) $$((registers + $$(field registers $$glue))) \
+	    $$(awk -v a=$$area -v b=$$(field area $$glue) 'BEGIN {print a + b}') $$macros; \
+	  printf 'block groups in2reg %s reg2out %s in2out %s\n' "$$(group in2reg $$log)" \
+	    "$$(group reg2out $$log)" "$$(group in2out $$log)"; \
+	  for step in synth model; do \
+	    for unit in $(SYN_UNITS); do \
+	      file=$(PNR_BUILD)/synth/$$unit/usage.txt; [ $$step = model ] && file=$(BLOCK_DIR)/model/$$unit/model_usage.txt; \
+	      usage $$file; \
+	    done | awk -v step=$$step '{wall += $$1; if ($$2 > peak) peak = $$2} \
+	      END {printf "run %s %.0f s %d MB (sum of the units, largest unit)\n", step, wall, peak}'; \
+	  done; \
+	  echo "run top $$(usage $(BLOCK_DIR)/glue/usage.txt | awk '{print $$1, "s", $$2, "MB"}')"; \
+	  echo "run timing $$(usage $$log.usage | awk '{print $$1, "s", $$2, "MB"}')"; \
+	  echo "model cells $$(field cells $$log) area_um2 $$(field area $$log)"; \
+	  echo; \
+	  printf '%-12s %-8s %11s %11s\n' unit group unit model; \
+	  for unit in $(SYN_UNITS); do \
+	    for kind in in2reg reg2out in2out; do \
+	      whole=$$(group $$kind $(BLOCK_DIR)/model/$$unit/unit_timing.log); \
+	      model=$$(group $$kind $(BLOCK_DIR)/model/$$unit/model_timing.log); \
+	      [ -n "$$whole$$model" ] && printf '%-12s %-8s %11s %11s\n' $$unit $$kind "$${whole:-none}" "$${model:-none}"; \
+	    done; \
+	  done; \
+	  echo; \
+	  awk -f tools/block_report.awk $(BLOCK_DIR)/instances.txt $$log > $(BLOCK_DIR)/paths.txt; \
+	  printf '%-22s %-22s %10s %7s  %s\n' from to worst failing 'startpoint -> endpoint'; \
+	  awk '$$1 == "pair"' $(BLOCK_DIR)/paths.txt | sort -g -k4 | \
+	    awk '{printf "%-22s %-22s %10s %7s  %s -> %s\n", $$2, $$3, $$4, $$5, $$6, $$7}'; \
+	  echo; \
+	  printf '%-22s %-22s %10s %5s %5s %-22s %4s %5s %6s\n' from to slack from via 'via instances' top to fanout; \
+	  awk '$$1 == "path"' $(BLOCK_DIR)/paths.txt | sort -g -k4 | \
+	    awk '{printf "%-22s %-22s %10s %5s %5s %-22s %4s %5s %6s  %s -> %s\n", $$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9, $$10, $$11, $$12}'; \
+	} > $$summary; \
+	cat $$summary; \
+	grep -q '^block groups in2reg [-0-9]' $$summary && grep -q '^pair' $(BLOCK_DIR)/paths.txt || \
+	  { echo "block: FAIL a figure is missing from $$log"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Layout
@@ -154,6 +298,55 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	       +OUTDIR=$$dir > $$dir/unit.log 2>&1; \
 	     code=$$?; log=$$dir/unit.log; unit="$$test $$($(judge))"; fi; \
 	{ echo "reset $$reset"; echo "unit $$unit"; } > $@
+
+# -----------------------------------------------------------------------------
+# Block netlist simulation
+# -----------------------------------------------------------------------------
+
+# The top-level testbench runs on the joined netlist without the proof
+# checkers, which bind into modules that the netlist has flattened.
+BLOCK_SIM_DIR  := $(PNR_BUILD)/gatesim/jm_top
+BLOCK_TESTS    ?= smoke
+BLOCK_TIMEOUT  ?= 14400
+
+.PHONY: synth-gatesim
+
+$(BLOCK_SIM_DIR)/netlist.f: $(BLOCK_DIR)/join.status
+	@mkdir -p $(dir $@); rm -f $@; \
+	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no block netlist" > $(dir $@)netlist.status; exit 0; fi; \
+	sed '0,/^module jm_top(/s//module jm_top #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL) (/' \
+	  $(BLOCK_DIR)/jm_top.v > $(dir $@)netlist.v; \
+	printf '%s\n' rtl/common/jm_pkg.sv $(MACRO_MODELS) $(dir $@)netlist.v $(CELL_MODELS) > $@; \
+	grep -v '^-f ' dv/top/tb.f > $(dir $@)tb.f; \
+	echo ok > $(dir $@)netlist.status
+
+$(BLOCK_SIM_DIR)/reset.status: $(BLOCK_SIM_DIR)/netlist.f syn/reset_harness.awk
+	@echo "synth: reset of the block netlist from unknown state"; dir=$(dir $@); \
+	if [ "$$(cat $${dir}netlist.status)" != ok ]; then cp $${dir}netlist.status $@; exit 0; fi; \
+	awk -v top=jm_top -f syn/reset_harness.awk $${dir}netlist.v > $${dir}tb_reset.sv; \
+	$(RUN_TIMED) -o $${dir}reset_usage.txt timeout $(BLOCK_TIMEOUT) \
+	  $(GATE_SIM) -f $<  $${dir}tb_reset.sv --top tb_reset > $${dir}reset.log 2>&1; \
+	code=$$?; log=$${dir}reset.log; { $(judge); } > $@
+
+$(BLOCK_SIM_DIR)/%.status: $(BLOCK_SIM_DIR)/netlist.f
+	@echo "synth: top/$* on the block netlist"; dir=$(dir $@); \
+	if [ "$$(cat $${dir}netlist.status)" != ok ]; then cp $${dir}netlist.status $@; exit 0; fi; \
+	mkdir -p $${dir}$*; \
+	$(RUN_TIMED) -o $${dir}$*/usage.txt timeout $(BLOCK_TIMEOUT) \
+	  $(GATE_SIM) -f $< -f $${dir}tb.f --top tb_top +TEST=$* +SEED=$(SEED) +OUTDIR=$${dir}$* \
+	  > $${dir}$*/run.log 2>&1; \
+	code=$$?; log=$${dir}$*/run.log; { $(judge); } > $@
+
+# Reset check and top-level tests on the joined netlist, one at a time
+synth-gatesim:
+	@$(MAKE) --no-print-directory -j1 $(BLOCK_SIM_DIR)/reset.status $(BLOCK_TESTS:%=$(BLOCK_SIM_DIR)/%.status)
+	@status=0; \
+	for check in reset $(BLOCK_TESTS); do \
+	  verdict=$$(cat $(BLOCK_SIM_DIR)/$$check.status 2>/dev/null || echo "FAIL: not run"); \
+	  usage=$$(cat $(BLOCK_SIM_DIR)/$$check/usage.txt $(BLOCK_SIM_DIR)/$${check}_usage.txt 2>/dev/null | tail -1); \
+	  printf '%-8s %-40s %s\n' $$check "$$verdict" "$$usage"; \
+	  [ "$$verdict" = PASS ] || status=1; \
+	done; exit $$status
 
 # -----------------------------------------------------------------------------
 # pnr

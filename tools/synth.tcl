@@ -22,6 +22,10 @@ file mkdir $out
 read_liberty -dont_use [setting SYNTH_DONT_USE] [setting SYNTH_LIBS]
 read_liberty [setting SYNTH_MACRO_LIBS]
 
+# Units that are synthesized on their own stay instances of the top
+foreach box [setting SYNTH_BLACKBOXES] {
+  read_rtl -blackbox $box
+}
 read_rtl -top $top -ignore_assertions [setting SYNTH_FILES]
 if {$keep ne ""} {
   set_keep_hierarchy $keep
