@@ -3,7 +3,8 @@
 # =============================================================================
 
 # Reads the instance list (name and module a line), then the log of
-# block_timing.tcl, and writes two kinds of line.
+# block_timing.tcl, and writes two kinds of line. The destination of a path
+# is the instance of its endpoint.
 #
 #   pair FROM TO WORST FAILING START END
 #     for each source instance of the endpoints listed in an "into" section:
@@ -38,10 +39,11 @@ function finish_path(    via, names, name) {
   slack = ""
 }
 
-function finish_pairs(    source) {
-  for (source in worst) {
-    printf "pair %s %s %s %d %s %s\n", source, target, worst[source], failing[source], \
-           worst_start[source], worst_end[source]
+function finish_pairs(    key, parts) {
+  for (key in worst) {
+    split(key, parts, SUBSEP)
+    printf "pair %s %s %s %d %s %s\n", parts[1], parts[2], worst[key], failing[key], \
+           worst_start[key], worst_end[key]
   }
   delete worst
   delete failing
@@ -60,10 +62,8 @@ FNR == NR {
   mode = ""
   if ($2 == "into") {
     mode = "into"
-    target = $3
   } else if ($2 == "paths" && $3 == "into") {
     mode = "paths"
-    target = $4
   }
   next
 }
@@ -74,13 +74,13 @@ mode == "into" && /^Endpoint .*, from / {
   value = $4
   sub(/,$/, "", value)
   start = $NF
-  source = owner(start)
-  if (!(source in worst) || value + 0 < worst[source] + 0) {
-    worst[source] = value
-    worst_start[source] = start
-    worst_end[source] = end
+  key = owner(start) SUBSEP owner(end)
+  if (!(key in worst) || value + 0 < worst[key] + 0) {
+    worst[key] = value
+    worst_start[key] = start
+    worst_end[key] = end
   }
-  if (value + 0 < 0) failing[source]++
+  if (value + 0 < 0) failing[key]++
   next
 }
 
@@ -93,7 +93,7 @@ mode != "paths" {
   end = $2
   sub(/,$/, "", end)
   slack = $NF
-  to = target
+  to = owner(end)
   start = ""
   from = ""
   fanout = 0

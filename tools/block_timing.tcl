@@ -52,12 +52,13 @@ foreach {group from to} [list \
 # Paths between units
 # -----------------------------------------------------------------------------
 
-# Paths into each instance from the registers and macros of all others, so
-# that a worse path inside the instance hides none. Each query retimes the
-# whole design, so there are two an instance: one line for each of the
-# worst endpoints, and the worst paths in full. The top's own registers
-# count as an instance of their own. Instance names hold one or two levels
-# (u_csr, g_engine[0].u_engine).
+# Paths into each instance from the registers and macros of the other
+# instances, so that a worse path inside the instance hides none. Each query
+# retimes the whole design, so there are two an instance: one line for each
+# of the worst endpoints, and the worst paths in full. The top's own
+# registers, the reset synchronizer, are taken apart, so that paths from the
+# synchronized reset hide no path between units. Instance names hold one or
+# two levels (u_csr, g_engine[0].u_engine).
 proc unit_paths {file starts endpoints paths} {
   set instances {}
   set channel [open $file]
@@ -90,7 +91,23 @@ proc unit_paths {file starts endpoints paths} {
   }
   puts "instance top jm_top [llength $members(top)]"
 
-  set owners [concat [dict keys $instances] top]
+  set owners [dict keys $instances]
+  set inside {}
+  foreach to $owners {
+    lappend inside {*}$members($to)
+  }
+  foreach {title from to} [list "top" $members(top) $inside] {
+    if {[llength $from] == 0} continue
+    section "into $title"
+    if {[catch {report_checks -path_count $endpoints -from $from -to $to -format end} message]} {
+      puts "not timed: $message"
+    }
+    section "paths into $title"
+    if {[catch {report_checks -path_count $paths -from $from -to $to} message]} {
+      puts "not timed: $message"
+    }
+  }
+
   foreach to $owners {
     if {[llength $members($to)] == 0} continue
     set outside {}
