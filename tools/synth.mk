@@ -293,7 +293,7 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	timeout $(TEST_TIMEOUT) $(GATE_SIM) -f $$dir/netlist.f $$dir/tb_reset.sv --top tb_reset > $$dir/reset.log 2>&1; \
 	code=$$?; log=$$dir/reset.log; reset=$$($(judge)); \
 	test=$(call unit_test,$*); \
-	if [ -z "$$test" ]; then unit="none: no unit testbench"; \
+	if [ -z "$$test" ]; then unit="none: not in PNR_UNIT_TESTS"; \
 	else timeout $(TEST_TIMEOUT) $(GATE_SIM) -f $$dir/netlist.f dv/unit/$$test/tb_$$test.sv --top tb_$$test \
 	       +OUTDIR=$$dir > $$dir/unit.log 2>&1; \
 	     code=$$?; log=$$dir/unit.log; unit="$$test $$($(judge))"; fi; \
@@ -337,15 +337,26 @@ $(BLOCK_SIM_DIR)/%.status: $(BLOCK_SIM_DIR)/netlist.f
 	  > $${dir}$*/run.log 2>&1; \
 	code=$$?; log=$${dir}$*/run.log; { $(judge); } > $@
 
-# Reset check and top-level tests on the joined netlist, one at a time
+# Reset check and top-level tests on the joined netlist, one at a time,
+# then the reset check and the unit test of each unit netlist. A top-level
+# test on the block netlist runs for hours, so the unit netlists are checked
+# with their own testbenches as well.
 synth-gatesim:
 	@$(MAKE) --no-print-directory -j1 $(BLOCK_SIM_DIR)/reset.status $(BLOCK_TESTS:%=$(BLOCK_SIM_DIR)/%.status)
+	@$(MAKE) --no-print-directory -j$(SYNTH_JOBS) $(SYN_UNITS:%=$(PNR_BUILD)/gatesim/%/status)
 	@status=0; \
 	for check in reset $(BLOCK_TESTS); do \
 	  verdict=$$(cat $(BLOCK_SIM_DIR)/$$check.status 2>/dev/null || echo "FAIL: not run"); \
 	  usage=$$(cat $(BLOCK_SIM_DIR)/$$check/usage.txt $(BLOCK_SIM_DIR)/$${check}_usage.txt 2>/dev/null | tail -1); \
-	  printf '%-8s %-40s %s\n' $$check "$$verdict" "$$usage"; \
+	  printf 'jm_top       %-8s %-40s %s\n' $$check "$$verdict" "$$usage"; \
 	  [ "$$verdict" = PASS ] || status=1; \
+	done; \
+	for unit in $(SYN_UNITS); do \
+	  file=$(PNR_BUILD)/gatesim/$$unit/status; \
+	  reset=$$(sed -n 's/^reset //p' $$file 2>/dev/null); test=$$(sed -n 's/^unit //p' $$file 2>/dev/null); \
+	  printf '%-12s %-8s %s\n' $$unit reset "$${reset:-FAIL: not run}" $$unit unit "$${test:-FAIL: not run}"; \
+	  [ "$$reset" = PASS ] || status=1; \
+	  case "$$test" in none*|*PASS) ;; *) status=1;; esac; \
 	done; exit $$status
 
 # -----------------------------------------------------------------------------
