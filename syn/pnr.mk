@@ -38,8 +38,12 @@ PNR_UNITS       := jm_csr jm_verdict jm_parse
 PNR_CONFIG      := syn/config.mk
 PNR_TARGET      ?= finish
 
-# Unit testbenches run on the synthesized netlists (dv/unit/<name>/tb_<name>.sv)
-PNR_UNIT_TESTS  := jm_csr:csr jm_parse:parse
+# Unit testbenches run on the synthesized netlists (dv/unit/<name>/tb_<name>.sv).
+# Those of the engine and the capture unit read signals inside the RTL,
+# those of the flow cache and the packet buffer also instantiate the
+# dispatch and the ingress, and the ingress and the window have none, so
+# those netlists get the reset check alone.
+PNR_UNIT_TESTS  := jm_csr:csr jm_parse:parse jm_verdict:verdict jm_tcam:tcam jm_dispatch:dispatch
 
 # Expands nested -f lists into project paths
 expand_list = $(foreach entry,$(shell sed -e 's/\/\/.*//' -e 's/^-f[[:space:]]*/@/' $(1)), \
