@@ -39,7 +39,7 @@ synth-units: $(SYN_UNITS:%=$(PNR_BUILD)/synth/%/status)
 # the block report
 synth:
 	@$(MAKE) --no-print-directory -j$(SYNTH_JOBS) synth-units $(BLOCK_DIR)/glue/status
-	@$(MAKE) --no-print-directory synth-block
+	@$(MAKE) --no-print-directory -j$(SYNTH_JOBS) synth-block
 	@status=0; \
 	$(MAKE) --no-print-directory synth-summary || status=1; \
 	$(MAKE) --no-print-directory synth-block-summary || status=1; \
@@ -76,11 +76,11 @@ synth-summary:
 # logic of each unit (syn/interface_model.py), which holds every path that
 # crosses a unit port as it is. Each model is timed alone against its unit
 # first, and the summary lists the differences.
-BLOCK_DIR    := $(PNR_BUILD)/block
-BLOCK_FILLER := BUFx24_ASAP7_75t_R
+BLOCK_DIR      := $(PNR_BUILD)/block
+BLOCK_FILLER   := BUFx24_ASAP7_75t_R
 BLOCK_TIE_HIGH := TIEHIx1_ASAP7_75t_R:H
-MODEL_ARGS    = $(addprefix --lib ,$(SYN_STD_LIBS)) $(addprefix --macro-lib ,$(SYN_MACRO_LIBS)) \
-                --filler $(BLOCK_FILLER) --tie-high $(BLOCK_TIE_HIGH)
+MODEL_ARGS      = $(addprefix --lib ,$(SYN_STD_LIBS)) $(addprefix --macro-lib ,$(SYN_MACRO_LIBS)) \
+                  --filler $(BLOCK_FILLER) --tie-high $(BLOCK_TIE_HIGH)
 
 # Timing of a netlist as it is written. Wide nets that synthesis leaves to
 # layout are timed unbuffered here, where the synthesis reports take them as
