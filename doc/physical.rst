@@ -5,53 +5,46 @@ Jember-DPI physical design
 1 Design
 ========
 
-The block is built for the ASAP7 PDK at 480 MHz on one clock (``clk``, period
-2,083 ps). Standard cells are the regular threshold voltage library. RAMs of
+The block is built for the ASAP7 PDK on one clock (``clk``) at 480 MHz, a
+period of 2,083 ps. Standard cells are the regular threshold voltage
+library. Synthesis times setup at the slow corner (WC), and the layout is
+timed for setup and hold at the slow and at the fast corner (BC). RAMs of
 more than 4,096 bits are placed as the PDK's fakeram and fakeregfile macros
-by the RAM wrappers, and smaller ones are built of flip-flops. Synthesis
-times setup at the slow corner (WC). The layout is timed for setup and hold
-at the slow and at the fast corner (BC).
+by the RAM wrappers, and smaller ones are built of flip-flops.
 
-The block is far past 40,000 cells, so it is synthesized and laid out unit by
-unit. Every unit is built at full size (``JM_CFG_FULL``) from the whole file
-list of ``rtl/jm_top.f``, with the same constraints and the same flow
-settings. The units chosen for layout are ``jm_csr``, ``jm_verdict`` and
-``jm_parse`` (``PNR_UNITS`` in ``syn/pnr.mk``). Only ``jm_csr`` has been laid
-out to the end so far (section 5).
+The block holds about 2.5 million cells, so it is synthesized unit by unit.
+Each of the eleven units is built once at full size (``JM_CFG_FULL``) from
+the whole file list of ``rtl/jm_top.f`` with the same constraints. The top
+level's own logic (the reset synchronizer and a few gates) is synthesized
+with the units as black boxes, and the unit netlists are joined under it
+into the block netlist. Each ``jm_engine`` contains its own ``jm_window``,
+and the four engines share one engine netlist. The table below gives the
+instances of the block netlist.
 
-2 Flow
-======
+==================  ===========  =========  ======
+Instance            Module       Instances  Macros
+==================  ===========  =========  ======
+``u_csr``           jm_csr       1          0
+``u_ingress``       jm_ingress   1          108
+``u_pktbuf``        jm_pktbuf    1          576
+``u_parse``         jm_parse     1          376
+``u_flowctx``       jm_flowctx   1          852
+``u_dispatch``      jm_dispatch  1          408
+``g_engine[*]``     jm_engine    4          19
+``u_tcam``          jm_tcam      1          32
+``u_verdict``       jm_verdict   1          80
+``u_capdma``        jm_capdma    1          296
+==================  ===========  =========  ======
 
-2.1 Targets
------------
+The layout is made unit by unit from one configuration. The units chosen
+for layout are ``jm_csr``, ``jm_verdict`` and ``jm_parse`` (``PNR_UNITS`` in
+``syn/pnr.mk``).
 
-Both targets run outside the per-landing CI. They write into
-``build/pnr`` (``PNR_BUILD``). The commands of the tools are described in
-``tools/README.rst``.
+2 Constraints
+=============
 
-================  ==============================================================
-Target            Steps
-================  ==============================================================
-``make synth``    Synthesis of every unit at the slow corner, then a table of
-                  cells, registers, area, macros and worst setup slack by path
-                  group (``build/pnr/synth/summary.txt``)
-``make pnr``      Synthesis, then the OpenROAD flow scripts from the netlist to
-                  GDS for each unit of ``PNR_UNITS``, timing of the routed
-                  layout at both corners, equivalence of the routed netlist
-                  with the RTL, and simulation of the synthesized netlist
-                  (``build/pnr/pnr_summary.txt``)
-================  ==============================================================
-
-``make synth`` fails only if a unit does not synthesize. ``make pnr`` fails if
-any check of section 4 is not met or did not run. Each step of ``make pnr``
-is a target of its own, so one unit can be taken through it alone, as was
-done for the figures of section 4.
-
-2.2 Constraints
----------------
-
-The constraints are in ``syn/jm_top.sdc`` and hold for the block and for each
-unit alone.
+The constraints are in ``syn/jm_top.sdc`` and hold for the block and for
+each unit alone. They are listed in the table below.
 
 ==================  =========  ==================================================
 Constraint          Value      Note
@@ -67,17 +60,82 @@ Output load         2 fF
 ``rst_n``           false      enters the reset synchronizer only
 ==================  =========  ==================================================
 
-Before placement the reset net is not buffered, so synthesis reads
-``syn/jm_synth.sdc``, which adds false paths to the asynchronous reset pins and
-times data pins only. The layout reads ``syn/jm_top.sdc``, in which recovery
-and removal at those pins are timed.
+Before placement the reset net is not buffered, so synthesis and the block
+timing read ``syn/jm_synth.sdc``, which adds false paths to the asynchronous
+reset pins and times data pins only. The layout reads ``syn/jm_top.sdc``, in
+which recovery and removal at those pins are timed. A unit alone sees the
+port budgets at every port. In the block a port between two units has no
+budget, and the path is timed from the register in one unit to the register
+in the other.
 
-2.3 Layout settings
+3 Flow
+======
+
+3.1 Targets
+-----------
+
+The targets below run outside the per-landing CI and write into
+``build/pnr`` (``PNR_BUILD``). The commands of the tools are described in
+``tools/README.rst``.
+
+======================  ==============================================================
+Target                  Steps
+======================  ==============================================================
+``make synth``          Synthesis of every unit and of the top level around them,
+                        the block netlist (``build/pnr/block/jm_top.v``), the
+                        interface model of every unit and its check, and the
+                        timing of the block. Writes ``build/pnr/synth/summary.txt``
+                        and ``build/pnr/block/summary.txt``.
+``make synth-gatesim``  The reset check and the top-level tests of ``BLOCK_TESTS``
+                        (``smoke``) on the block netlist, then the reset check and
+                        the unit test of each unit netlist, in the simulator with
+                        the cell models
+``make pnr``            The OpenROAD flow scripts from the unit netlist to GDS for
+                        each unit of ``PNR_UNITS``, timing of the routed layout at
+                        both corners, equivalence of the routed netlist with the
+                        RTL, and simulation of the unit netlist
+                        (``build/pnr/pnr_summary.txt``)
+======================  ==============================================================
+
+``make synth`` fails if a unit, the top level, the join, a model or the
+block timing does not finish, or if a figure is missing from a log.
+Negative slack is reported and does not fail it. ``make synth-gatesim``
+fails on any check that does not pass. ``make pnr`` fails if any check of
+section 5 is not met or did not run.
+
+3.2 Block timing
+----------------
+
+The block netlist is too large to be read whole by the timer within the
+memory of the machine (section 6). The block is therefore timed on the
+interface model of each unit, made by ``syn/interface_model.py`` from the
+unit netlist. A model keeps every cell between the unit's inputs and its
+first registers or macros, every cell between its last registers or macros
+and its outputs, the whole fan-in of the inputs of those cells back to
+registers, ports and tie cells, and every load of the nets that they drive.
+The other cells are left out, and cells without connections (``BUFx24`` and
+the macros left out) give the model the unit's area, because the wire
+estimate of the timer follows the area of the design. Asynchronous set and
+reset pins on the reset port are held inactive in the model, so that the
+reset net loads only the logic that reads it. The models are joined under
+the top level as the unit netlists are.
+
+Every path that crosses a unit port is timed in the model as in the whole
+netlist, but for the slew that the reset net brings to gates that read it. Paths inside a unit are left to the unit's own synthesis run. Each
+model is timed alone at its unit's ports and compared with its whole unit,
+and section 4.3 gives the result.
+
+The block timing takes the netlist as it is written, with wires estimated
+by fan-out and ideal clocks. Unlike the synthesis reports of section 4.1,
+it does not count as buffered the wide nets that synthesis leaves to layout,
+so a path through such a net is timed with its full load on one cell.
+
+3.3 Layout settings
 -------------------
 
 The flow settings are in ``syn/config.mk``. The units have several thousand
 ports (``jm_csr`` has 7,137 pins), so pins are placed on every track of M4
-and M5.
+and M5. The settings are listed in the table below.
 
 ====================  ===================================================
 Setting               Value
@@ -93,154 +151,287 @@ GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
 Threads               4
 ====================  ===================================================
 
-3 Synthesis results
+4 Synthesis results
 ===================
 
-The table below was measured by ``make synth``. Slack is in ps. The
-*estimate* column is the synthesis tool's slack with an estimate of the
-layout (wires by placement, clock tree and port buffers). The group columns
-take ideal clocks and wires by fan-out, before any repair, so nets that
-synthesis leaves to placement for buffering drive their whole load from one
-small cell there. The estimate is the figure that layout follows, and every
-unit meets the clock by it. An empty group has no path.
+4.1 Units
+---------
 
-================  =========  =========  ===========  ======  ========  =======  =======  =======  ======
-Unit              Cells      Registers  Area (um2)   Macros  Estimate  in2reg   reg2reg  reg2out  in2out
-================  =========  =========  ===========  ======  ========  =======  =======  =======  ======
-``jm_csr``           48,480     11,854        8,296       0         8        1       21    1,124
-``jm_verdict``       48,522     13,362       29,572      80        32      607      -19    1,275
-``jm_parse``        157,724     45,005      114,363     376        11      277       -1      695
-``jm_tcam``         635,262    119,825      102,475      32       102      826      215      837
-``jm_window``        18,798      3,665        4,805       8        11      -42      -38      971
-``jm_engine``       111,402     25,797       20,584      19        27      163       25      270     775
-``jm_dispatch``     237,546     65,324      132,541     408         1      340   -1,385      560     145
-``jm_ingress``       93,864     25,930       38,370     108         4      266      -95      361
-``jm_capdma``       172,431     42,877      100,091     296         0      397     -167      641
-``jm_flowctx``      485,196    127,808      254,857     852        67   -1,043   -2,182      340     578
-``jm_pktbuf``       174,987     30,894      784,262     576        44      723   -1,601      941     124
-================  =========  =========  ===========  ======  ========  =======  =======  =======  ======
+The table below was measured by ``make synth`` with two units at a time on
+two threads each. Slack is in ps. The *estimate* column is the synthesis
+tool's slack with an estimate of the layout (wires by placement, clock tree
+and port buffers). The group columns take ideal clocks, wires by fan-out
+and the port budgets of section 2, and count the wide nets left to layout
+as buffered. An empty group has no path. Time is the wall time of the run,
+and memory its peak.
 
-Each ``jm_engine`` contains its own ``jm_window``, and the block has four
-engines. The eleven units took 8 minutes with three units at a time on two
-threads each. The rows of ``jm_parse``, ``jm_window``, ``jm_engine``,
-``jm_dispatch`` and ``jm_ingress`` were measured again, one unit at a time,
-by the unit's own target (``make build/pnr/synth/jm_window/status`` for
-``jm_window``) and ``make synth-summary``.
+===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
+Unit             Cells    Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
+===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
+``jm_csr``        48,480     11,854       8,296       0         8       1       21    1,124                17          439
+``jm_verdict``    48,522     13,362      29,572      80        32     607      -19    1,275                15          426
+``jm_parse``     157,724     45,005     114,363     376        11     277       -1      695                89        1,223
+``jm_tcam``      635,262    119,825     102,475      32       102     826      215      837               284        2,689
+``jm_window``     18,798      3,665       4,805       8        11     -42      -38      971                16          210
+``jm_engine``    111,297     25,797      20,568      19         6      68      -28      231     779        50          708
+``jm_dispatch``  237,546     65,324     132,541     408         1     340   -1,385      560     145       126        1,488
+``jm_ingress``    93,864     25,930      38,370     108         4     266      -95      361                69          630
+``jm_capdma``    172,431     42,877     100,091     296         0     397     -167      641               180        1,323
+``jm_flowctx``   485,196    127,808     254,857     852        67  -1,043   -2,182      340     578       361        2,835
+``jm_pktbuf``    174,987     30,894     784,262     576        44     723   -1,601      941     124       201        1,436
+===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 
-The worst plain path of every unit with a negative group slack was traced.
-Those of ``jm_capdma``, ``jm_tcam``, ``jm_flowctx``, ``jm_window``,
-``jm_engine`` and ``jm_ingress`` were changed in the RTL without a change of
-cycle behaviour, and the others are listed as found.
-The table below gives each path with its group, its logic levels (cells on
-the path) and its slack in ps. The slack before a change was measured by
-``make synth`` or by the unit's own target on the RTL before it, and the
-slack after is that of the same group in the table above, which may be a
-different path. The rows of ``jm_parse``, ``jm_tcam``, ``jm_window``,
-``jm_engine``, ``jm_dispatch``, ``jm_ingress``, ``jm_capdma`` and
-``jm_flowctx`` in that table were measured again, one unit at a time on one
-or two threads, and the other rows are from the earlier run.
+Every unit meets the clock by the estimate, which is the figure that layout
+follows. The reg2reg paths that miss lie inside their units and are the
+same in the block. Those of ``jm_pktbuf`` and ``jm_dispatch`` start at a RAM
+address register that drives the address pins of 64 and 16 RAM tiles.
 
-================  =======  =================================================  ======  ========  ========
-Unit              Group    Path                                               Levels  Before    After
-================  =======  =================================================  ======  ========  ========
-``jm_capdma``     reg2reg  Descriptor queue head of one ring, through the     31      -254      -167
-                           offset check and the descriptor pick, into the
-                           level count of the popped queue
-``jm_capdma``     in2reg   ``ring_irq_clear`` through the moderation count    25      -120      397
-                           into the ring interrupt bit
-``jm_tcam``       reg2reg  Pending update index, decoded into the load        10      -338      215
-                           enables of the entry rows (fan-out 225 and 184)
-``jm_flowctx``    reg2reg  Set of the stage C op, through the pass check and  12      -2,298    -2,182
-                           the issue choice, into the stage B op register
-``jm_flowctx``    reg2out  Set of the stage C op, through the pass check and  6       -847      340
-                           the issue choice, to ``context_write_ready``
-``jm_flowctx``    in2reg   ``cfg`` through the stage F write push into the    23      -1,057    -1,043
-                           level count of the write-back queue
-``jm_window``     in2reg   ``seek_valid`` (fan-out 69) into the beat data     20      -205      -42
-                           registers
-``jm_engine``     reg2reg  Response tag of the window into its beat data      25      -176      25
-                           registers
-``jm_dispatch``   reg2reg  Read address of a slice's link RAM, which drives           -1,385
-                           16 RAM tiles unbuffered
-``jm_ingress``    reg2reg  Bank scheduler into the write window               49      -223      -95
-``jm_verdict``    reg2reg  Slot decode into the valid bits (fan-out 28)               -19
-``jm_pktbuf``     reg2reg  Cell-list table address, which drives 64 RAM               -1,601
-                           tiles, logic arriving at 1,355 ps
-================  =======  =================================================  ======  ========  ========
+4.2 Block
+---------
 
-In ``jm_tcam`` the row of an update is now decoded into a register while the
-search ports drain, so that each row's load enable starts at that register
-and one write strobe. In ``jm_flowctx`` the pass check compares against its
-own copies of the stage B and C sets, which load only with a valid op so that
-synthesis does not merge them with the stage registers. The set bits of those
-registers still drive the tag and state RAM addresses and the forwarding
-compares unbuffered (fan-out 63), and that net begins the new worst path into
-stage D (42 cells). The flow cache's in2reg path after the change ends at the
-pass check copy, through the issue choice (fan-out 42), because a context write
-is an input of the unit. In ``jm_capdma`` the ring being gathered into a
-descriptor beat is selected one-hot from the arbiter's grant, and the
-interrupt moderation forms both outcomes of a clear before the clear picks
-one. The descriptor path still ends in the ripple count of the queue's
-level (32 cells). The estimate of ``jm_capdma`` was 67 ps before these
-changes, with the host writer in one module or split in two, 2 ps with the
-one-hot select alone and 0 ps with both. Each time its latest path was in
-the admission or copy stage, which the changes do not touch.
+The table below was measured by ``make synth``. The cells, registers, area
+and macros are those of the block netlist, in which each engine counts
+once a place. The run times are the sum over the units of their wall times,
+and the memory is the largest of any one run.
 
-The before figures of ``jm_window`` and ``jm_engine`` were measured on the
-RTL just before the change, and were -186 and -105 ps on earlier RTL. In
-``jm_window`` a response is compared with the offset of every thread, and
-the seek chooses between the stored hit and the seek's own hit last, so that
-neither ``seek_valid`` nor the response tag selects thread state ahead of the
-compares. The past-end compare of a seek is split at the byte index of the
-window, and the read request is formed from the arbiters' one-hot grants.
-The window's in2reg path now runs from ``seek_select`` through the beat count
-of the seeking thread and its in-packet compare into the beat data registers
-(21 cells). Its reg2reg path lies inside the 32-way round-robin arbiter, from
-the pointer through the grant back into the pointer (40 cells). That group
-was -63 ps on the RTL before the change, and the arbiter is a common block
-that was not changed. In ``jm_engine`` the window's beat data registers are
-no longer among the 40 worst endpoints. With the window changed, the flags
-of the ALU became the worst path (-122 ps, a ripple carry of 32 bits), so
-the ALU adds its upper half for both carries of the lower half and forms the
-zero flag of an add or subtract from the operands. The retirement stage's
-pick arbiter was next (-20 ps, from ``pick_valid_q`` with a fan-out of 160
-into the arbiter's pointer), so its requests are masked by one-hot copies of
-the picked and the outgoing thread. Every group of the engine now meets the
-clock, and its worst path is the window's arbiter named above. The engine's
-estimate is 27 ps, on a path from the retirement event arbiter to
-``event_record``.
+====================================  ================
+Quantity                              Value
+====================================  ================
+Cells                                 2,499,222
+Registers                             586,069
+Area                                  1,647,100 um2
+Macros                                2,804
+Synthesis of the units                1,407 s, 2,835 MB
+Synthesis of the top level            5 s, 277 MB
+Interface models of the units         191 s, 886 MB
+Cells of the joined models            1,664,932
+Block timing on the models            436 s, 4,649 MB
+Worst in2reg of the block             -677 ps
+Worst reg2out of the block            347 ps
+====================================  ================
 
-In ``jm_ingress`` one schedule is formed for each first port from a table of
-bank compares, and the rotation picks one. The write window finds its free
-slot from the valid bits, the byte count of a beat is formed ahead of the
-input register, and the owned-cell queue compares both places of the oldest
-unwritten beat with the frame mark before it knows which is older. The worst path now runs from
-the read pointer of a port's write queue through the drained check into the
-ready of the owned-cell queue (32 cells), and the scheduler's path into the
-write window is at -65 ps. The estimate of ``jm_ingress`` fell from 48 to
-4 ps, and its latest path is the owned-cell path above.
+The worst in2reg path of the block runs from ``m_mem_awready`` into the
+level count of a slice's write queue in ``jm_flowctx``, where one inverter
+drives 32 loads and takes 919 ps of the path.
 
-The paths of ``jm_verdict`` and ``jm_pktbuf`` were traced
-on earlier RTL and were not measured again. The ``jm_dispatch`` row is of
-the shared packet record store's RTL, whose estimate's worst path runs from
-``retire`` through the retirement arbitration to ``retire_ready``. The ``jm_pktbuf`` path was not
-changed. Its fan-out is that of the address pins of the tiles inside the RAM
-wrapper, so a register stage in the cell list would not remove it and would
-add a cycle to every cell-list lookup.
+4.3 Interface model check
+-------------------------
 
-The whole block was synthesized once as one design at full size, with three
-threads. After 37 minutes it had left word-level optimization and was in bit
-blasting at 16.6 GB of memory, and it was stopped so as not to exhaust the
-machine's 24 GB. It did not finish, so the largest pieces synthesized whole
-are the units above (``jm_tcam`` at 635,262 cells).
+The table below was measured by ``make synth`` and compares the worst slack
+of each model with that of its whole unit, both timed alone at the unit's
+ports as written (section 3.2). The whole unit's figure differs from the
+group columns of section 4.1 in six units, because those count as buffered
+the wide nets that synthesis leaves to layout. In ``jm_window`` the in2reg
+path runs from ``seek_valid``, which drives 72 loads. Slack is in ps.
 
-4 Layout results
+===============  =======  ==========  ==========
+Unit             Group    Whole unit  Model
+===============  =======  ==========  ==========
+``jm_csr``       in2reg         0.83        0.82
+``jm_csr``       reg2out    1,124.42    1,124.42
+``jm_verdict``   in2reg       477.15      479.85
+``jm_verdict``   reg2out    1,244.80    1,274.65
+``jm_parse``     in2reg       277.06      277.06
+``jm_parse``     reg2out      620.92      620.92
+``jm_tcam``      in2reg       826.05      826.05
+``jm_tcam``      reg2out      836.60      836.60
+``jm_window``    in2reg      -342.93     -342.93
+``jm_window``    reg2out      971.24      971.24
+``jm_engine``    in2reg        68.17       68.17
+``jm_engine``    reg2out      230.50      230.50
+``jm_engine``    in2out       778.96      778.96
+``jm_dispatch``  in2reg       202.89      202.89
+``jm_dispatch``  reg2out      432.68      432.68
+``jm_dispatch``  in2out       -16.15      -16.15
+``jm_ingress``   in2reg       197.05      197.05
+``jm_ingress``   reg2out      360.54      360.54
+``jm_capdma``    in2reg       352.14      397.39
+``jm_capdma``    reg2out      359.01      359.01
+``jm_flowctx``   in2reg    -1,042.72   -1,042.72
+``jm_flowctx``   reg2out      340.42      340.42
+``jm_flowctx``   in2out       577.91      577.91
+``jm_pktbuf``    in2reg       722.56      722.56
+``jm_pktbuf``    reg2out      940.64      940.64
+``jm_pktbuf``    in2out       123.76      123.76
+===============  =======  ==========  ==========
+
+The models agree within 0.01 ps but in ``jm_verdict`` and ``jm_capdma``. In
+``jm_verdict`` the whole unit's path to ``error_ready`` passes a gate whose
+other input is the inverted ``rst_n``, and the slew of the unbuffered reset
+net of about 13,000 loads makes the gate slower. The model leaves the reset pins
+off that net, as layout does once it buffers the reset, and is 30 ps
+faster. The 45 ps of ``jm_capdma`` were not traced, and there the model's
+figure equals that of the synthesis report (397 ps).
+
+4.4 Paths between units
+-----------------------
+
+The table below was measured by ``make synth``
+(``build/pnr/block/summary.txt``) and lists, for each source and destination
+instance, the worst slack of the endpoints in the destination whose worst
+path from another instance starts in the source, and how many of them miss
+the clock. A path from one source can be hidden at an endpoint behind a
+worse path from another. The top level's registers are the reset
+synchronizer, and its paths are listed apart, so that they hide no other.
+Slack is in ps.
+
+===============  ===============  =====  =================
+From             To               Worst  Endpoints missing
+===============  ===============  =====  =================
+``u_dispatch``   ``u_flowctx``     -620                178
+``u_csr``        ``u_flowctx``     -571                 22
+top (reset)      ``g_engine[0]``   -398                 24
+top (reset)      ``g_engine[2]``   -380                 22
+top (reset)      ``u_parse``        -96                  2
+top (reset)      ``g_engine[3]``    -82                 17
+top (reset)      ``g_engine[1]``    -75                 17
+top (reset)      ``u_capdma``       -35                  1
+``u_dispatch``   ``g_engine[2]``     19                  0
+``u_dispatch``   ``g_engine[0]``     24                  0
+top (reset)      ``u_flowctx``      215                  0
+top (reset)      ``u_dispatch``     249                  0
+``u_flowctx``    ``u_csr``          289                  0
+``u_pktbuf``     ``u_ingress``      300                  0
+``g_engine[2]``  ``g_engine[3]``    315                  0
+``u_dispatch``   ``g_engine[3]``    316                  0
+``u_dispatch``   ``g_engine[1]``    320                  0
+``u_capdma``     ``u_csr``          332                  0
+``u_ingress``    ``u_parse``        370                  0
+``u_flowctx``    ``u_dispatch``     481                  0
+``u_tcam``       each engine        628                  0
+each engine      ``u_capdma``       741                  0
+``u_capdma``     ``u_pktbuf``       782                  0
+``u_capdma``     ``u_verdict``      852                  0
+``u_ingress``    ``u_pktbuf``     1,110                  0
+``u_csr``        ``u_tcam``       1,334                  0
+``g_engine[0]``  ``u_pktbuf``     1,335                  0
+``g_engine[2]``  ``u_tcam``       1,336                  0
+===============  ===============  =====  =================
+
+The paths that miss, and the closest one that meets, are given in the table
+below with the logic cells on each side (the launching register not
+counted) and the largest fan-out on the path. The reset synchronizer's
+output inverter is counted in the top.
+
+============================  =====  ======  =====  ===  ===========  =======
+Path                          Slack  Source  Other  Top  Destination  Fan-out
+============================  =====  ======  =====  ===  ===========  =======
+dispatch to flow cache         -620       2      0    0           13       42
+register block to flow cache   -571       1      0    0           15       42
+reset to ``g_engine[0]``       -398       0     11    1            5      246
+reset to ``u_parse``            -96       0      0    1            9    2,939
+reset to ``u_capdma``           -35       0      0    1           13       30
+dispatch to ``g_engine[2]``      19      12      0    0            5      246
+============================  =====  ======  =====  ===  ===========  =======
+
+The paths are these.
+
+* Dispatch to flow cache. It starts at the level count of a slice's
+  context-write queue in ``jm_dispatch``
+  (``g_slice[0].u_slice.u_write.g_flops.level_q``), whose not-empty compare
+  is ``context_write_valid`` two gates later. In ``jm_flowctx`` it runs
+  through the issue choice into the stage B set register
+  (``g_slice[0].u_slice.u_issue.b_set_q``). One ``INVx1`` on it drives 42
+  loads (220 fF) and takes 1,411 ps of the path, so a buffer tree of a few
+  hundred ps on that net alone would let the path meet. It is the in2reg
+  path of ``jm_flowctx`` alone (section 4.1), now with the real arrival of
+  the dispatch queue in place of the port budget. The dispatch side is already
+  a register and a compare, so the register belongs in ``jm_flowctx``, on
+  ``context_write`` ahead of the issue choice. That moves a write one cycle
+  later against the lookups of its slice, so it is not plainly
+  cycle-neutral and must be checked against the write-back order of the
+  flow protocol.
+* Register block to flow cache. ``TABLE_SIZE`` (``u_csr.table_size_q``)
+  leaves ``jm_csr`` through one inverter as ``cfg`` and runs through 15
+  cells of the flow cache's set selection, the same fan-out of 42 included,
+  into ``b_set_q``. Its cells were read from a query of the same model
+  outside the target. A copy of the table size registered in ``jm_flowctx``
+  removes it, and is cycle-neutral if ``TABLE_SIZE`` never changes while
+  lookups run. The write rules of the register map do not state that.
+* Reset to the engines, the parser and the capture unit. The synchronized
+  reset leaves ``u_rst_sync.stage_q[1]`` through one inverter of the top
+  level and reaches the ready outputs of ``jm_reg_slice`` and ``jm_fifo``,
+  which are ``in_ready_q && rst_n``. In ``g_engine[0]`` the path runs
+  from such a FIFO in a dispatch slice through the slice's room check and
+  the retirement arbitration of ``jm_dispatch`` (11 cells, a fan-out of 246
+  on ``retire_ready``) into the engine's pick arbiter
+  (``u_retire.u_pick_arb.pointer_q``). In the model the reset net carries
+  the logic that reads it, and in the block it carries every reset pin as
+  well. It is not buffered before layout, so this slack is not that of the
+  layout. The reset leaves the path if the ready is held low by the
+  register alone, with ``in_ready_q`` reset to 0 and set in the first cycle
+  after reset. That is a plain register change, and it is
+  cycle-neutral for the handshake, because ready may be low in any cycle
+  and only the first cycle after reset is lost.
+* Dispatch to ``g_engine[2]`` meets the clock by 19 ps. It starts at the
+  level count of a context-write queue, passes the room check of its slice
+  and the retirement arbitration of ``jm_dispatch`` to ``retire_ready``, and
+  ends in the engine's pick arbiter with the same fan-out of 246.
+
+4.5 Netlist simulation
+----------------------
+
+The checks below were run by ``make synth-gatesim`` with the cell models, in
+four states with every register unknown at the start. The reset check holds
+every input at zero and ``rst_n`` low for eight cycles, and requires every
+control output (one-bit outputs and those named as handshakes, interrupts
+or status) to be known in reset and in the four cycles after it. The
+results on the block netlist are given in the table below, with the wall
+time and peak memory of each run.
+
+============  ============================================  ================
+Check         Result                                        Run
+============  ============================================  ================
+Reset         fails, ``m_host_wlast`` unknown in reset and  36 s, 3,643 MB
+              in the four cycles after it
+``smoke``     did not finish, stopped by hand while still   3,587 s (43 min
+              in the table clear at the start of the test   of CPU),
+                                                            5,187 MB
+============  ============================================  ================
+
+``m_host_wlast`` is the ``last`` field of the head of the host writer's beat
+queue in ``jm_capdma`` (``jm_capdma_host.sv``), which has no reset.
+``m_host_wvalid`` is known and low, and AXI4 reads ``WLAST`` only with
+``WVALID``, so the value has no effect at the port, but the check requires
+every one-bit output to be known. Every other control output of the block
+is known in reset and after it.
+
+The same test on the RTL passes in the simulator in 177 s at 1,801 MB, and
+its table clear runs from cycle 1,430 to cycle 132,714. The simulator holds the block netlist,
+but it had not reached that point after an hour on a loaded machine, so
+each unit netlist is also run with the reset check
+and with its own testbench from ``dv/unit`` where that testbench drives the
+unit alone through its ports (``PNR_UNIT_TESTS`` in ``syn/pnr.mk``). The
+results are given in the table below.
+
+===============  ============================  ==========================
+Unit             Reset check                   Unit test
+===============  ============================  ==========================
+``jm_csr``       pass                          ``unit/csr`` passes
+``jm_verdict``   pass                          ``unit/verdict`` passes
+``jm_parse``     pass                          ``unit/parse`` passes
+``jm_tcam``      pass                          ``unit/tcam`` passes
+``jm_window``    pass                          not run
+``jm_engine``    pass                          not run
+``jm_dispatch``  pass                          ``unit/dispatch`` passes
+``jm_ingress``   pass                          not run
+``jm_capdma``    fails, ``m_host_wlast``       not run
+``jm_flowctx``   pass                          not run
+``jm_pktbuf``    pass                          not run
+===============  ============================  ==========================
+
+The testbenches of ``jm_engine`` and ``jm_capdma`` read signals inside the
+RTL, those of ``jm_flowctx`` and ``jm_pktbuf`` also instantiate
+``jm_dispatch`` and ``jm_ingress``, and ``jm_ingress`` and ``jm_window`` have
+none, so these netlists get the reset check alone.
+
+5 Layout results
 ================
 
-The tables below were measured by the steps of ``make pnr``. Setup and hold slack is from
-the routed layout with extracted parasitics, in ps. DRC counts the
-violations that the detailed router reports. Unrouted counts signal nets of
-two or more pins without wire.
+The tables below were measured by the steps of ``make pnr``. Setup and hold
+slack is from the routed layout with extracted parasitics, in ps. DRC counts
+the violations that the detailed router reports. Unrouted counts signal
+nets of two or more pins without wire.
 
 ==============  ========  ========  ========  ========  =====  ========
 Unit            WC setup  WC hold   BC setup  BC hold   DRC    Unrouted
@@ -251,11 +442,10 @@ Unit            WC setup  WC hold   BC setup  BC hold   DRC    Unrouted
 ==============  ========  ========  ========  ========  =====  ========
 
 The routed ``jm_csr`` has 64,889 cell instances and 9,636 um2 of cells on a
-die of 144.9 um by 144.9 um (47 % utilization). Its GDS was written. The
-``jm_verdict`` figure is the router's count after its tenth iteration. It
-has the most setup slack after clock tree synthesis (612 ps at WC, with
-estimated parasitics), but it was not routed clean (section 5). ``jm_parse``
-was not laid out.
+die of 144.9 um by 144.9 um (47 % utilization), and its GDS was written. The
+``jm_verdict`` figure is the router's count after its tenth iteration, and
+its setup slack after clock tree synthesis is 612 ps at WC with estimated
+parasitics. ``jm_parse`` was not laid out.
 
 The checks of the netlists are listed in the table below.
 
@@ -263,48 +453,55 @@ The checks of the netlists are listed in the table below.
 Unit            Equivalence with RTL     Reset from unknown   Unit test
 ==============  =======================  ===================  ==========
 ``jm_csr``      routed netlist, proved   pass                 pass
-``jm_verdict``  synthesized netlist,     pass                 none
+``jm_verdict``  synthesized netlist,     pass                 pass
                 proved
 ``jm_parse``    not run                  pass                 pass
 ==============  =======================  ===================  ==========
 
 Equivalence is proved against the RTL on the routed netlist where one
 exists, and else on the synthesized netlist, with the macros compared at
-their pins. The reset
-check starts the synthesized netlist from unknown state with every input at
-zero, holds ``rst_n`` low for eight cycles, and requires every control output
-(one-bit outputs and those named as handshakes or status) to be known in
-reset and in the four cycles after it. The unit test is the unit's own
-testbench from ``dv/unit``, run on the synthesized netlist.
+their pins. The reset check is that of section 4.5 on the unit netlist. The
+unit test is the unit's own testbench from ``dv/unit``, run on the unit
+netlist.
 
-5 Known issues
+6 Known issues
 ==============
 
-The table below lists what ``make synth`` and ``make pnr`` did not meet or
-did not run, with the best figure measured.
+The table below lists what ``make synth``, ``make synth-gatesim`` and
+``make pnr`` did not meet or did not run, with the best figure measured.
 
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     Negative path-group slack before repair in   See section 3. The estimate meets the
-      eight units                                  clock on every unit, by 0 to 102 ps
-2     ``jm_capdma``, ``jm_ingress`` and            -167, -95 and -19 ps by ideal clocks, 0,
-      ``jm_verdict`` logic paths                   +4 and +32 ps by estimate
-3     The block is not synthesized whole at full   Stopped after 37 minutes in bit blasting
-      size                                         at 16.6 GB (section 3)
-4     ``jm_parse`` is not laid out                 Placement of 201,001 cells and 304 macros
+1     Paths between units miss the clock           -620 ps, dispatch to flow cache, and
+                                                   -571 ps, register block to flow cache
+                                                   (section 4.4)
+2     Paths from the synchronized reset through    -398 ps into ``g_engine[0]`` (section
+      the ready of the register slices and FIFOs   4.4), before the reset net is buffered
+3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
+      units                                        clock on every unit, by 0 to 102 ps
+4     The block netlist is not timed whole         Reading it passed 8 GB and was stopped
+                                                   to stay within the memory given. The
+                                                   block is timed on interface models,
+                                                   which agree with their units within
+                                                   0.01 ps but in ``jm_verdict`` (30 ps) and
+                                                   ``jm_capdma`` (45 ps, not traced)
+5     Block timing counts no buffers on wide       A path through such a net is slower than
+      nets                                         after layout, so block slacks of paths
+                                                   with a large fan-out are pessimistic
+6     Reset check of the block netlist fails       ``m_host_wlast`` unknown after reset
+                                                   (section 4.5)
+7     ``top/smoke`` on the block netlist does not  Stopped after 3,587 s in the table clear
+      finish                                       that the RTL run ends at 132,714 ns. The
+                                                   unit netlists are checked with their own
+                                                   tests instead (section 4.5)
+8     ``jm_parse`` is not laid out                 Placement of 201,001 cells and 304 macros
                                                    had reached global placement after 17
-                                                   minutes on two threads and was stopped to
-                                                   stay within the run time
-5     ``jm_verdict`` is not routed clean           4,997 router violations, 4,246 of them M4
-                                                   spacing. They lie just inside the pin edge
-                                                   of the ``fakeregfile_128x64`` macros,
-                                                   between the pins and the macro's M4
-                                                   obstruction. Two layouts were run: with a
-                                                   tie cell per pin (6,582 after five
-                                                   iterations) and with the tie net left to
-                                                   repair (4,997 after ten). Both were
-                                                   stopped to stay within the run time
-6     Equivalence of the routed ``jm_verdict``     No routed netlist (item 5)
+                                                   minutes on two threads
+9     ``jm_verdict`` is not routed clean           4,997 router violations, 4,246 of them M4
+                                                   spacing, just inside the pin edge of the
+                                                   ``fakeregfile_128x64`` macros, between the
+                                                   pins and the macro's M4 obstruction
+10    Equivalence of the routed ``jm_verdict``     No routed netlist (items 8 and 9)
       and ``jm_parse`` not proved
 ====  ===========================================  ==========================================
