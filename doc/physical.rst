@@ -397,11 +397,11 @@ every one-bit output to be known. Every other control output of the block
 is known in reset and after it.
 
 The same test on the RTL passes in the simulator in 177 s at 1,801 MB, and
-its table clear runs from cycle 1,430 to cycle 132,714. The simulator holds the block netlist,
-but it had not reached that point after an hour on a loaded machine, so
-each unit netlist is also run with the reset check
-and with its own testbench from ``dv/unit`` where that testbench drives the
-unit alone through its ports (``PNR_UNIT_TESTS`` in ``syn/pnr.mk``). The
+its table clear runs from cycle 1,430 to cycle 132,714. The simulator holds
+the block netlist, but it had not reached the end of the clear after an
+hour on a loaded machine, so each unit netlist is also run with the reset
+check and with its own testbench from ``dv/unit`` where that testbench
+drives the unit alone through its ports (``PNR_UNIT_TESTS`` in ``syn/pnr.mk``). The
 results are given in the table below.
 
 ===============  ============================  ==========================
@@ -491,10 +491,10 @@ No.   Issue                                        Best figure and reason
                                                    with a large fan-out are pessimistic
 6     Reset check of the block netlist fails       ``m_host_wlast`` unknown after reset
                                                    (section 4.5)
-7     ``top/smoke`` on the block netlist does not  Stopped after 3,587 s in the table clear
-      finish                                       that the RTL run ends at 132,714 ns. The
-                                                   unit netlists are checked with their own
-                                                   tests instead (section 4.5)
+7     ``top/smoke`` on the block netlist does not  Stopped after 3,587 s in the table
+      finish                                       clear, which the RTL run ends at cycle
+                                                   132,714. The unit netlists are checked
+                                                   with their own tests (section 4.5)
 8     ``jm_parse`` is not laid out                 Placement of 201,001 cells and 304 macros
                                                    had reached global placement after 17
                                                    minutes on two threads
