@@ -31,6 +31,11 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(JM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# Register file pins reached from outside the macro only, so that no via
+# lands next to its supply straps
+export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/jm_macro_snap.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/jm_macro_block.tcl
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
