@@ -14,10 +14,10 @@ SYNTH_JOBS    ?= 2
 # Synthesis
 # -----------------------------------------------------------------------------
 
-# $(call gatesyn_run,TOP,OUT_DIR)
+# $(call gatesyn_run,TOP,OUT_DIR[,PARAMETERS])
 define gatesyn_run
 mkdir -p $(2); \
-SYNTH_TOP=$(1) SYNTH_OUT=$(abspath $(2)) SYNTH_FILES="$(SYN_FILES)" \
+SYNTH_TOP=$(1) SYNTH_OUT=$(abspath $(2)) SYNTH_FILES="$(SYN_FILES)" SYNTH_PARAMETERS="$(3)" \
 SYNTH_LIBS="$(SYN_STD_LIBS)" SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 SYNTH_DONT_USE="$(SYN_DONT_USE)" SYNTH_SDC=$(abspath $(SYN_SDC)) \
 SYNTH_THREADS=$(SYNTH_THREADS) \
@@ -30,6 +30,15 @@ $(PNR_BUILD)/synth/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.
 	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
 
 synth-units: $(SYN_UNITS:%=$(PNR_BUILD)/synth/%/status)
+
+# Units laid out at the reduced size have a netlist of their own
+$(PNR_BUILD)/synth_layout/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.tcl
+	@echo "synth: $* at $(PNR_LAYOUT_CFG)"; mkdir -p $(dir $@); \
+	if $(call gatesyn_run,$*,$(dir $@),CFG=$(PNR_LAYOUT_CFG)); then echo ok; \
+	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
+
+# Netlist folder of a laid-out unit
+pnr_synth = $(PNR_BUILD)/$(if $(filter $(1),$(PNR_LAYOUT_UNITS)),synth_layout,synth)/$(1)
 
 # One line a unit: cells, registers, area, macros, the estimate's slack and
 # the worst setup slack of each path group
@@ -61,17 +70,24 @@ synth-summary:
 
 # The stock flow on the laypnr router, from the netlist of synth. The flow's
 # make is started clean, so that no setting of this Makefile leaks into it.
+# Its copies of the netlist and SDC are passed with -o while they are as new
+# as the netlist, since the flow would otherwise redo every stage.
 # $(call flow_run,UNIT,TARGETS)
-flow_run = cd $(PNR_BUILD)/layout/$(1) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-           $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+flow_run = cd $(PNR_BUILD)/layout/$(1) && keep=""; \
+           for file in 1_2_yosys.v 1_2_yosys.sdc; do file=$$PWD/results/asap7/$(1)/base/$$file; \
+             [ -f $$file ] && [ ! $$file -ot $(abspath $(call pnr_synth,$(1))/$(1).v) ] && keep="$$keep -o $$file"; \
+           done; \
+           env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+           $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $$keep \
            DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) JM_TOP=$(1) \
            WORK_HOME=$(abspath $(PNR_BUILD)/layout/$(1)) \
-           SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD)/synth/$(1)/$(1).v) \
+           SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth,$(1))/$(1).v) \
            OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) $(2)
 
 PNR_CORES ?= 4
 
-$(PNR_BUILD)/layout/%/flow.status: $(PNR_BUILD)/synth/%/status
+.SECONDEXPANSION:
+$(PNR_BUILD)/layout/%/flow.status: $$(call pnr_synth,$$*)/status
 	@echo "pnr: layout of $*"; mkdir -p $(dir $@); \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: synthesis failed"; \
 	elif ( $(call flow_run,$*,$(PNR_TARGET)) ) > $(dir $@)flow.log 2>&1; then echo ok; \
@@ -106,7 +122,7 @@ comma := ,
 $(PNR_BUILD)/equiv/%/status: $(PNR_BUILD)/layout/%/flow.status
 	@echo "pnr: equivalence of $*"; dir=$(dir $@); rm -rf $$dir; mkdir -p $$dir/in; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no routed netlist" > $@; exit 0; fi; \
-	synth=$(PNR_BUILD)/synth/$*; \
+	synth=$(call pnr_synth,$*); \
 	cp $$synth/$*.ref.v $$dir/in/ref.v; cp $$synth/$*.ref.v.boxes $$dir/in/ref.v.boxes; \
 	cp -r $$synth/stages $$dir/in/st; cp $(call PNR_RESULTS,$*)/6_final.v $$dir/in/net.v; \
 	printf '%s\n' "$(subst $(newline),\n,$(call eqcheck_job,$*))" | sed 's/\\n/\n/g' > $$dir/job.yaml; \
@@ -139,17 +155,18 @@ CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 GATE_SIM     = poppy sim --timescale 1ns/1ps -nospecify --threads 1 --seed $(SEED)
 unit_test    = $(patsubst $(1):%,%,$(filter $(1):%,$(PNR_UNIT_TESTS)))
 
-$(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
+$(PNR_BUILD)/gatesim/%/status: $$(call pnr_synth,$$*)/status syn/reset_harness.awk
 	@echo "pnr: netlist simulation of $*"; dir=$(dir $@); rm -rf $$dir; mkdir -p $$dir; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no netlist" > $@; exit 0; fi; \
 	sed '0,/^module $*(/s//module $* #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL) (/' \
-	  $(PNR_BUILD)/synth/$*/$*.v > $$dir/netlist.v; \
+	  $(call pnr_synth,$*)/$*.v > $$dir/netlist.v; \
 	printf '%s\n' rtl/common/jm_pkg.sv $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/netlist.f; \
 	awk -v top=$* -f syn/reset_harness.awk $$dir/netlist.v > $$dir/tb_reset.sv; \
 	timeout $(TEST_TIMEOUT) $(GATE_SIM) -f $$dir/netlist.f $$dir/tb_reset.sv --top tb_reset > $$dir/reset.log 2>&1; \
 	code=$$?; log=$$dir/reset.log; reset=$$($(judge)); \
 	test=$(call unit_test,$*); \
-	if [ -z "$$test" ]; then unit="none: no unit testbench"; \
+	if [ -n "$(filter $*,$(PNR_LAYOUT_UNITS))" ]; then unit="none: the testbench runs the full size"; \
+	elif [ -z "$$test" ]; then unit="none: no unit testbench"; \
 	else timeout $(TEST_TIMEOUT) $(GATE_SIM) -f $$dir/netlist.f dv/unit/$$test/tb_$$test.sv --top tb_$$test \
 	       +OUTDIR=$$dir > $$dir/unit.log 2>&1; \
 	     code=$$?; log=$$dir/unit.log; unit="$$test $$($(judge))"; fi; \

@@ -22,7 +22,13 @@ file mkdir $out
 read_liberty -dont_use [setting SYNTH_DONT_USE] [setting SYNTH_LIBS]
 read_liberty [setting SYNTH_MACRO_LIBS]
 
-read_rtl -top $top -ignore_assertions [setting SYNTH_FILES]
+# Top parameters as NAME=VALUE words, such as a reduced configuration
+set parameters {}
+foreach word [setting SYNTH_PARAMETERS] {
+  lappend parameters -parameter $word
+}
+
+read_rtl -top $top -ignore_assertions {*}$parameters [setting SYNTH_FILES]
 if {$keep ne ""} {
   set_keep_hierarchy $keep
 }
