@@ -33,8 +33,12 @@ SYN_FILE_LIST   := rtl/jm_top.f
 SYN_UNITS       := jm_csr jm_verdict jm_parse jm_tcam jm_window jm_engine \
                    jm_dispatch jm_ingress jm_capdma jm_flowctx jm_pktbuf
 
-# Units that are laid out, one at a time
-PNR_UNITS       := jm_csr jm_verdict jm_parse
+# Units that are laid out, one at a time. Those too large to lay out at
+# full size within about two hours are laid out at the layout size.
+PNR_UNITS       := jm_csr jm_verdict jm_window jm_engine jm_parse jm_tcam \
+                   jm_dispatch jm_ingress jm_capdma jm_flowctx jm_pktbuf
+PNR_LAYOUT_UNITS := jm_parse jm_tcam jm_dispatch jm_capdma jm_flowctx jm_pktbuf
+PNR_LAYOUT_CFG  := jm_pkg::JM_CFG_LAYOUT
 PNR_CONFIG      := syn/config.mk
 PNR_TARGET      ?= finish
 

@@ -78,6 +78,31 @@ package jm_pkg;
       num_classes          : 16
   };
 
+  // Layout size: two ports, one engine and one flow cache slice, with RAMs
+  // deep enough to stay macros
+  localparam jm_cfg_t JM_CFG_LAYOUT = '{
+      num_ports            : 2,
+      num_cells            : 1024,
+      num_banks            : 16,
+      ids_per_port         : 128,
+      max_cells_per_packet : 38,
+      num_engines          : 1,
+      threads_per_engine   : 16,
+      tcam_entries         : 64,
+      num_slices           : 1,
+      sets_per_slice       : 64,
+      lines_per_set        : 4,
+      fill_entries         : 64,
+      writeback_entries    : 16,
+      num_rings            : 4,
+      staging_blocks       : 16,
+      max_bursts           : 8,
+      call_depth           : 4,
+      min_frame_bytes      : 60,
+      max_frame_bytes      : 9600,
+      num_classes          : 16
+  };
+
   // ===========================================================================
   // Fixed widths
   // ===========================================================================
