@@ -53,6 +53,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export NUM_CORES        ?= 4
 
+# Hold is repaired with estimated wires, and the routed wires of a register
+# file's write data took 1.2 ps of the fast corner's margin, so repair aims
+# 20 ps past the hold time
+export HOLD_SLACK_MARGIN ?= 20
+
 # The RAM wrappers tie every write mask pin of the register file macros
 # high. One tie cell per pin would put 64 tie cells at the pin edge of each
 # macro, so the tie net is left whole for repair to buffer.
