@@ -187,7 +187,7 @@ pnr:
 
 pnr-summary:
 	@status=0; summary=$(PNR_BUILD)/pnr_summary.txt; \
-	{ printf '%-11s %8s %8s %8s %8s %5s %8s %-6s %-6s %-6s\n' unit WC_setup WC_hold BC_setup BC_hold drc unrouted equiv reset test; \
+	{ printf '%-11s %-6s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %-6s\n' unit size WC_setup WC_hold BC_setup BC_hold drc unrouted equiv min reset test; \
 	for unit in $(PNR_UNITS); do \
 	  layout=$(PNR_BUILD)/layout/$$unit; signoff=$$layout/signoff.log; \
 	  slack() { sed -n "s/^signoff: corner $$1 setup \([^ ]*\) hold \([^ ]*\)$$/\1 \2/p" $$signoff 2>/dev/null | tail -1; }; \
@@ -197,9 +197,11 @@ pnr-summary:
 	  equiv=$$(head -1 $(PNR_BUILD)/equiv/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  reset=$$(sed -n 's/^reset //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  test=$$(sed -n 's/^unit //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null); \
-	  printf '%-11s %8s %8s %8s %8s %5s %8s %-6s %-6s %s\n' $$unit "$${wc_setup:-none}" "$${wc_hold:-none}" \
+	  size=$$(case " $(PNR_LAYOUT_UNITS) " in *" $$unit "*) echo layout;; *) echo full;; esac); \
+	  minutes=$$(awk '/^Log +Elapsed/ { table = 1; next } table && $$1 == "Total" { total = $$2; table = 0 } END { if (total != "") printf "%.0f", total / 60 }' $$layout/flow.log 2>/dev/null); \
+	  printf '%-11s %-6s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
 	    "$${bc_setup:-none}" "$${bc_hold:-none}" "$${drc:-none}" "$${unrouted:-none}" "$${equiv:-none}" \
-	    "$${reset:-none}" "$${test:-none}"; \
+	    "$${minutes:-none}" "$${reset:-none}" "$${test:-none}"; \
 	  for value in "$$wc_setup" "$$wc_hold" "$$bc_setup" "$$bc_hold"; do \
 	    awk -v slack="$$value" 'BEGIN { exit !(slack == "" || slack + 0 < 0) }' && status=1; done; \
 	  [ "$$drc" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \
