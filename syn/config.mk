@@ -55,8 +55,8 @@ export NUM_CORES        ?= 4
 
 # Hold is repaired with estimated wires, and the routed wires of a register
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
-# 20 ps past the hold time
-export HOLD_SLACK_MARGIN ?= 20
+# 5 ps past the hold time. A 20 ps aim took 14,528 buffers in jm_verdict.
+export HOLD_SLACK_MARGIN ?= 5
 
 # The RAM wrappers tie every write mask pin of the register file macros
 # high. One tie cell per pin would put 64 tie cells at the pin edge of each
