@@ -198,7 +198,7 @@ pnr-summary:
 	  reset=$$(sed -n 's/^reset //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  test=$$(sed -n 's/^unit //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null); \
 	  size=$$(case " $(PNR_LAYOUT_UNITS) " in *" $$unit "*) echo layout;; *) echo full;; esac); \
-	  minutes=$$(awk '/^Log +Elapsed/ { table = 1; next } table && $$1 == "Total" && NF == 3 { total = $$2 } END { if (total != "") printf "%.0f", total / 60 }' $$layout/flow.log 2>/dev/null); \
+	  minutes=$$(awk '/^Log +Elapsed/ { table = 1; next } table && /^Total / && NF == 3 { total = $$2 } END { if (total != "") printf "%.0f", total / 60 }' $$layout/flow.log 2>/dev/null); \
 	  printf '%-11s %-6s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
 	    "$${bc_setup:-none}" "$${bc_hold:-none}" "$${drc:-none}" "$${unrouted:-none}" "$${equiv:-none}" \
 	    "$${minutes:-none}" "$${reset:-none}" "$${test:-none}"; \
