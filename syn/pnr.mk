@@ -37,7 +37,7 @@ SYN_UNITS       := jm_csr jm_verdict jm_parse jm_tcam jm_window jm_engine \
 # full size within about two hours are laid out at the layout size.
 PNR_UNITS       := jm_csr jm_verdict jm_window jm_engine jm_parse jm_tcam \
                    jm_dispatch jm_ingress jm_capdma jm_flowctx jm_pktbuf
-PNR_LAYOUT_UNITS := jm_parse jm_tcam jm_dispatch jm_capdma jm_flowctx jm_pktbuf
+PNR_LAYOUT_UNITS := jm_tcam jm_dispatch jm_flowctx jm_pktbuf
 PNR_LAYOUT_CFG  := jm_pkg::JM_CFG_LAYOUT
 PNR_CONFIG      := syn/config.mk
 PNR_TARGET      ?= finish
