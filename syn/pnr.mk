@@ -33,8 +33,8 @@ SYN_FILE_LIST   := rtl/jm_top.f
 SYN_UNITS       := jm_csr jm_verdict jm_parse jm_tcam jm_window jm_engine \
                    jm_dispatch jm_ingress jm_capdma jm_flowctx jm_pktbuf
 
-# Units that are laid out, one at a time. Those too large to lay out at
-# full size within about two hours are laid out at the layout size.
+# Units that are laid out, one at a time. Those of PNR_LAYOUT_UNITS are
+# laid out at the layout size, the others at full size.
 PNR_UNITS       := jm_csr jm_verdict jm_window jm_engine jm_parse jm_tcam \
                    jm_dispatch jm_ingress jm_capdma jm_flowctx jm_pktbuf
 PNR_LAYOUT_UNITS := jm_tcam jm_dispatch jm_flowctx jm_pktbuf
