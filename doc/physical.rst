@@ -77,7 +77,7 @@ and removal at those pins are timed.
 
 The flow settings are in ``syn/config.mk``. The units have several thousand
 ports (``jm_csr`` has 7,137 pins), so pins are placed on every track of M4
-and M5.
+and M5. The table below lists the settings that differ from the platform's.
 
 ====================  ===================================================
 Setting               Value
@@ -88,10 +88,39 @@ Libraries per corner  ``WC_LIB_FILES`` and ``BC_LIB_FILES`` with the macros
 Core utilization      40 %
 Placement density     0.60
 Macro halo            2 um by 2 um
+Macro pin access      pin column moved between M5 tracks after macro
+                      placement (``syn/jm_macro_snap.tcl``), V4 blocked
+                      over the macros before global routing
+                      (``syn/jm_macro_block.tcl``)
+Hold repair margin    20 ps (``HOLD_SLACK_MARGIN``)
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
-Threads               4
+Threads               4 (``PNR_CORES``), 2 for the figures of section 4
+Size                  full, or ``JM_CFG_LAYOUT`` for ``PNR_LAYOUT_UNITS``
 ====================  ===================================================
+
+The register file macros (``fakeregfile_128x64``, ``fakeregfile_64x64`` and
+``fakeregfile_32x46``) have their M4 signal pins in one column at the macro
+edge, 0.024 um wide. The macro's M4 supply straps start 0.024 um inside the
+pins and its M4 obstruction 0.076 um inside them, and M5 is open above the
+macro. Where an M5 track crosses the pin column, the router drops its via
+onto the pin, and where the channel beside the macro is busy it comes down
+from M5 into the gap between the pins and the obstruction. In both cases the
+via's M4 enclosure breaks the corner, end-of-line and wide-metal spacing to
+the straps, the obstruction and the next pin. Every unit with these macros
+met the fault (4,997 violations in ``jm_verdict``, 703 in ``jm_window`` with
+the pin column moved but V4 open). With both settings a pin is reached by an
+M4 stub from a via outside the macro, and the macros themselves are
+unchanged.
+
+The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
+``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.
+It
+keeps the RTL, the pipelines and the beat width, and has two ports, one
+engine, one flow cache slice of 64 sets, 1,024 cells, 128 IDs a port, 64
+TCAM entries and four rings. Their netlists are synthesized into
+``build/pnr/synth_layout``, and the unit testbenches, which run the full
+size, are not run on them.
 
 3 Synthesis results
 ===================
@@ -237,45 +266,90 @@ are the units above (``jm_tcam`` at 635,262 cells).
 4 Layout results
 ================
 
-The tables below were measured by the steps of ``make pnr``. Setup and hold slack is from
-the routed layout with extracted parasitics, in ps. DRC counts the
-violations that the detailed router reports. Unrouted counts signal nets of
-two or more pins without wire.
+The table below was measured by ``make pnr`` and its steps, with two
+layouts at a time on two threads each (``PNR_CORES=2``). Setup and hold
+slack is from the routed layout with extracted parasitics, in ps. DRC counts
+the violations that the detailed router leaves, and unrouted counts signal
+nets of two or more pins without wire. Equivalence is that of the routed
+netlist with the RTL, with the macros compared at their pins. Minutes are the
+flow's own total of its stages, without synthesis and the checks.
 
-==============  ========  ========  ========  ========  =====  ========
-Unit            WC setup  WC hold   BC setup  BC hold   DRC    Unrouted
-==============  ========  ========  ========  ========  =====  ========
-``jm_csr``          55.9      59.3     784.8      16.4      0         0
-``jm_verdict``         -         -         -         -  4,997         -
-``jm_parse``           -         -         -         -      -         -
-==============  ========  ========  ========  ========  =====  ========
+===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
+Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence   Minutes
+===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
+``jm_csr``       full         6.9      67.1     780.0      20.2    0         0  proved              5
+``jm_verdict``   full       -46.3      11.0     957.1       2.6    0         0  proved             18
+``jm_window``    full       307.7      52.5     915.5      16.7    0         0  proved              3
+``jm_engine``    full       -40.6      27.3     661.4       8.2    0         0  proved             12
+``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
+``jm_parse``     full       -58.4      -2.1     727.0      -5.0    0         0  proved             33
+``jm_capdma``    full      -458.5    -184.9     740.7    -133.6    0         0  proved             35
+``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
+``jm_dispatch``  layout     210.4    -309.4     547.9    -189.4    0         0  not proved          5
+``jm_pktbuf``    layout      43.0      54.2     423.7       7.5    0         0  proved             15
+``jm_flowctx``   layout      29.1      30.3     494.2      -3.0    0         0  not run            18
+===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
 
-The routed ``jm_csr`` has 64,889 cell instances and 9,636 um2 of cells on a
-die of 144.9 um by 144.9 um (47 % utilization). Its GDS was written. The
-``jm_verdict`` figure is the router's count after its tenth iteration. It
-has the most setup slack after clock tree synthesis (612 ps at WC, with
-estimated parasitics), but it was not routed clean (section 5). ``jm_parse``
-was not laid out.
+Seven units are laid out at full size and four at the layout size of
+section 2.3. ``jm_tcam`` (635,262 cells) and ``jm_flowctx`` (485,196 cells
+and 852 macros) are about three times the largest unit laid out at full size
+(``jm_capdma``, 172,431 cells), and their full-size layout was not tried.
+``jm_dispatch`` (237,546 cells and 408 macros) and ``jm_pktbuf`` (174,987
+cells and 576 macros) were put at the layout size before the full-size
+layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time, and were
+not laid out at full size afterwards (section 5).
 
-The checks of the netlists are listed in the table below.
+``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
+was set (0 ps), ``jm_csr`` and ``jm_pktbuf`` with a margin of 20 ps, and the
+others with the 5 ps of section 2.3. The router left no violation in any
+unit. ``jm_verdict`` had 4,997 before
+the pin access settings of section 2.3, and routes clean with them.
 
-==============  =======================  ===================  ==========
-Unit            Equivalence with RTL     Reset from unknown   Unit test
-==============  =======================  ===================  ==========
-``jm_csr``      routed netlist, proved   pass                 pass
-``jm_verdict``  synthesized netlist,     pass                 none
-                proved
-``jm_parse``    not run                  pass                 pass
-==============  =======================  ===================  ==========
+Each unit with a miss took thousands of hold buffers. The input minimum
+delay of 50 ps is counted from the ideal clock edge, while the registers see
+the clock 150 to 550 ps later through the clock tree. An input that reaches a
+register through a few gates therefore needs that much delay at the fast
+corner, and about twice as much at the slow corner. Repair puts it at the
+register's D pin, which the long paths into that register share, and stops
+at its buffer limit of 20 % of the instances. Before hold repair 4,612
+endpoints of ``jm_verdict`` missed hold (worst -253 ps), 10,133 of
+``jm_dispatch`` and 12,162 of ``jm_capdma``, and repair reached the limit in
+each (52,773 buffers in ``jm_capdma``). The worst setup paths of
+``jm_engine`` and ``jm_parse`` run from an input through 29 and 52 of these
+buffers, and the worst hold paths of ``jm_capdma`` and ``jm_dispatch`` start
+at inputs where repair stopped. The failing paths are listed in section 5.
 
-Equivalence is proved against the RTL on the routed netlist where one
-exists, and else on the synthesized netlist, with the macros compared at
-their pins. The reset
-check starts the synthesized netlist from unknown state with every input at
-zero, holds ``rst_n`` low for eight cycles, and requires every control output
+The three long paths that drive RAM addresses across many tiles were laid
+out at the layout size only, where they are shorter. At the layout size the packet buffer's
+cell-list address drives 40 tiles of ``fakeram_512x8`` and meets setup at WC
+by 431 ps. The link RAM of a dispatch slice is 2,048 bits at the layout size
+and is built of flip-flops, so its path into 16 tiles does not arise there.
+The flow cache's read set drives the 23 tiles of its tag and state RAMs and
+meets setup at WC by 154 ps. Whether the three paths close at full size is
+not known (section 5).
+
+The checks of the netlists are listed in the table below. The reset check
+starts the synthesized netlist from unknown state with every input at zero,
+holds ``rst_n`` low for eight cycles, and requires every control output
 (one-bit outputs and those named as handshakes or status) to be known in
 reset and in the four cycles after it. The unit test is the unit's own
 testbench from ``dv/unit``, run on the synthesized netlist.
+
+===============  ==================  ==========================================
+Unit             Reset from unknown  Unit test
+===============  ==================  ==========================================
+``jm_csr``       pass                pass
+``jm_verdict``   pass                none in ``PNR_UNIT_TESTS``
+``jm_window``    pass                none in ``PNR_UNIT_TESTS``
+``jm_engine``    pass                none in ``PNR_UNIT_TESTS``
+``jm_ingress``   pass                none in ``PNR_UNIT_TESTS``
+``jm_parse``     pass                pass
+``jm_capdma``    fail                none in ``PNR_UNIT_TESTS``
+``jm_tcam``      fail                not run, the testbench runs the full size
+``jm_dispatch``  pass                not run, the testbench runs the full size
+``jm_pktbuf``    pass                not run, the testbench runs the full size
+``jm_flowctx``   not run             not run
+===============  ==================  ==========================================
 
 5 Known issues
 ==============
@@ -292,19 +366,73 @@ No.   Issue                                        Best figure and reason
       ``jm_verdict`` logic paths                   +4 and +32 ps by estimate
 3     The block is not synthesized whole at full   Stopped after 37 minutes in bit blasting
       size                                         at 16.6 GB (section 3)
-4     ``jm_parse`` is not laid out                 Placement of 201,001 cells and 304 macros
-                                                   had reached global placement after 17
-                                                   minutes on two threads and was stopped to
-                                                   stay within the run time
-5     ``jm_verdict`` is not routed clean           4,997 router violations, 4,246 of them M4
-                                                   spacing. They lie just inside the pin edge
-                                                   of the ``fakeregfile_128x64`` macros,
-                                                   between the pins and the macro's M4
-                                                   obstruction. Two layouts were run: with a
-                                                   tie cell per pin (6,582 after five
-                                                   iterations) and with the tie net left to
-                                                   repair (4,997 after ten). Both were
-                                                   stopped to stay within the run time
-6     Equivalence of the routed ``jm_verdict``     No routed netlist (item 5)
-      and ``jm_parse`` not proved
+4     ``jm_verdict`` setup at WC                   -46.3 ps, from
+                                                   ``g_source[3].u_slice.out_valid_q``
+                                                   into
+                                                   ``g_source[4].u_slice.out_data_q[399]``
+                                                   (14 cells, then 9 hold buffers of 755 ps
+                                                   at the D pin). The first layout,
+                                                   with no hold margin, met setup by 483.7 ps
+                                                   and missed hold at BC by 1.2 ps at
+                                                   ``wdata_in[37]`` of a
+                                                   ``fakeregfile_128x64`` from
+                                                   ``g_port[1].write_entry_q[229]`` (macro
+                                                   hold time 50 ps). Two layouts
+5     ``jm_engine`` setup at WC                    -40.6 ps, from input ``handoff[945]``
+                                                   through 29 hold buffers (1,052 ps) and 20
+                                                   other cells into
+                                                   ``u_window.request_q[0][0]``. One layout
+6     ``jm_parse`` setup at WC, hold at both       -58.4 ps, from input ``frame_end[690]``
+      corners                                      through 52 hold buffers (1,772 ps) and 6
+                                                   other cells into ``oldest_time[201]``. Hold -2.1 ps
+                                                   (WC) and -5.0 ps (BC) from
+                                                   ``g_port[2].u_parser.s2_header_q[625]``
+                                                   to ``s3_header_q[625]`` (one inverter,
+                                                   18 ps of clock skew). One layout
+7     ``jm_capdma`` setup at WC, hold at both      -458.5 ps, from
+      corners                                      ``u_source.u_event_arb.pointer_q[1]``
+                                                   through 20 cells into
+                                                   ``u_admit.lane[755]``, with 550 ps of
+                                                   clock insertion and 52,773 hold buffers
+                                                   in the unit. Hold -184.9 ps (WC) and
+                                                   -133.6 ps (BC) from input
+                                                   ``event_record[847]`` into
+                                                   ``u_source.g_event[3].u_queue``
+                                                   ``.g_flops.entry_q[0][79]``, where repair
+                                                   stopped at its buffer limit. One layout
+8     ``jm_flowctx`` hold at BC, at the layout     -3.0 ps, from
+      size                                         ``g_slice[0].u_slice.u_data``
+                                                   ``.d_wdata_q[635]`` to ``wdata_in`` of a
+                                                   ``fakeregfile_128x64`` of the data RAM
+                                                   (macro hold time 50 ps). One layout
+9     ``jm_dispatch`` hold at both corners, at     -309.4 ps (WC) and -189.4 ps (BC), from
+      the layout size                              input ``handoff_ready[0]`` into
+                                                   ``g_engine[0].u_slot.out_data_q[430]``.
+                                                   Repair stopped at its buffer limit (15,532
+                                                   buffers for 10,133 endpoints). One layout
+10    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
+      items 4 to 7 and 9                           counted from the ideal clock edge, while
+                                                   the registers see the clock 150 to 550 ps
+                                                   later (section 4). Neither the
+                                                   constraint nor the input stages were
+                                                   changed
+11    Equivalence of the routed ``jm_dispatch``    No answer from the check. At one engine
+      at the layout size                           synthesis drops the register files of the
+                                                   second descriptor copy, whose read data
+                                                   nothing uses, and the reference keeps them
+                                                   as boxes with no partner
+12    Reset check of ``jm_tcam`` and               ``result_hit`` and ``m_host_wlast`` are
+      ``jm_capdma``                                unknown in reset. Each is a data field
+                                                   qualified by a valid and is driven by a
+                                                   register with no reset
+                                                   (``result_hit_q``, the head of the write
+                                                   queue), the same RTL at both sizes
+13    ``jm_tcam``, ``jm_flowctx``,                 Laid out at the layout size only
+      ``jm_dispatch`` and ``jm_pktbuf`` not laid   (section 4), so the three long RAM
+      out at full size                             address paths were not laid out at full
+                                                   size. ``jm_dispatch`` and ``jm_pktbuf``
+                                                   are smaller than a layout of about two
+                                                   hours and should be tried at full size
+14    Unit testbenches not run on the netlists     They run the full size only
+      at the layout size
 ====  ===========================================  ==========================================
