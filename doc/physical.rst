@@ -287,7 +287,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 ``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
 ``jm_dispatch``  layout     210.4    -309.4     547.9    -189.4    0         0  not proved          5
 ``jm_pktbuf``    layout      43.0      54.2     423.7       7.5    0         0  proved             15
-``jm_flowctx``   layout      29.1      30.3     494.2      -3.0    0         0  not run            18
+``jm_flowctx``   layout      29.1      30.3     494.2      -3.0    0         0  proved             18
 ===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
 
 Seven units are laid out at full size and four at the layout size of
@@ -348,7 +348,7 @@ Unit             Reset from unknown  Unit test
 ``jm_tcam``      fail                not run, the testbench runs the full size
 ``jm_dispatch``  pass                not run, the testbench runs the full size
 ``jm_pktbuf``    pass                not run, the testbench runs the full size
-``jm_flowctx``   not run             not run
+``jm_flowctx``   pass                not run, the testbench runs the full size
 ===============  ==================  ==========================================
 
 5 Known issues
@@ -371,8 +371,8 @@ No.   Issue                                        Best figure and reason
                                                    into
                                                    ``g_source[4].u_slice.out_data_q[399]``
                                                    (14 cells, then 9 hold buffers of 755 ps
-                                                   at the D pin). The first layout,
-                                                   with no hold margin, met setup by 483.7 ps
+                                                   at the D pin). The first layout, with no
+                                                   hold margin, met setup by 483.7 ps
                                                    and missed hold at BC by 1.2 ps at
                                                    ``wdata_in[37]`` of a
                                                    ``fakeregfile_128x64`` from
@@ -384,8 +384,8 @@ No.   Issue                                        Best figure and reason
                                                    ``u_window.request_q[0][0]``. One layout
 6     ``jm_parse`` setup at WC, hold at both       -58.4 ps, from input ``frame_end[690]``
       corners                                      through 52 hold buffers (1,772 ps) and 6
-                                                   other cells into ``oldest_time[201]``. Hold -2.1 ps
-                                                   (WC) and -5.0 ps (BC) from
+                                                   other cells into ``oldest_time[201]``.
+                                                   Hold -2.1 ps (WC) and -5.0 ps (BC) from
                                                    ``g_port[2].u_parser.s2_header_q[625]``
                                                    to ``s3_header_q[625]`` (one inverter,
                                                    18 ps of clock skew). One layout
