@@ -55,7 +55,7 @@ export NUM_CORES        ?= 4
 
 # Hold is repaired with estimated wires, and the routed wires of a register
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
-# 5 ps past the hold time. A 20 ps aim took 14,528 buffers in jm_verdict.
+# 5 ps past the hold time
 export HOLD_SLACK_MARGIN ?= 5
 
 # The RAM wrappers tie every write mask pin of the register file macros
