@@ -107,9 +107,10 @@ macro. Where an M5 track crosses the pin column, the router drops its via
 onto the pin, and where the channel beside the macro is busy it comes down
 from M5 into the gap between the pins and the obstruction. In both cases the
 via's M4 enclosure breaks the corner, end-of-line and wide-metal spacing to
-the straps, the obstruction and the next pin. Every unit with these macros
-met the fault (4,997 violations in ``jm_verdict``, 703 in ``jm_window`` with
-the pin column moved but V4 open). With both settings a pin is reached by an
+the straps, the obstruction and the next pin. ``jm_verdict`` kept 4,997
+violations, and ``jm_window`` still had 703 after several router passes with
+the pin column moved but V4 open, when that layout was stopped. With both
+settings a pin is reached by an
 M4 stub from a via outside the macro, and the macros themselves are
 unchanged.
 
