@@ -104,20 +104,18 @@ The register file macros (``fakeregfile_128x64``, ``fakeregfile_64x64`` and
 edge, 0.024 um wide. The macro's M4 supply straps start 0.024 um inside the
 pins and its M4 obstruction 0.076 um inside them, and M5 is open above the
 macro. Where an M5 track crosses the pin column, the router drops its via
-onto the pin, and where the channel beside the macro is busy it comes down
-from M5 into the gap between the pins and the obstruction. In both cases the
-via's M4 enclosure breaks the corner, end-of-line and wide-metal spacing to
-the straps, the obstruction and the next pin. ``jm_verdict`` kept 4,997
-violations, and ``jm_window`` still had 703 after several router passes with
-the pin column moved but V4 open, when that layout was stopped. With both
-settings a pin is reached by an
-M4 stub from a via outside the macro, and the macros themselves are
+onto the pin, and elsewhere it comes down from M5 into the gap between the
+pins and the obstruction. In both cases the via's M4 enclosure breaks the
+corner, end-of-line and wide-metal spacing to the straps, the obstruction
+and the next pin. ``jm_verdict`` kept 4,997 violations, and ``jm_window``
+still had 703 after several router passes with the pin column moved but V4
+open, when that layout was stopped. With both settings a pin is reached by
+an M4 stub from a via outside the macro, and the macros themselves are
 unchanged.
 
 The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
 ``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.
-It
-keeps the RTL, the pipelines and the beat width, and has two ports, one
+It keeps the RTL, the pipelines and the beat width, and has two ports, one
 engine, one flow cache slice of 64 sets, 1,024 cells, 128 IDs a port, 64
 TCAM entries and four rings. Their netlists are synthesized into
 ``build/pnr/synth_layout``, and the unit testbenches, which run the full
