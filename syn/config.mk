@@ -31,6 +31,11 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(JM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# Register file pins reached from outside the macro only, so that no via
+# lands next to its supply straps
+export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/jm_macro_snap.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/jm_macro_block.tcl
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
@@ -47,6 +52,11 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export NUM_CORES        ?= 4
+
+# Hold is repaired with estimated wires, and the routed wires of a register
+# file's write data took 1.2 ps of the fast corner's margin, so repair aims
+# 5 ps past the hold time
+export HOLD_SLACK_MARGIN ?= 5
 
 # The RAM wrappers tie every write mask pin of the register file macros
 # high. One tie cell per pin would put 64 tie cells at the pin edge of each

@@ -14,10 +14,11 @@ SYNTH_JOBS    ?= 2
 # Synthesis
 # -----------------------------------------------------------------------------
 
-# $(call gatesyn_run,TOP,OUT_DIR[,BLACK_BOXES])
+# $(call gatesyn_run,TOP,OUT_DIR[,BLACK_BOXES[,PARAMETERS]])
 define gatesyn_run
 mkdir -p $(2); \
 SYNTH_TOP=$(1) SYNTH_OUT=$(abspath $(2)) SYNTH_FILES="$(SYN_FILES)" SYNTH_BLACKBOXES="$(3)" \
+SYNTH_PARAMETERS="$(4)" \
 SYNTH_LIBS="$(SYN_STD_LIBS)" SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
 SYNTH_DONT_USE="$(SYN_DONT_USE)" SYNTH_SDC=$(abspath $(SYN_SDC)) \
 SYNTH_THREADS=$(SYNTH_THREADS) \
@@ -33,6 +34,15 @@ $(PNR_BUILD)/synth/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.
 	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
 
 synth-units: $(SYN_UNITS:%=$(PNR_BUILD)/synth/%/status)
+
+# Units laid out at the reduced size have a netlist of their own
+$(PNR_BUILD)/synth_layout/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.tcl
+	@echo "synth: $* at $(PNR_LAYOUT_CFG)"; mkdir -p $(dir $@); \
+	if $(call gatesyn_run,$*,$(dir $@),,CFG=$(PNR_LAYOUT_CFG)); then echo ok; \
+	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
+
+# Netlist folder of a laid-out unit
+pnr_synth = $(PNR_BUILD)/$(if $(filter $(1),$(PNR_LAYOUT_UNITS)),synth_layout,synth)/$(1)
 
 # One line a unit: cells, registers, area, macros, the estimate's slack,
 # the worst setup slack of each path group, run time and peak memory, then
@@ -205,17 +215,24 @@ synth-block-summary:
 
 # The stock flow on the laypnr router, from the netlist of synth. The flow's
 # make is started clean, so that no setting of this Makefile leaks into it.
+# Its copies of the netlist and SDC are passed with -o while they are as new
+# as the netlist, since the flow would otherwise redo every stage.
 # $(call flow_run,UNIT,TARGETS)
-flow_run = cd $(PNR_BUILD)/layout/$(1) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-           $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+flow_run = cd $(PNR_BUILD)/layout/$(1) && keep=""; \
+           for file in 1_2_yosys.v 1_2_yosys.sdc; do file=$$PWD/results/asap7/$(1)/base/$$file; \
+             [ -f $$file ] && [ ! $$file -ot $(abspath $(call pnr_synth,$(1))/$(1).v) ] && keep="$$keep -o $$file"; \
+           done; \
+           env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+           $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $$keep \
            DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) JM_TOP=$(1) \
            WORK_HOME=$(abspath $(PNR_BUILD)/layout/$(1)) \
-           SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD)/synth/$(1)/$(1).v) \
+           SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth,$(1))/$(1).v) \
            OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) $(2)
 
 PNR_CORES ?= 4
 
-$(PNR_BUILD)/layout/%/flow.status: $(PNR_BUILD)/synth/%/status
+.SECONDEXPANSION:
+$(PNR_BUILD)/layout/%/flow.status: $$(call pnr_synth,$$*)/status
 	@echo "pnr: layout of $*"; mkdir -p $(dir $@); \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: synthesis failed"; \
 	elif ( $(call flow_run,$*,$(PNR_TARGET)) ) > $(dir $@)flow.log 2>&1; then echo ok; \
@@ -250,7 +267,7 @@ comma := ,
 $(PNR_BUILD)/equiv/%/status: $(PNR_BUILD)/layout/%/flow.status
 	@echo "pnr: equivalence of $*"; dir=$(dir $@); rm -rf $$dir; mkdir -p $$dir/in; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no routed netlist" > $@; exit 0; fi; \
-	synth=$(PNR_BUILD)/synth/$*; \
+	synth=$(call pnr_synth,$*); \
 	cp $$synth/$*.ref.v $$dir/in/ref.v; cp $$synth/$*.ref.v.boxes $$dir/in/ref.v.boxes; \
 	cp -r $$synth/stages $$dir/in/st; cp $(call PNR_RESULTS,$*)/6_final.v $$dir/in/net.v; \
 	printf '%s\n' "$(subst $(newline),\n,$(call eqcheck_job,$*))" | sed 's/\\n/\n/g' > $$dir/job.yaml; \
@@ -283,6 +300,8 @@ CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 GATE_SIM     = poppy sim --timescale 1ns/1ps -nospecify --threads 1 --seed $(SEED)
 unit_test    = $(patsubst $(1):%,%,$(filter $(1):%,$(PNR_UNIT_TESTS)))
 
+# Netlist checks run on the full-size unit netlists, which the unit
+# testbenches take
 $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	@echo "pnr: netlist simulation of $*"; dir=$(dir $@); rm -rf $$dir; mkdir -p $$dir; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no netlist" > $@; exit 0; fi; \
@@ -374,7 +393,7 @@ pnr:
 
 pnr-summary:
 	@status=0; summary=$(PNR_BUILD)/pnr_summary.txt; \
-	{ printf '%-11s %8s %8s %8s %8s %5s %8s %-6s %-6s %-6s\n' unit WC_setup WC_hold BC_setup BC_hold drc unrouted equiv reset test; \
+	{ printf '%-11s %-6s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %-6s\n' unit size WC_setup WC_hold BC_setup BC_hold drc unrouted equiv min reset test; \
 	for unit in $(PNR_UNITS); do \
 	  layout=$(PNR_BUILD)/layout/$$unit; signoff=$$layout/signoff.log; \
 	  slack() { sed -n "s/^signoff: corner $$1 setup \([^ ]*\) hold \([^ ]*\)$$/\1 \2/p" $$signoff 2>/dev/null | tail -1; }; \
@@ -384,9 +403,11 @@ pnr-summary:
 	  equiv=$$(head -1 $(PNR_BUILD)/equiv/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  reset=$$(sed -n 's/^reset //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  test=$$(sed -n 's/^unit //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null); \
-	  printf '%-11s %8s %8s %8s %8s %5s %8s %-6s %-6s %s\n' $$unit "$${wc_setup:-none}" "$${wc_hold:-none}" \
+	  size=$$(case " $(PNR_LAYOUT_UNITS) " in *" $$unit "*) echo layout;; *) echo full;; esac); \
+	  minutes=$$(awk '/^Log +Elapsed/ { table = 1; next } table && /^Total / && NF == 3 { total = $$2 } END { if (total != "") printf "%.0f", total / 60 }' $$layout/flow.log 2>/dev/null); \
+	  printf '%-11s %-6s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
 	    "$${bc_setup:-none}" "$${bc_hold:-none}" "$${drc:-none}" "$${unrouted:-none}" "$${equiv:-none}" \
-	    "$${reset:-none}" "$${test:-none}"; \
+	    "$${minutes:-none}" "$${reset:-none}" "$${test:-none}"; \
 	  for value in "$$wc_setup" "$$wc_hold" "$$bc_setup" "$$bc_hold"; do \
 	    awk -v slack="$$value" 'BEGIN { exit !(slack == "" || slack + 0 < 0) }' && status=1; done; \
 	  [ "$$drc" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \

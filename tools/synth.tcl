@@ -26,7 +26,14 @@ read_liberty [setting SYNTH_MACRO_LIBS]
 foreach box [setting SYNTH_BLACKBOXES] {
   read_rtl -blackbox $box
 }
-read_rtl -top $top -ignore_assertions [setting SYNTH_FILES]
+
+# Top parameters as NAME=VALUE words, such as a reduced configuration
+set parameters {}
+foreach word [setting SYNTH_PARAMETERS] {
+  lappend parameters -parameter $word
+}
+
+read_rtl -top $top -ignore_assertions {*}$parameters [setting SYNTH_FILES]
 if {$keep ne ""} {
   set_keep_hierarchy $keep
 }
