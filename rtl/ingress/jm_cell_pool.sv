@@ -37,7 +37,8 @@ module jm_cell_pool
   localparam int unsigned GROUPS = 4;
   localparam int unsigned GROUP_W = 2;
   localparam int unsigned SLOT_STEP = GROUPS / NP;
-  localparam int unsigned REFILLS = 2 * SLOT_STEP;
+  localparam int unsigned SLOTS = GROUPS;
+  localparam int unsigned TURN_W = (NP > 1) ? $clog2(NP) : 1;
   localparam int unsigned CLASS_DEPTH = CELLS / CLASSES;
   localparam int unsigned STORE_W = (CELL_AW > START_W) ? CELL_AW - START_W : 1;
   localparam int unsigned FRESH_W = $clog2(CLASS_DEPTH + 1);
@@ -175,32 +176,28 @@ module jm_cell_pool
   // A cycle of the rotation splits the classes by their low two bits. Every
   // port owns one class of the first quarter, whose head it is offered, and
   // the class it owns in the next cycle is left alone so that the offer can
-  // be registered. The other two quarters refill the stashes, two classes a
-  // port and slot, chosen so that each port meets every class within eight
-  // cycles. With fewer than four ports, each port also takes the refill
-  // classes of the slots no port uses.
+  // be registered. The stash refills may take from every other class.
   // A class of the offered quarter moves by four banks from port to port and
   // by one bank from cycle to cycle, so a port that takes its offer starts
   // its cell one bank further on for every cycle that has passed.
-  logic   [START_W-1:0]              rotate_q;
-  class_t [     NP-1:0]              own_class;
-  class_t [     NP-1:0]              next_class;
-  class_t [     NP-1:0][REFILLS-1:0] refill_class;
+  logic   [START_W-1:0] rotate_q;
+  class_t [     NP-1:0] own_class;
+  class_t [     NP-1:0] next_class;
+  logic   [     NP-1:0] offer_valid_q;
+  logic   [CLASSES-1:0] reserved;
 
+  // An owned class is only reserved while its offer is shown, because a
+  // port takes its stash when its offer is empty
   always_comb begin
-    logic               block_odd;
-    logic [GROUP_W-1:0] phase;
     logic [GROUP_W-1:0] slot;
-    block_odd = rotate_q[GROUP_W];
-    phase     = rotate_q[GROUP_W-1:0];
+    reserved = '0;
     for (int unsigned port = 0; port < NP; port++) begin
-      slot             = GROUP_W'(port * SLOT_STEP);
-      own_class[port]  = rotate_q + class_t'({slot, 2'b00});
-      next_class[port] = rotate_q + class_t'({slot, 2'b01});
-      for (int unsigned share = 0; share < SLOT_STEP; share++) begin
-        slot = GROUP_W'(port * SLOT_STEP + share + 2 * 32'(block_odd));
-        refill_class[port][2*share] = {slot, GROUP_W'(phase + 2'd2)};
-        refill_class[port][2*share+1] = {GROUP_W'(slot + 2'd1), GROUP_W'(phase + 2'd3)};
+      slot                       = GROUP_W'(port * SLOT_STEP);
+      own_class[port]            = rotate_q + class_t'({slot, 2'b00});
+      next_class[port]           = rotate_q + class_t'({slot, 2'b01});
+      reserved[next_class[port]] = 1'b1;
+      if (offer_valid_q[port]) begin
+        reserved[own_class[port]] = 1'b1;
       end
     end
   end
@@ -214,36 +211,142 @@ module jm_cell_pool
   end
 
   // ===========================================================================
+  // Refill search
+  // ===========================================================================
+
+  // The classes are searched in four rows of four, one row a slot, so that
+  // free cells left in a single start bank modulo four can still refill four
+  // stashes a cycle. A slot takes the first open class of its row at or after
+  // the row's pointer, which then moves past that class, so the stashes drain
+  // the classes of a row evenly instead of one after another.
+  logic   [  SLOTS-1:0][GROUP_W-1:0] column_q;
+  logic   [CLASSES-1:0]              open_class;
+  logic   [  SLOTS-1:0]              found;
+  logic   [  SLOTS-1:0][GROUP_W-1:0] found_column;
+  class_t [  SLOTS-1:0]              found_class;
+
+  assign open_class = class_valid & ~reserved;
+
+  always_comb begin
+    logic [GROUP_W-1:0] column;
+    for (int unsigned row = 0; row < SLOTS; row++) begin
+      found[row]        = 1'b0;
+      found_column[row] = '0;
+      for (int unsigned step = 0; step < GROUPS; step++) begin
+        column = column_q[row] + GROUP_W'(step);
+        if (!found[row] && open_class[{GROUP_W'(row), column}]) begin
+          found[row]        = 1'b1;
+          found_column[row] = column;
+        end
+      end
+      found_class[row] = {GROUP_W'(row), found_column[row]};
+    end
+  end
+
+  // ===========================================================================
   // Offers and stashes
   // ===========================================================================
 
-  logic  [NP-1:0] offer_valid_q;
-  cell_t [NP-1:0] offer_cell_q;
-  logic  [NP-1:0] take_offer;
-  logic  [NP-1:0] take_stash;
-  logic  [NP-1:0] held_valid;
-  cell_t [NP-1:0] held_cell;
-  logic  [NP-1:0] stash_room;
-  logic  [NP-1:0] refill;
-  cell_t [NP-1:0] refill_cell;
+  cell_t [     NP-1:0]              offer_cell_q;
+  logic  [     NP-1:0]              take_offer;
+  logic  [     NP-1:0]              take_stash;
+  logic  [     NP-1:0]              held_valid;
+  cell_t [     NP-1:0]              held_cell;
+  logic  [     NP-1:0]              stash_room;
+  logic  [     NP-1:0]              refill;
+  logic  [     NP-1:0][GROUP_W-1:0] refill_from;
+  cell_t [     NP-1:0]              refill_cell;
+  logic  [  SLOTS-1:0]              slot_used;
+  logic  [ TURN_W-1:0]              turn_q;
+  logic  [ TURN_W-1:0]              turn_next;
+  logic  [GROUP_W-1:0]              slot_turn_q;
+  logic  [GROUP_W-1:0]              slot_turn_next;
+  logic  [     NP-1:0][        2:0] port_rank;
+  logic  [  SLOTS-1:0][        2:0] slot_rank;
 
   always_comb begin
-    class_pop   = '0;
-    refill      = '0;
-    refill_cell = '0;
     for (int unsigned port = 0; port < NP; port++) begin
       take_offer[port]  = stash_take[port] && offer_valid_q[port];
       take_stash[port]  = stash_take[port] && !offer_valid_q[port];
       stash_valid[port] = offer_valid_q[port] || held_valid[port];
       stash_cell[port]  = offer_valid_q[port] ? offer_cell_q[port] : held_cell[port];
+    end
+  end
+
+  // The ports with stash room and the slots that found a cell are each taken
+  // round robin and matched in turn. Ranks are counted in parallel to keep
+  // the match shallow.
+  always_comb begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      port_rank[port] = '0;
+      for (int unsigned other = 0; other < NP; other++) begin
+        if (stash_room[other] && (((other - 32'(turn_q)) % NP) < ((port - 32'(turn_q)) % NP))) begin
+          port_rank[port] = port_rank[port] + 1'b1;
+        end
+      end
+    end
+    for (int unsigned row = 0; row < SLOTS; row++) begin
+      slot_rank[row] = '0;
+      for (int unsigned other = 0; other < SLOTS; other++) begin
+        if (found[other] && (GROUP_W'(other - 32'(slot_turn_q)) < GROUP_W'(row - 32'(slot_turn_q))))
+        begin
+          slot_rank[row] = slot_rank[row] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    class_pop   = '0;
+    refill      = '0;
+    refill_from = '0;
+    refill_cell = '0;
+    slot_used   = '0;
+    turn_next   = turn_q;
+    for (int unsigned port = 0; port < NP; port++) begin
       if (take_offer[port]) begin
         class_pop[own_class[port]] = 1'b1;
       end
-      for (int unsigned choice = 0; choice < REFILLS; choice++) begin
-        if (stash_room[port] && !refill[port] && class_valid[refill_class[port][choice]]) begin
-          refill[port]                          = 1'b1;
-          refill_cell[port]                     = class_cell[refill_class[port][choice]];
-          class_pop[refill_class[port][choice]] = 1'b1;
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      for (int unsigned row = 0; row < SLOTS; row++) begin
+        if (stash_room[port] && found[row] && (slot_rank[row] == port_rank[port])) begin
+          refill[port]      = 1'b1;
+          refill_from[port] = GROUP_W'(row);
+          slot_used[row]    = 1'b1;
+        end
+      end
+    end
+    for (int unsigned step = 0; step < NP; step++) begin
+      if (refill[(32'(turn_q)+step)%NP]) begin
+        turn_next = TURN_W'((32'(turn_q) + step + 1) % NP);
+      end
+    end
+    slot_turn_next = slot_turn_q;
+    for (int unsigned step = 0; step < SLOTS; step++) begin
+      if (slot_used[GROUP_W'(32'(slot_turn_q)+step)]) begin
+        slot_turn_next = GROUP_W'(32'(slot_turn_q) + step + 1);
+      end
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (refill[port]) begin
+        refill_cell[port] = class_cell[found_class[refill_from[port]]];
+        class_pop[found_class[refill_from[port]]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_q    <= '0;
+      turn_q      <= '0;
+      slot_turn_q <= '0;
+    end else begin
+      turn_q      <= turn_next;
+      slot_turn_q <= slot_turn_next;
+      for (int unsigned row = 0; row < SLOTS; row++) begin
+        if (slot_used[row]) begin
+          column_q[row] <= found_column[row] + 1'b1;
         end
       end
     end
@@ -351,6 +454,36 @@ module jm_cell_pool
   class_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) (class_push & ~class_in_ready) == '0)
   else $error("%m: free class full");
+
+  // Refill slots against the offers
+  logic [SLOTS-1:0] slot_on_offer;
+  logic [SLOTS-1:0] slot_on_empty;
+  logic             slot_idle_with_room;
+
+  always_comb begin
+    for (int unsigned refill_slot = 0; refill_slot < SLOTS; refill_slot++) begin
+      slot_on_offer[refill_slot] = 1'b0;
+      for (int unsigned port = 0; port < NP; port++) begin
+        slot_on_offer[refill_slot] |= slot_used[refill_slot]
+            && ((offer_valid_q[port] && (found_class[refill_slot] == own_class[port]))
+                || (found_class[refill_slot] == next_class[port]));
+      end
+      slot_on_empty[refill_slot] = slot_used[refill_slot] && !class_valid[found_class[refill_slot]];
+    end
+    slot_idle_with_room = ((found & ~slot_used) != '0) && ((stash_room & ~refill) != '0);
+  end
+
+  refill_apart_from_offers :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_on_offer == '0)
+  else $error("%m: stash refill from an offered class: %b", slot_on_offer);
+
+  refill_from_filled_class :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_on_empty == '0)
+  else $error("%m: stash refill from an empty class: %b", slot_on_empty);
+
+  refill_slot_never_idle_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_idle_with_room)
+  else $error("%m: refill slot found a cell while a stash with room went without");
 
   logic [LANES-1:0] free_out_of_range;
 
