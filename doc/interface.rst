@@ -450,24 +450,35 @@ The free list is split into 16 classes by the start bank of a cell, which is
 the low four bits of its number (section 12.7). In every cycle each port is
 offered the head of one class, and a port that starts a cell takes the offered
 cell. Each port also holds up to two free cells in a stash, which it takes
-from when its offered class is empty. A stash is refilled from two other
-classes in every cycle at full size, chosen so that it meets every class at
-least once in any eight cycles. The cells in the stashes of the other ports are out of a
-port's reach, so up to two free cells for each other port, six at full size,
-cannot be taken by a given frame. A cell is free once no packet and no frame
-holds it. A dropped frame holds its cells until its last beat has arrived and
-every beat it stored has been written, and a released packet holds them until
-its release lane has returned them.
+from when its offered class is empty.
 
-While free cells are in reach, a stash is full again at most 17 cycles after
-its port last took a cell, because it refills at most two cells, each within
-eight cycles, and a refill shows a cycle after it is made. The cells of one frame are taken at least eight cycles
-apart, so a stash that is full when a frame starts holds a cell at every take
-of that frame. A frame of *n* cells that starts while no other frame is open,
-at least 17 cycles after its port last took a cell, is therefore accepted if
-at least *n* + 6 cells are free and it passes the other checks. It is dropped
-as ``no_cell`` if fewer than *n* cells are free, and either may occur between
-these figures.
+The stashes are refilled through four refill slots, one for each row of four
+classes (classes 4\ *r* to 4\ *r* + 3). In every cycle a slot takes the
+first non-empty class of its row at or after a pointer of its own, which then
+moves past that class. The ports with room in their stash and the slots that
+found a cell are each taken round robin and matched in turn, one cell a port.
+A refill never takes from a class whose head is offered in that cycle, nor
+from a class that is offered in the next cycle. Every class is therefore open
+to refills in at least two consecutive cycles of any four, and a stash with
+room is refilled within three cycles while no other stash has room and a free
+cell lies outside the stashes. The cells in the stashes of the other ports are
+out of a port's reach, so up to two free cells for each other port, six at
+full size, cannot be taken by a given frame. A cell is free once no packet and
+no frame holds it. A dropped frame holds its cells until its last beat has
+arrived and every beat it stored has been written, and a released packet
+holds them until its release lane has returned them.
+
+A refill is made in every cycle in which a stash has room and a slot has
+found a cell, and each stash takes at most two. While free cells lie outside
+the stashes, every stash is therefore full at most 17 cycles after any port
+last took a cell. The cells of one frame are taken at least eight cycles
+apart, so a port that is the only one with room refills its stash between
+two takes of a frame. A frame of *n* cells that starts at least 17 cycles
+after any port last took a cell, and while no other frame is open until its
+last beat, is therefore accepted if at least *n* + 6 cells are free and it
+passes the other checks, whatever the start banks of the free cells. It is
+dropped as ``no_cell`` if fewer than *n* cells are free, and either may occur
+between these figures.
 
 3.3 Accepted packets
 --------------------
@@ -2678,14 +2689,15 @@ granted within 16 + 3 + 1 cycles of becoming urgent.
 
 The order in which the free list hands out cells keeps the writes to a bank
 below that rate (section 3.2). In cycle *t*, port *p* is offered a cell that
-starts at bank *t* + 4\ *p* (mod 16, at full size). A port takes at most one
-beat a cycle, and the beats of a cell go to consecutive banks. Counted without
-the wrap at 16, the bank of every beat of port *p* is therefore at most
-4\ *p* above the cycle in which the beat was taken, and every cell starts
-above the last bank of the cell before it. The banks of a port's beats rise,
-so a port takes a beat for a given bank at most once in 16 cycles, except that
-a cell that pauses below the bank can be followed at once by a cell that
-starts on it.
+starts at bank *t* + 4\ *p* (mod 16, at full size). The stash refills never
+take from a class whose head is offered in that cycle or the next, so they do
+not change the offered cells. A port takes at most one beat a cycle, and the
+beats of a cell go to consecutive banks. Counted without the wrap at 16, the
+bank of every beat of port *p* is therefore at most 4\ *p* above the cycle in
+which the beat was taken, and every cell starts above the last bank of the
+cell before it. The banks of a port's beats rise, so a port takes a beat for a
+given bank at most once in 16 cycles, except that a cell that pauses below the
+bank can be followed at once by a cell that starts on it.
 
 The time from taking a beat to writing it varies by at most 20 cycles. While
 a port has four beats in its window their banks differ, because they rise by
@@ -2701,11 +2713,14 @@ most four times in any 21 cycles, and the four ports at most 16 times.
 The argument holds under two conditions. Every cell must come from the offer.
 A port takes a stash cell only while the class it is offered is empty, which
 needs all 512 cells of that start bank to be held by packets, frames and
-stashes, and such a cell can start on any bank. No frame may pause for 13
-cycles or more within a cell, because the banks of the beats in a window can
-otherwise rise by 16, and two of them then share a bank. The bound is not
-established for reads while either condition fails. The block asserts the
-24-cycle bank wait on every read.
+stashes, and such a cell can start on any bank. The refills spread their takes
+over the rows and over the classes of a row, but the start banks modulo four
+that are open when a stash has room depend on the timing of the traffic, so
+free cells can still gather in a few classes while the buffer is nearly full.
+No frame may pause for 13 cycles or more within a cell, because the banks of
+the beats in a window can otherwise rise by 16, and two of them then share a
+bank. The bound is not established for reads while either condition fails. The
+block asserts the 24-cycle bank wait on every read.
 
 The unit test of the packet buffer
 (``make build/results/sim/unit/pktbuf.result``) checks the 47-cycle bound on
