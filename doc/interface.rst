@@ -480,6 +480,12 @@ passes the other checks, whatever the start banks of the free cells. It is
 dropped as ``no_cell`` if fewer than *n* cells are free, and either may occur
 between these figures.
 
+The figure covers a frame received alone. A class gives at most three cells in
+any four cycles at full size, because it is never taken in the cycle before it
+is offered. Two-beat frames back to back on all four ports take two cells a
+cycle, so they are dropped as ``no_cell`` while the free cells lie in two
+classes or fewer, however many cells are free.
+
 3.3 Accepted packets
 --------------------
 
