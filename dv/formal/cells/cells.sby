@@ -13,7 +13,7 @@ bmc: depth 16
 
 [engines]
 unique: smtbmc yices
-starve: smtbmc yices
+starve: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]
