@@ -60,6 +60,7 @@ class jm_env;
   longint unsigned   max_cycles = 400_000;
   longint unsigned   last_progress;
   int unsigned       stall_limit = 60_000;
+  longint unsigned   least_cycles;
 
   // Packet buffer cells and packet IDs while the block releases nothing. The
   // specification gives no figure for a nearly exhausted buffer or ID pool,
@@ -100,6 +101,9 @@ class jm_env;
       memory.w_ready_percent = memory.ar_ready_percent;
     end
     if ($value$plusargs("HOST_READY=%d", host.aw_ready_percent)) host.w_ready_percent = host.aw_ready_percent;
+
+    // Slower buses need a later watchdog than the test's own
+    void'($value$plusargs("MAX_CYCLES=%d", least_cycles));
     csr = new(csr_if);
     rings = new(host, csr, scoreboard);
     foreach (resync[p]) resync[p] = 1;
@@ -130,7 +134,7 @@ class jm_env;
       @(ctrl.monitor);
       cycle++;
       jm_report::cycle = cycle;
-      if (cycle >= max_cycles) begin
+      if (cycle >= max_cycles && cycle >= least_cycles) begin
         jm_report::error($sformatf("watchdog: test ran past %0d cycles", max_cycles));
         finish_now();
       end
