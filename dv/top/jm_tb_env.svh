@@ -971,6 +971,9 @@ class jm_env;
   // accounted for every record dropped at admission
   int unsigned       final_quiet = 20000;
 
+  // Admission drops of records a test has since made optional
+  longint unsigned   settled_drops[16];
+
   task finish();
     longint unsigned drops[16];
     logic [31:0]     value;
@@ -981,6 +984,7 @@ class jm_env;
       drops[r] = value;
       csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * RING_OVERLOAD), value);
       drops[r] += value;
+      drops[r] -= settled_drops[r];
       missing[r] = scoreboard.outstanding_on(r);
     end
     scoreboard.final_check(drops);

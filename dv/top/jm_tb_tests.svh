@@ -707,6 +707,13 @@ class jm_tests;
     env.rings.rings[0].enabled = 0;
     jm_report::info($sformatf("ring 0 idle after %0d records", env.rings.rings[0].desc_count));
 
+    // Records of the first pass dropped at admission are optional now, so
+    // their counts stay out of the final comparison
+    env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(4 * RING_FULL), value);
+    env.settled_drops[0] = value;
+    env.csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(4 * RING_OVERLOAD), value);
+    env.settled_drops[0] += value;
+
     // Reconfigure to new areas; the old ones must stay untouched
     env.host.regions.delete();
     begin
