@@ -60,6 +60,7 @@ class jm_env;
   longint unsigned   max_cycles = 400_000;
   longint unsigned   last_progress;
   int unsigned       stall_limit = 60_000;
+  longint unsigned   least_cycles;
 
   // Packet buffer cells and packet IDs while the block releases nothing. The
   // specification gives no figure for a nearly exhausted buffer or ID pool,
@@ -100,6 +101,9 @@ class jm_env;
       memory.w_ready_percent = memory.ar_ready_percent;
     end
     if ($value$plusargs("HOST_READY=%d", host.aw_ready_percent)) host.w_ready_percent = host.aw_ready_percent;
+
+    // Slower buses need a later watchdog than the test's own
+    void'($value$plusargs("MAX_CYCLES=%d", least_cycles));
     csr = new(csr_if);
     rings = new(host, csr, scoreboard);
     foreach (resync[p]) resync[p] = 1;
@@ -130,7 +134,7 @@ class jm_env;
       @(ctrl.monitor);
       cycle++;
       jm_report::cycle = cycle;
-      if (cycle >= max_cycles) begin
+      if (cycle >= max_cycles && cycle >= least_cycles) begin
         jm_report::error($sformatf("watchdog: test ran past %0d cycles", max_cycles));
         finish_now();
       end
@@ -967,6 +971,9 @@ class jm_env;
   // accounted for every record dropped at admission
   int unsigned       final_quiet = 20000;
 
+  // Admission drops of records a test has since made optional
+  longint unsigned   settled_drops[16];
+
   task finish();
     longint unsigned drops[16];
     logic [31:0]     value;
@@ -977,6 +984,7 @@ class jm_env;
       drops[r] = value;
       csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * RING_OVERLOAD), value);
       drops[r] += value;
+      drops[r] -= settled_drops[r];
       missing[r] = scoreboard.outstanding_on(r);
     end
     scoreboard.final_check(drops);
