@@ -239,20 +239,20 @@ that those invariants hold, and is listed as such.
 
 The cell pool harness (``jm_cells_fv``) carries invariants that close a
 one-step induction (``cells.unique``). Each of the pool's sixteen cells is
-held in exactly one place: the range the fresh counter has not yet handed
-out, a user (the shadow's held set), a slot of a return lane, a free bank or
-a stash. A FIFO slot counts only while it lies within the level from the
-read pointer, every FIFO keeps its write pointer at the read pointer plus
-its level and its ready flag at level below depth, and every cell in a used
-slot is below the cell count. Uniqueness also bounds every free bank to the
-four cells of its bank, so a bank is never pushed while full.
+held in exactly one place: the fresh range of its start-bank class, a user
+(the shadow's held set), a slot of a return lane, a free class or a stash.
+Every offer to a port is the head of the class it is drawn from. A FIFO slot
+counts only while it lies within the level from the read pointer, every FIFO
+keeps its write pointer at the read pointer plus its level and its ready flag
+at level below depth, and every cell in a used slot is below the cell count.
+A class holds one cell at the proof size, so a class is never pushed while
+full.
 
 The starvation bound (``cells.starve``) is a six-step induction on the same
-invariants. A stash is refilled at once while the fresh counter has cells,
-a free bank is read within three cycles as the port-to-bank map rotates,
-and every return lane with a cell pushes one into a bank each cycle. A wait
-above 8 cycles needs more starving cycles in a row than the six steps
-allow, so the step closes without an invariant on the wait counter.
+invariants. While the pool has free cells, every class is open to the refill
+slots in two cycles of any four, and a slot that finds a cell is matched to
+a port with stash room, so a port's wait for a cell stays within the bound
+of 8 cycles without an invariant on the wait counter.
 
 4.3 Release lane
 ----------------
@@ -553,7 +553,10 @@ eight-core machine, beside other work, so the times are wall-clock seconds
 under load and not those of an idle core. The depth of an induction is its
 length, and that of a bounded check or cover task its number of cycles.
 The run reported 24 passed (18 proofs and 6 testbenches) and 3 failed, all
-three listed in ``dv/known_issues.txt``.
+three listed in ``dv/known_issues.txt``. The two cell pool rows were measured
+later, by their own targets
+(``make build/formal/results/proof/cells.unique.result`` and the same for
+``cells.starve``), after the last change of the pool.
 
 .. list-table::
    :header-rows: 1
@@ -568,12 +571,12 @@ three listed in ``dv/known_issues.txt``.
      - ``smtbmc yices``
      - 1
      - Proved
-     - 129
+     - 32
    * - ``cells.starve``
-     - ``smtbmc yices``
+     - ``smtbmc bitwuzla``
      - 6
      - Proved
-     - 248
+     - 14
    * - ``release.prove``
      - ``smtbmc boolector``
      - 1
