@@ -8,6 +8,7 @@ BUILD         := build
 JOBS          ?= $(shell nproc)
 SEED          ?= 1
 TEST_TIMEOUT  ?= 1800
+TEST_WALL_LIMIT ?= 3600
 VL_BUILD_JOBS ?= 2
 BUILDS        := jm_top jm_top_proof
 
@@ -19,7 +20,7 @@ include tools/synth.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test test-results elab coverage ci clean FORCE
+.PHONY: all lint test test-results test-summary elab coverage ci ci-results clean FORCE
 
 # Build status files are kept for the next run to read
 .SECONDARY:
@@ -90,10 +91,25 @@ VERILATOR_CC   := verilator --cc --exe --prefix Vtb $(VERILATOR_FLAGS) \
                   $(if $(filter 1,$(COVERAGE)),$(COVER_FLAGS)) \
                   $(CURDIR)/dv/cover/jm_sim_main.cpp
 COVER_RUN       = +verilator+coverage+file+$(1)/coverage.dat
+VERILATOR_MAKE ?=
+
+# $(call limited,CPU,WALL) heads a command. Every process of the command may
+# use CPU seconds of processor time, and the whole command WALL seconds. The
+# processor-time limit holds whatever else the machine runs, and the
+# wall-clock limit only catches a run that hangs without computing. A process
+# over its processor time gets SIGXCPU (exit 152), and SIGKILL ten seconds
+# later.
+limited = ulimit -c 0 && ulimit -t $$(( $(1) + 10 )) && ulimit -S -t $(1) && \
+          timeout --kill-after=10 $(2)
+
+# $(timed) heads a command in braces, and the braces' standard error gets the
+# command's wall-clock, user and system seconds on its last line
+timed = TIMEFORMAT='%R %U %S'; time
 
 # Verdict of one run from its log and exit code
 define judge
-if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(TEST_TIMEOUT) s"; \
+if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(TEST_WALL_LIMIT) s"; \
+elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then echo "FAIL: over $(TEST_TIMEOUT) s of processor time"; \
 elif grep -q '^FAIL' $$log; then grep -m1 '^FAIL' $$log; \
 elif [ $$code -ne 0 ]; then echo "FAIL: exit code $$code"; \
 elif grep -qx '[[:space:]]*PASS[[:space:]]*' $$log; then echo PASS; \
@@ -104,18 +120,18 @@ endef
 define run_test
 mkdir -p $(2); \
 log=$(2)/run.log; \
-timeout --kill-after=10 $(TEST_TIMEOUT) $(3) > $$log 2>&1; code=$$?; \
+{ $(timed) ( $(call limited,$(TEST_TIMEOUT),$(TEST_WALL_LIMIT)) $(3) > $$log 2>&1 ); } 2> $(2)/time; code=$$?; \
 { $(judge); } > $(1)
 endef
 
-# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST,NICE)
+# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST)
 define verilator_build
 +@mkdir -p $(dir $(1)); \
 log=$(dir $(1))build.log; \
 if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
-elif TIMEFORMAT='build: %R s wall, %U s user, %S s system'; \
-     { time { $(5) $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
-              && $(5) $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk; } > $$log 2>&1; } 2>> $$log; then \
+elif { $(timed) { $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
+                  && $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk $(VERILATOR_MAKE); } > $$log 2>&1; } \
+       2> $(dir $(1))time; then \
   echo ok > $(1); \
 else echo "FAIL: build failed, see $$log" > $(1); fi
 endef
@@ -142,39 +158,28 @@ UNIT_SIM = $(BUILD)/sim/unit/$*
 TOP_SIM  = $(BUILD)/sim/top/$*
 
 $(BUILD)/verilator/unit/%/build.status: FORCE
-	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*,,$(RUN_NICE))
+	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*)
 
-# make ci builds the top level beside make test and names the build's process
-# in TOP_BUILDER, so that make test waits for that build instead of starting
-# its own
-TOP_BUILDER ?=
-
-ifeq ($(TOP_BUILDER),)
 $(BUILD)/verilator/top/build.status: FORCE
 	$(call verilator_build,$@,dv/top/tb.f,tb_top,$(COVER_POINTS))
-else
-$(BUILD)/verilator/top/build.status: FORCE
-	@while kill -0 $(TOP_BUILDER) 2> /dev/null; do sleep 2; done; \
-	[ -s $@ ] || { mkdir -p $(dir $@); echo "FAIL: top-level build gave no status" > $@; }
-endif
 
 $(BUILD)/results/verilator/unit/%.result: $(BUILD)/verilator/unit/%/build.status
 	@rm -f $(UNIT_VL)/coverage.dat; \
 	$(call checked,$<,$@); \
-	$(call run_test,$@,$(UNIT_VL),$(RUN_NICE) $(UNIT_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(UNIT_VL)) +OUTDIR=$(UNIT_VL))
+	$(call run_test,$@,$(UNIT_VL),$(UNIT_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(UNIT_VL)) +OUTDIR=$(UNIT_VL))
 
 $(BUILD)/results/verilator/top/%.result: $(BUILD)/verilator/top/build.status
 	@rm -f $(TOP_VL)/$*/coverage.dat; \
 	$(call checked,$<,$@); \
-	$(call run_test,$@,$(TOP_VL)/$*,$(call run_nice,$*) $(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_VL)/$*)
+	$(call run_test,$@,$(TOP_VL)/$*,$(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_VL)/$*)
 
 $(BUILD)/results/sim/unit/%.result: FORCE
 	@$(call listed,dv/unit/$*/tb.f,$@); \
-	$(call run_test,$@,$(UNIT_SIM),$(RUN_NICE) $(call sim_run,dv/unit/$*/tb.f,tb_$*,+OUTDIR=$(UNIT_SIM)))
+	$(call run_test,$@,$(UNIT_SIM),$(call sim_run,dv/unit/$*/tb.f,tb_$*,+OUTDIR=$(UNIT_SIM)))
 
 $(BUILD)/results/sim/top/%.result: FORCE
 	@$(call listed,dv/top/tb.f,$@); \
-	$(call run_test,$@,$(TOP_SIM),$(call run_nice,$*) $(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_SIM)))
+	$(call run_test,$@,$(TOP_SIM),$(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_SIM)))
 
 $(BUILD)/results/%/list/unit.result:
 	@mkdir -p $(dir $@); echo "FAIL: $(UNIT_LIST) missing" > $@
@@ -192,20 +197,17 @@ LONG_FIRST  := $(foreach simulator,$(SIMULATORS),$(LONG_TESTS:%=$(BUILD)/results
 TOP_RESULTS := $(foreach simulator,sim verilator,$(filter $(BUILD)/results/$(simulator)/top/%,$(RESULTS)))
 VL_BUILDS   := $(patsubst unit/%,$(BUILD)/verilator/unit/%/build.status,$(filter unit/%,$(TESTS)))
 
-# make ci sets RUN_NICE to a command that lowers the priority of the builds
-# and runs of make test, except the top-level build and the longest tests,
-# which are the critical path
-RUN_NICE ?=
-run_nice  = $(if $(filter $(1),$(TOP_LONG)),,$(RUN_NICE))
-
 test-results: $(BUILD)/verilator/top/build.status $(LONG_FIRST) \
               $(filter-out $(LONG_FIRST),$(TOP_RESULTS)) $(VL_BUILDS) \
               $(filter-out $(LONG_FIRST) $(TOP_RESULTS),$(RESULTS))
 
-# Known issues are run and reported, and fail no build
 test:
 	@rm -rf $(BUILD)/results
 	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target test-results
+	@$(MAKE) --no-print-directory test-summary
+
+# Known issues are run and reported, and fail no build
+test-summary:
 	@passed=0; failed=0; known=0; \
 	for test in $(TESTS); do \
 	  for simulator in $(SIMULATORS); do \
@@ -263,39 +265,74 @@ coverage:
 # CI
 # =============================================================================
 
-# The six checks of CI. The top-level Verilator build and the longest tests
-# are the critical path, so they start first, at full priority beside the
-# proofs and the mutants, and make test waits for that build. A proof has a
-# hard time limit, and so has a mutant's run, so lint, elaboration and the
-# other tests run at a lower priority on the cores left over. The output
-# keeps the order of the checks, and every check runs whatever the others
-# give.
-CI_FORMAL_JOBS ?= 3
-CI_MUTANT_JOBS ?= 2
-CI_BUILD_JOBS  ?= 3
-CI_NICE        := nice -n 10
+# make ci runs the six checks as one make -j with a job a core, over every
+# build, test run, proof and mutant, so that no check takes cores from
+# another. The proofs and the equivalence check ask this make for a core
+# before each solver they add, and every run has a limit of processor time,
+# so a run's verdict does not depend on what else runs beside it. Jobs start
+# in the order of CI_RESULTS, the longest chains first: the top-level
+# Verilator build with the longest tests behind it, the long proofs and the
+# long simulator runs. The output keeps the order of the checks, and every
+# check runs whatever the others give.
+CI_DIR    := $(BUILD)/ci
+CI_JOBS   ?= $(JOBS)
+CI_CHECKS := lint elab coverage
+FORMAL_LONG = $(wordlist 1,4,$(FORMAL_PROOFS))
+
+VL_RESULTS  := $(filter $(BUILD)/results/verilator/%,$(RESULTS))
+long_of      = $(foreach test,$(TOP_LONG),$(filter %/top/$(test).result,$(1)))
+
+CI_RESULTS := $(BUILD)/verilator/top/build.status \
+              $(call long_of,$(RESULTS)) \
+              $(FORMAL_LONG:%=$(FORMAL_BUILD)/results/proof/%.result) \
+              $(filter $(BUILD)/results/sim/top/%,$(RESULTS)) \
+              $(filter $(BUILD)/results/verilator/top/%,$(RESULTS)) \
+              $(FORMAL_RESULTS) \
+              $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result) \
+              $(VL_BUILDS) \
+              $(RESULTS) \
+              $(CI_CHECKS:%=$(CI_DIR)/%.status)
+
+ci-results: $(CI_RESULTS)
+
+$(CI_DIR)/coverage.status: $(VL_RESULTS)
+
+# Status and log of a check that runs as one job
+$(CI_DIR)/%.status: FORCE
+	@mkdir -p $(CI_DIR); \
+	{ $(timed) $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.time; \
+	echo $$? > $@
+
+# $(call check_times,NAME,FILES) prints the processor seconds of a check's
+# jobs and the minutes from CI's start at which they began and ended
+define check_times
+for file in $(2); do [ -f $$file ] && echo "$$(stat -c %Y $$file) $$(tail -n 1 $$file)"; done \
+  | awk -v name=$(1) -v zero=$$start ' \
+      { end = $$1 - zero; begin = end - $$2; cpu += $$3 + $$4; jobs++; \
+        if (jobs == 1 || begin < first) first = begin; if (end > last) last = end } \
+      END { printf "ci: %-8s %4d jobs, %6.0f s of processor time, from minute %5.1f to %5.1f\n", \
+                   name, jobs, cpu, first / 60, last / 60 }'
+endef
 
 ci:
-	@mkdir -p $(TOP_VL); status=0; \
-	rm -f $(TOP_VL)/build.status; \
-	$(MAKE) --no-print-directory -j$(CI_BUILD_JOBS) $(TOP_VL)/build.status & build=$$!; \
-	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) > $(BUILD)/ci_formal.log 2>&1 & formal=$$!; \
-	$(CI_NICE) $(MAKE) --no-print-directory lint > $(BUILD)/ci_lint.log 2>&1 & lint=$$!; \
-	$(CI_NICE) $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1 & elab=$$!; \
-	$(MAKE) --no-print-directory test TOP_BUILDER=$$build RUN_NICE='$(CI_NICE)' > $(BUILD)/ci_test.log 2>&1 & test=$$!; \
-	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
-	wait $$lint || status=1; \
-	cat $(BUILD)/ci_lint.log; \
-	wait $$elab || status=1; \
-	cat $(BUILD)/ci_elab.log; \
-	wait $$build; \
-	wait $$test || status=1; \
-	cat $(BUILD)/ci_test.log; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	wait $$formal || status=1; \
-	cat $(BUILD)/ci_formal.log; \
-	wait $$mutants || status=1; \
-	cat $(BUILD)/ci_mutants.log; \
+	@rm -rf $(BUILD)/results $(FORMAL_BUILD)/results $(MUTANT_DIR) $(CI_DIR); \
+	mkdir -p $(CI_DIR); start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -j$(CI_JOBS) -k ci-results > $(CI_DIR)/make.log 2>&1 \
+	  || { status=1; tail -n 20 $(CI_DIR)/make.log; }; \
+	for check in lint elab; do \
+	  cat $(CI_DIR)/$$check.log; [ "$$(cat $(CI_DIR)/$$check.status)" = 0 ] || status=1; \
+	done; \
+	$(MAKE) --no-print-directory test-summary || status=1; \
+	cat $(CI_DIR)/coverage.log; [ "$$(cat $(CI_DIR)/coverage.status)" = 0 ] || status=1; \
+	$(MAKE) --no-print-directory formal-summary || status=1; \
+	$(MAKE) --no-print-directory mutants-summary || status=1; \
+	$(call check_times,lint,$(CI_DIR)/lint.time); \
+	$(call check_times,elab,$(CI_DIR)/elab.time); \
+	$(call check_times,test,$$(find $(BUILD)/verilator $(BUILD)/sim -name time)); \
+	$(call check_times,coverage,$(CI_DIR)/coverage.time); \
+	$(call check_times,formal,$$(find $(FORMAL_BUILD) -name '*.time')); \
+	$(call check_times,mutants,$$(find $(MUTANT_DIR) -name time)); \
+	echo "ci: $$(( $$(date +%s) - start )) s with $(CI_JOBS) jobs"; \
 	exit $$status
 
 # =============================================================================

@@ -6,9 +6,13 @@
 # in PASS: a failed, undecided or timed-out proof fails the target, and so
 # does a missing tool. The simulation runs bind the same properties as
 # concurrent assertions into the units and drive them with random traffic.
-FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
-FORMAL_JOBS    ?= 4
+# The time limit is processor time, for each process of a proof (the model
+# build and each solver), so that it holds whatever else the machine runs.
+# The wall-clock limit is a safety against a run that hangs.
+FORMAL_BUILD      := $(BUILD)/formal
+FORMAL_TIMEOUT    ?= 600
+FORMAL_WALL_LIMIT ?= 1800
+FORMAL_JOBS       ?= $(JOBS)
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2 boolector bitwuzla
 # The longest proofs come first, so that they start first under -j
 FORMAL_PROOFS  := dispatch.order parse.order parse.bound verdict.bound \
@@ -23,13 +27,17 @@ FORMAL_SIMS    := parse verdict cells release dispatch flowctx
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
                   $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)
 
-.PHONY: formal formal-results
+.PHONY: formal formal-results formal-summary
 
 formal:
 	@rm -rf $(FORMAL_BUILD)/results
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(FORMAL_JOBS) --output-sync=target \
 	  formal-results
-	@passed=0; failed=0; known=0; \
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-summary
+
+formal-summary:
+	@mkdir -p $(FORMAL_BUILD)/results; rm -f $(FORMAL_BUILD)/results/summary.txt; \
+	passed=0; failed=0; known=0; \
 	for item in $(FORMAL_PROOFS:%=proof/%) $(FORMAL_SIMS:%=sim/%); do \
 	  verdict=$$(cat $(FORMAL_BUILD)/results/$$item.result 2>/dev/null || echo "FAIL no result"); \
 	  note=""; \
@@ -49,24 +57,29 @@ formal-results: $(FORMAL_RESULTS)
 # Proofs
 # -----------------------------------------------------------------------------
 
-# The result holds PASS and the wall-clock seconds, or FAIL and the reason
+# The result holds PASS and the wall-clock seconds, or FAIL and the reason.
+# sby runs under this make's job slots, so a task's second solver waits for a
+# free core. A solver stopped at its processor-time limit leaves the proof
+# undecided.
 $(FORMAL_BUILD)/results/proof/%.result: FORCE
 	@mkdir -p $(dir $@)
-	@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	+@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
 	work=$(FORMAL_BUILD)/$${name}_$$task; \
 	for tool in $(FORMAL_TOOLS); do \
 	  if ! command -v $$tool > /dev/null; then echo "FAIL $$tool missing" > $@; exit 0; fi; \
 	done; \
 	if [ ! -f dv/formal/$$name/$$name.sby ]; then echo "FAIL dv/formal/$$name/$$name.sby missing" > $@; exit 0; fi; \
 	start=$$(date +%s); \
-	timeout --kill-after=10 $(FORMAL_TIMEOUT) sby -f -d $$work dv/formal/$$name/$$name.sby $$task \
-	  > $$work.log 2>&1; code=$$?; \
+	{ $(timed) ( $(call limited,$(FORMAL_TIMEOUT),$(FORMAL_WALL_LIMIT)) \
+	    sby -f -d $$work dv/formal/$$name/$$name.sby $$task > $$work.log 2>&1 ); } 2> $$work.time; code=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	status=$$(awk 'NR == 1 {print $$1}' $$work/status 2>/dev/null); \
-	if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
-	  echo "FAIL undecided after $(FORMAL_TIMEOUT) s" > $@; \
+	if [ $$code -eq 124 ]; then \
+	  echo "FAIL undecided after $(FORMAL_WALL_LIMIT) s of wall-clock time" > $@; \
 	elif [ $$code -eq 0 ] && [ "$$status" = PASS ]; then \
 	  echo "PASS $$seconds s" > $@; \
+	elif [ $$code -eq 152 ] || [ $$code -eq 137 ] || grep -qE 'returncode=-(24|9)\)' $$work.log; then \
+	  echo "FAIL undecided after $(FORMAL_TIMEOUT) s of processor time" > $@; \
 	else \
 	  echo "FAIL $${status:-ERROR} (sby exit $$code) after $$seconds s, see $$work.log" > $@; \
 	fi
@@ -81,10 +94,12 @@ $(FORMAL_BUILD)/results/sim/%.result: FORCE
 	if [ -z "$(strip $(call sim_run,x,y,z))" ]; then echo "FAIL simulator command undefined" > $@; exit 0; fi; \
 	if [ ! -f dv/formal/$*/sim.f ]; then echo "FAIL dv/formal/$*/sim.f missing" > $@; exit 0; fi; \
 	start=$$(date +%s); \
-	timeout --kill-after=10 $(FORMAL_TIMEOUT) \
-	  $(call sim_run,dv/formal/$*/sim.f,tb_$*_sva,+OUTDIR=$(FORMAL_BUILD)/sim/$*) > $$log 2>&1; \
+	{ $(timed) ( $(call limited,$(FORMAL_TIMEOUT),$(FORMAL_WALL_LIMIT)) \
+	    $(call sim_run,dv/formal/$*/sim.f,tb_$*_sva,+OUTDIR=$(FORMAL_BUILD)/sim/$*) > $$log 2>&1 ); } \
+	  2> $(FORMAL_BUILD)/sim/$*.time; \
 	code=$$?; seconds=$$(( $$(date +%s) - start )); \
-	if [ $$code -eq 124 ]; then echo "FAIL timed out after $(FORMAL_TIMEOUT) s" > $@; \
+	if [ $$code -eq 124 ]; then echo "FAIL timed out after $(FORMAL_WALL_LIMIT) s" > $@; \
+	elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then echo "FAIL over $(FORMAL_TIMEOUT) s of processor time" > $@; \
 	elif grep -q '^FAIL' $$log; then grep -m1 '^FAIL' $$log > $@; \
 	elif [ $$code -ne 0 ]; then echo "FAIL exit code $$code, see $$log" > $@; \
 	elif grep -qx '[[:space:]]*PASS[[:space:]]*' $$log; then echo "PASS $$seconds s" > $@; \

@@ -10,26 +10,31 @@
 ifndef MUTANT_SELF
 MUTANT_SELF := $(lastword $(MAKEFILE_LIST))
 
-.PHONY: mutants mutant-results
+.PHONY: mutants mutant-results mutants-summary
 
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.txt
 MUTANT_DIR     := $(abspath $(BUILD))/mutants
-MUTANT_JOBS    ?= 4
-MUTANT_TIMEOUT ?= 300
-MUTANT_EQY_JOBS ?= 2
-MUTANT_EQY_TIMEOUT ?= 1800
+MUTANT_JOBS    ?= $(JOBS)
 MUTANT_WAIVER_LIMIT := 2
+
+# Limits of processor time for each process of a run, and a wall-clock
+# safety against a run that hangs
+MUTANT_TIMEOUT          ?= 300
+MUTANT_WALL_LIMIT       ?= 900
+MUTANT_EQY_TIMEOUT      ?= 1800
+MUTANT_EQY_WALL_LIMIT   ?= 3600
 
 MUTANT_ROWS    := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F'\t' '/^m[0-9]/ {print $$1 "/" $$8}' $(MUTANT_TABLE)))
 MUTANT_IDS     := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst /, ,$(row))))
 MUTANT_UNITS   := dv/unit/tests.txt
 MUTANT_LISTED  := $(if $(wildcard $(MUTANT_UNITS)),$(shell sed -e 's/#.*//' $(MUTANT_UNITS)))
 
-# A row of a listed unit waits for that unit's unmutated run
+# A row of a listed unit waits for that unit's unmutated run, which is the
+# unit's simulator run of make test
 $(foreach row,$(MUTANT_ROWS),$(eval \
   $(MUTANT_DIR)/$(firstword $(subst /tb_, ,$(row)))/result: \
-  $(addprefix $(MUTANT_DIR)/base/,$(addsuffix /result,$(filter $(lastword $(subst /tb_, ,$(row))),$(MUTANT_LISTED))))))
+  $(addprefix $(BUILD)/results/sim/unit/,$(addsuffix .result,$(filter $(lastword $(subst /tb_, ,$(row))),$(MUTANT_LISTED))))))
 
 # $(call mutant_field,ID,COLUMN) prints one field of a row
 mutant_field = awk -F'\t' -v id=$(1) '$$1 == id {print $$$(2); exit}' $(MUTANT_TABLE)
@@ -54,9 +59,10 @@ elif [ ! -f dv/unit/$(2)/tb.f ]; then echo "build error: dv/unit/$(2)/tb.f missi
 elif ! $(call sim_elab,dv/unit/$(2)/tb.f,tb_$(2)) > build.log 2>&1; then \
   echo "build error: see $(1)/build.log"; \
 else \
-  timeout --kill-after=10 $(MUTANT_TIMEOUT) \
-    $(call sim_run_bounded,dv/unit/$(2)/tb.f,tb_$(2),+OUTDIR=$(1)) > run.log 2>&1; code=$$?; \
-  if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then echo "time-out: after $(MUTANT_TIMEOUT) s"; \
+  { $(timed) ( $(call limited,$(MUTANT_TIMEOUT),$(MUTANT_WALL_LIMIT)) \
+      $(call sim_run_bounded,dv/unit/$(2)/tb.f,tb_$(2),+OUTDIR=$(1)) > run.log 2>&1 ); } 2> ../time; code=$$?; \
+  if [ $$code -eq 124 ]; then echo "time-out: after $(MUTANT_WALL_LIMIT) s of wall-clock time"; \
+  elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then echo "time-out: after $(MUTANT_TIMEOUT) s of processor time"; \
   elif grep -qE '(^|: )FAIL' run.log; then grep -m1 -oE 'FAIL.*' run.log; \
   elif [ $$code -ne 0 ]; then \
     echo "FAIL: exit code $$code $$(grep -m1 -iE 'error|assert' run.log | cut -c1-100)"; \
@@ -67,29 +73,22 @@ endef
 
 # $(call mutant_prove,ID,DIR) checks the unmutated design against the copy in
 # DIRtree with dv/mutants/ID.eqy and prints proved, or why not. A failed,
-# undecided or timed-out proof is no proof.
+# undecided or timed-out proof is no proof. The proof's own make runs its
+# partitions under the job slots of this make.
 define mutant_prove
 if ! command -v eqy > /dev/null; then echo "not proved: eqy missing"; \
 else \
   sed -e "s#@ROOT@#$(CURDIR)#g" -e "s#@MUTANT@#$(2)tree#g" dv/mutants/$(1).eqy > $(2)$(1).eqy; \
-  timeout --kill-after=10 $(MUTANT_EQY_TIMEOUT) \
-    eqy -j $(MUTANT_EQY_JOBS) -f -d $(2)eqy $(2)$(1).eqy > $(2)eqy.log 2>&1; code=$$?; \
-  if [ $$code -eq 124 ] || [ $$code -eq 137 ]; then \
-    echo "not proved: time-out after $(MUTANT_EQY_TIMEOUT) s"; \
+  { $(timed) ( $(call limited,$(MUTANT_EQY_TIMEOUT),$(MUTANT_EQY_WALL_LIMIT)) \
+      eqy -f -d $(2)eqy $(2)$(1).eqy > $(2)eqy.log 2>&1 ); } 2> $(2)eqy.time; code=$$?; \
+  if [ $$code -eq 124 ]; then \
+    echo "not proved: time-out after $(MUTANT_EQY_WALL_LIMIT) s of wall-clock time"; \
+  elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then \
+    echo "not proved: time-out after $(MUTANT_EQY_TIMEOUT) s of processor time"; \
   elif [ $$code -eq 0 ] && grep -q 'DONE (PASS' $(2)eqy.log; then echo proved; \
   else echo "not proved: eqy exit code $$code, see $(2)eqy.log"; fi; \
 fi
 endef
-
-# =============================================================================
-# Unmutated runs
-# =============================================================================
-
-# A kill counts only when the same test passes on the unmutated copy
-$(MUTANT_DIR)/base/%/result:
-	@$(call mutant_copy,$(dir $@)tree); \
-	$(call mutant_run,$(dir $@)tree,$*); \
-	cp $(dir $@)tree/verdict $@
 
 # =============================================================================
 # Mutants
@@ -98,13 +97,13 @@ $(MUTANT_DIR)/base/%/result:
 # Result lines: killed, survived, build error, time-out, gone, ambiguous,
 # not run or no baseline, each with its detail.
 $(MUTANT_DIR)/%/result: FORCE
-	@test=$$($(call mutant_field,$*,8)); unit=$${test#tb_}; \
+	+@test=$$($(call mutant_field,$*,8)); unit=$${test#tb_}; \
 	mkdir -p $(dir $@); \
 	if ! echo " $(MUTANT_LISTED) " | grep -q " $$unit "; then \
 	  echo "not run: $$test is not in $(MUTANT_UNITS)" > $@; exit 0; fi; \
 	where=$$(dv/mutants/apply.py $*); code=$$?; \
 	if [ $$code -ne 0 ]; then echo "$$where" > $@; exit 0; fi; \
-	base=$$(cat $(MUTANT_DIR)/base/$$unit/result); \
+	base=$$(cat $(BUILD)/results/sim/unit/$$unit.result 2>/dev/null || echo "no result"); \
 	if [ "$$base" != PASS ]; then echo "no baseline: unmutated $$test gave $$base" > $@; exit 0; fi; \
 	tree=$(dir $@)tree; \
 	$(call mutant_copy,$$tree); \
@@ -133,7 +132,15 @@ mutant-results: $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 mutants:
 	@start=$$(date +%s); \
 	rm -rf $(MUTANT_DIR); mkdir -p $(MUTANT_DIR); \
-	status=0; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f $(MUTANT_SELF) \
+	  -j$(MUTANT_JOBS) --output-sync=target mutant-results; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f $(MUTANT_SELF) mutants-summary; \
+	status=$$?; \
+	echo "mutants: $$(( $$(date +%s) - start )) s"; \
+	exit $$status
+
+mutants-summary:
+	@status=0; \
 	if [ ! -f $(MUTANT_TABLE) ]; then echo "mutants: $(MUTANT_TABLE) missing"; exit 1; fi; \
 	bad=$$(awk -F'\t' '!/^#/ && !/^id\t/ && (NF != 8 || $$1 !~ /^m[0-9]+$$/)' $(MUTANT_TABLE)); \
 	if [ -n "$$bad" ]; then echo "mutants: unparsed table rows:"; echo "$$bad"; status=1; fi; \
@@ -146,8 +153,6 @@ mutants:
 	fi; \
 	if [ $$waivers -gt $(MUTANT_WAIVER_LIMIT) ]; then \
 	  echo "mutants: $$waivers waivers, at most $(MUTANT_WAIVER_LIMIT) allowed"; status=1; fi; \
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -f $(MUTANT_SELF) \
-	  -j$(MUTANT_JOBS) --output-sync=target mutant-results; \
 	killed=0; survived=0; equivalent=0; waived=0; known=0; gone=0; waiting=0; broken=0; \
 	for id in $(MUTANT_IDS); do \
 	  result=$$(cat $(MUTANT_DIR)/$$id/result 2>/dev/null || echo "no result"); \
@@ -179,7 +184,6 @@ mutants:
 	     "$$known known issues)," \
 	     "$$broken build errors, time-outs or missing baselines, $$gone gone," \
 	     "$$waiting not run"; \
-	echo "mutants: $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 endif
