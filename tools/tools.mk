@@ -8,8 +8,11 @@
 
 # Four-state run from unknown register contents, and the seed feeds
 # $urandom. Files without a time unit take 1 ns / 1 ps, as in Verilator.
+# Compiled models are kept in the build folder, so that the runs of one file
+# list compile it once.
 # $(call sim_run,FILE_LIST,TOP,PLUSARGS)
-sim_run = poppy sim --timescale 1ns/1ps -f $(1) --top $(2) --seed $(SEED) $(3)
+SIM_CACHE := $(abspath $(BUILD))/sim/cache
+sim_run    = poppy sim --cache $(SIM_CACHE) --timescale 1ns/1ps -f $(1) --top $(2) --seed $(SEED) $(3)
 
 # The same run, ended by the hundredth error, for copies with deliberate bugs
 # that can fail an assertion on every cycle
