@@ -91,7 +91,15 @@ VERILATOR_CC   := verilator --cc --exe --prefix Vtb $(VERILATOR_FLAGS) \
                   $(if $(filter 1,$(COVERAGE)),$(COVER_FLAGS)) \
                   $(CURDIR)/dv/cover/jm_sim_main.cpp
 COVER_RUN       = +verilator+coverage+file+$(1)/coverage.dat
-VERILATOR_MAKE ?=
+
+# Every model compiles the same run-time library of Verilator, so the
+# compiler cache keeps one copy of it for the whole run. The cache lives in
+# the build folder and takes the dependencies from the compiler's own output,
+# so a file that misses costs no extra preprocessor pass.
+CCACHE         := $(shell command -v ccache)
+VERILATOR_MAKE ?= $(if $(CCACHE),OBJCACHE=ccache)
+export CCACHE_DIR    := $(abspath $(BUILD))/ccache
+export CCACHE_DEPEND := 1
 
 # $(call limited,CPU,WALL) heads a command. Every process of the command may
 # use CPU seconds of processor time, and the whole command WALL seconds. The
@@ -131,7 +139,7 @@ log=$(dir $(1))build.log; \
 if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
 elif { $(timed) { $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
                   && $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk $(VERILATOR_MAKE); } > $$log 2>&1; } \
-       2> $(dir $(1))time; then \
+       2> $(dir $(1))build.time; then \
   echo ok > $(1); \
 else echo "FAIL: build failed, see $$log" > $(1); fi
 endef
@@ -328,7 +336,7 @@ ci:
 	$(MAKE) --no-print-directory mutants-summary || status=1; \
 	$(call check_times,lint,$(CI_DIR)/lint.time); \
 	$(call check_times,elab,$(CI_DIR)/elab.time); \
-	$(call check_times,test,$$(find $(BUILD)/verilator $(BUILD)/sim -name time)); \
+	$(call check_times,test,$$(find $(BUILD)/verilator $(BUILD)/sim -name time -o -name build.time)); \
 	$(call check_times,coverage,$(CI_DIR)/coverage.time); \
 	$(call check_times,formal,$$(find $(FORMAL_BUILD) -name '*.time')); \
 	$(call check_times,mutants,$$(find $(MUTANT_DIR) -name time)); \
