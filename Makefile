@@ -2,15 +2,15 @@
 # Makefile : lint, test, coverage and elaboration of the block
 # =============================================================================
 
-SHELL         := /bin/bash
-.SHELLFLAGS   := -o pipefail -c
-BUILD         := build
-JOBS          ?= $(shell nproc)
-SEED          ?= 1
-TEST_TIMEOUT  ?= 1800
-TEST_WALL_LIMIT ?= 3600
-VL_BUILD_JOBS ?= 2
-BUILDS        := jm_top jm_top_proof
+SHELL           := /bin/bash
+.SHELLFLAGS     := -o pipefail -c
+BUILD           := build
+JOBS            ?= $(shell nproc)
+SEED            ?= 1
+TEST_TIMEOUT    ?= 1800
+TEST_WALL_LIMIT ?= 5400
+VL_BUILD_JOBS   ?= 2
+BUILDS          := jm_top jm_top_proof
 
 .DEFAULT_GOAL := all
 

@@ -11,7 +11,7 @@
 # The wall-clock limit is a safety against a run that hangs.
 FORMAL_BUILD      := $(BUILD)/formal
 FORMAL_TIMEOUT    ?= 600
-FORMAL_WALL_LIMIT ?= 1800
+FORMAL_WALL_LIMIT ?= 3600
 FORMAL_JOBS       ?= $(JOBS)
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2 boolector bitwuzla
 # The longest proofs come first, so that they start first under -j

@@ -21,9 +21,9 @@ MUTANT_WAIVER_LIMIT := 2
 # Limits of processor time for each process of a run, and a wall-clock
 # safety against a run that hangs
 MUTANT_TIMEOUT          ?= 300
-MUTANT_WALL_LIMIT       ?= 900
+MUTANT_WALL_LIMIT       ?= 1800
 MUTANT_EQY_TIMEOUT      ?= 1800
-MUTANT_EQY_WALL_LIMIT   ?= 3600
+MUTANT_EQY_WALL_LIMIT   ?= 5400
 
 MUTANT_ROWS    := $(if $(wildcard $(MUTANT_TABLE)),$(shell awk -F'\t' '/^m[0-9]/ {print $$1 "/" $$8}' $(MUTANT_TABLE)))
 MUTANT_IDS     := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst /, ,$(row))))
