@@ -60,7 +60,8 @@ formal-results: $(FORMAL_RESULTS)
 # The result holds PASS and the wall-clock seconds, or FAIL and the reason.
 # sby runs under this make's job slots, so a task's second solver waits for a
 # free core. A solver stopped at its processor-time limit leaves the proof
-# undecided.
+# undecided. The engine then reports a signal or, for an SMT solver, an end
+# of its output, which a crash of the solver would give as well.
 $(FORMAL_BUILD)/results/proof/%.result: FORCE
 	@mkdir -p $(dir $@)
 	+@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
@@ -78,8 +79,9 @@ $(FORMAL_BUILD)/results/proof/%.result: FORCE
 	  echo "FAIL undecided after $(FORMAL_WALL_LIMIT) s of wall-clock time" > $@; \
 	elif [ $$code -eq 0 ] && [ "$$status" = PASS ]; then \
 	  echo "PASS $$seconds s" > $@; \
-	elif [ $$code -eq 152 ] || [ $$code -eq 137 ] || grep -qE 'returncode=-(24|9)\)' $$work.log; then \
-	  echo "FAIL undecided after $(FORMAL_TIMEOUT) s of processor time" > $@; \
+	elif [ $$code -eq 152 ] || [ $$code -eq 137 ] || \
+	     grep -qE 'returncode=-(24|9)\)|Unexpected EOF response from solver' $$work.log; then \
+	  echo "FAIL undecided, a solver ended at $(FORMAL_TIMEOUT) s of processor time, see $$work.log" > $@; \
 	else \
 	  echo "FAIL $${status:-ERROR} (sby exit $$code) after $$seconds s, see $$work.log" > $@; \
 	fi
