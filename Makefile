@@ -199,7 +199,7 @@ $(BUILD)/results/%/list/top.result:
 # the other top-level tests, the unit builds and the unit tests, so that no
 # long run is left to run alone at the end. The summary keeps the order of
 # the lists.
-TOP_LONG    := insert_curve aging reset_mid_frame
+TOP_LONG    := insert_curve reset_mid_frame aging fill_reorder target_capture
 LONG_TESTS  := $(foreach test,$(TOP_LONG),$(filter top/$(test),$(TESTS)))
 LONG_FIRST  := $(foreach simulator,$(SIMULATORS),$(LONG_TESTS:%=$(BUILD)/results/$(simulator)/%.result))
 TOP_RESULTS := $(foreach simulator,sim verilator,$(filter $(BUILD)/results/$(simulator)/top/%,$(RESULTS)))
@@ -279,27 +279,27 @@ coverage:
 # before each solver they add, and every run has a limit of processor time,
 # so a run's verdict does not depend on what else runs beside it. Jobs start
 # in the order of CI_RESULTS, the longest chains first: the top-level
-# Verilator build with the longest tests behind it, the long proofs and the
-# long simulator runs. The output keeps the order of the checks, and every
-# check runs whatever the others give.
-CI_DIR    := $(BUILD)/ci
-CI_JOBS   ?= $(JOBS)
-CI_CHECKS := lint elab coverage
-FORMAL_LONG = $(wordlist 1,4,$(FORMAL_PROOFS))
-
+# Verilator build with the longest tests behind it, the long simulator runs
+# and the long proofs, then lint and elaboration. Coverage comes last. The
+# output keeps the order of the checks, and every check runs whatever the
+# others give.
+CI_DIR      := $(BUILD)/ci
+CI_JOBS     ?= $(JOBS)
+FORMAL_LONG  = $(wordlist 1,4,$(FORMAL_PROOFS))
 VL_RESULTS  := $(filter $(BUILD)/results/verilator/%,$(RESULTS))
 long_of      = $(foreach test,$(TOP_LONG),$(filter %/top/$(test).result,$(1)))
 
 CI_RESULTS := $(BUILD)/verilator/top/build.status \
               $(call long_of,$(RESULTS)) \
               $(FORMAL_LONG:%=$(FORMAL_BUILD)/results/proof/%.result) \
-              $(filter $(BUILD)/results/sim/top/%,$(RESULTS)) \
+              $(CI_DIR)/lint.status $(CI_DIR)/elab.status \
               $(filter $(BUILD)/results/verilator/top/%,$(RESULTS)) \
+              $(VL_BUILDS) \
+              $(filter $(BUILD)/results/sim/top/%,$(RESULTS)) \
               $(FORMAL_RESULTS) \
               $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result) \
-              $(VL_BUILDS) \
               $(RESULTS) \
-              $(CI_CHECKS:%=$(CI_DIR)/%.status)
+              $(CI_DIR)/coverage.status
 
 ci-results: $(CI_RESULTS)
 
