@@ -205,7 +205,7 @@ LONG_FIRST  := $(foreach simulator,$(SIMULATORS),$(LONG_TESTS:%=$(BUILD)/results
 TOP_RESULTS := $(foreach simulator,sim verilator,$(filter $(BUILD)/results/$(simulator)/top/%,$(RESULTS)))
 VL_BUILDS   := $(patsubst unit/%,$(BUILD)/verilator/unit/%/build.status,$(filter unit/%,$(TESTS)))
 
-test-results: $(BUILD)/verilator/top/build.status $(LONG_FIRST) \
+test-results: $(if $(filter top/%,$(TESTS)),$(BUILD)/verilator/top/build.status) $(LONG_FIRST) \
               $(filter-out $(LONG_FIRST),$(TOP_RESULTS)) $(VL_BUILDS) \
               $(filter-out $(LONG_FIRST) $(TOP_RESULTS),$(RESULTS))
 
@@ -289,7 +289,7 @@ FORMAL_LONG  = $(wordlist 1,4,$(FORMAL_PROOFS))
 VL_RESULTS  := $(filter $(BUILD)/results/verilator/%,$(RESULTS))
 long_of      = $(foreach test,$(TOP_LONG),$(filter %/top/$(test).result,$(1)))
 
-CI_RESULTS := $(BUILD)/verilator/top/build.status \
+CI_RESULTS := $(if $(filter top/%,$(TESTS)),$(BUILD)/verilator/top/build.status) \
               $(call long_of,$(RESULTS)) \
               $(FORMAL_LONG:%=$(FORMAL_BUILD)/results/proof/%.result) \
               $(CI_DIR)/lint.status $(CI_DIR)/elab.status \
