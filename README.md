@@ -66,19 +66,29 @@ The checks that CI runs, from `.ci/run`:
 make ci
 ```
 
-`make ci` runs the six checks below. It starts the top-level Verilator build
-(three jobs) and the three longest top-level tests at full priority beside
-`formal` (three jobs) and `mutants` (two jobs). `lint`, `elab` and the other
-builds and tests of `test` run at a lower priority, `test` waits for that
-build, and `coverage` follows `test`. Every check runs whatever the others
-give, and the output keeps the order of the checks.
+`make ci` runs the six checks below as one `make -j` with as many jobs as
+`nproc` gives, over every build, test run, proof and mutant, so that the
+checks share the cores without taking more than there are. A proof asks for a
+free job before it starts its second solver, and so does the equivalence
+proof of a mutant for each partition. Jobs start in a fixed order, the
+longest chains first: the top-level Verilator build, the five longest
+top-level tests, the four longest proofs, `lint` and `elab`, then the other
+runs, and `coverage` last. The output keeps the order of the checks and
+closes with each check's processor time and the minutes at which its jobs
+ran. Every check runs whatever the others give.
 
-On this machine with 8 cores and nothing else running, `.ci/run` on a clean
-clone took 24 min 27 s. `make test` gave 80 passed and 2 failed (both
-`unit/verdict_bound`, a listed known issue), and `make mutants` took 511 s
-beside it. An earlier run of nearly the same files with a little other work
-on the machine took 25 min 49 s, of which `make formal` took about 20
-minutes.
+The time limits are processor time for each process of a run, so that a
+verdict does not depend on what else the machine runs. They are 1,800 s for
+a test (`TEST_TIMEOUT`), 600 s for a proof (`FORMAL_TIMEOUT`), 300 s for a
+mutant's run (`MUTANT_TIMEOUT`) and 1,800 s for an equivalence proof
+(`MUTANT_EQY_TIMEOUT`). A wall-clock limit three to six times as long
+catches a run that hangs without computing. A proof whose solver reaches the
+limit is undecided and fails. The Verilator models compile the run-time
+library once, through the compiler cache in the build folder, and the
+simulator keeps each compiled model there for the other runs of the same
+file list.
+
+@@MEASURED@@
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
