@@ -277,12 +277,13 @@ coverage:
 # build, test run, proof and mutant, so that no check takes cores from
 # another. The proofs and the equivalence check ask this make for a core
 # before each solver they add, and every run has a limit of processor time,
-# so a run's verdict does not depend on what else runs beside it. Jobs start
-# in the order of CI_RESULTS, the longest chains first: the top-level
-# Verilator build with the longest tests behind it, the long simulator runs
-# and the long proofs, then lint and elaboration. Coverage comes last. The
-# output keeps the order of the checks, and every check runs whatever the
-# others give.
+# so a run's verdict does not depend on what else runs beside it. CI_RESULTS
+# lists the longest chains first: the top-level Verilator build with the
+# longest tests behind it, the long simulator runs and the long proofs, then
+# lint and elaboration, and coverage last. make starts the jobs that can run
+# in that order, and a run that waits for a build joins the queue when the
+# build ends. The output keeps the order of the checks, and every check runs
+# whatever the others give.
 CI_DIR      := $(BUILD)/ci
 CI_JOBS     ?= $(JOBS)
 FORMAL_LONG  = $(wordlist 1,4,$(FORMAL_PROOFS))
