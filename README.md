@@ -92,9 +92,30 @@ simulator keeps each compiled model there for the other runs of the same
 file list. The unmutated run that a mutant's kill is checked against is the
 unit's simulator run of `make test`.
 
+`.ci/run` on a clean clone of commit 615dae0, restricted to two cores
+(`taskset -c 0,1`, so `make ci` ran 2 jobs), took 60 min 46 s and passed,
+while the rest of the team's work ran on the other six cores at a load
+average between 20 and 40. `make test` gave 84 passed and 2 failed (both
+`top/bank_run`, a listed known issue), `formal` 23 passed and the three
+listed proofs undecided at 600 s of processor time, and `mutants` 27 killed,
+1 proved equivalent and 2 waived. The closing lines of that run give the
+time of each check, as the table below shows. The mutants' line of that
+commit left out the equivalence proof of m19, which took 167 s of processor
+time.
+
+| Check | Jobs | Processor time | Minutes from the start |
+| --- | --- | --- | --- |
+| `lint` | 1 | 43 s | 31.2 to 31.9 |
+| `elab` | 1 | 3 s | 31.9 to 32.0 |
+| `test` | 100 | 3,719 s | 0.0 to 57.6 |
+| `coverage` | 1 | 3 s | 57.6 to 57.7 |
+| `formal` | 26 | 2,658 s | 14.2 to 57.0 |
+| `mutants` | 30 | 133 s | 57.3 to 59.1 |
+
 The schedule before this one, with separate job counts for each check and
 wall-clock limits, took 24 min 27 s for `.ci/run` on a clean clone of commit
-8c92860 on this machine with 8 cores and nothing else running.
+8c92860 on this machine with 8 cores and nothing else running. The present
+schedule was not timed on 8 cores.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
@@ -207,6 +228,6 @@ known issues are:
   (interface specification, section 12.7). This was found by reading the
   RTL and was not run. An assertion reports it. A fix needs the free list
   to give each port cells in a rotation over all 16 start banks.
-- CI on a machine with two cores was not measured and will take several
-  times as long as on eight. The three undecided proofs run to their
-  600-second limit in every `make formal`.
+- The three undecided proofs run to their limit of 600 s of processor time
+  in every `make formal`, about 1,900 s of the 2,658 s that `formal` took in
+  the two-core CI run.
