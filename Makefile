@@ -2,14 +2,15 @@
 # Makefile : lint, test, coverage and elaboration of the block
 # =============================================================================
 
-SHELL         := /bin/bash
-.SHELLFLAGS   := -o pipefail -c
-BUILD         := build
-JOBS          ?= $(shell nproc)
-SEED          ?= 1
-TEST_TIMEOUT  ?= 1800
-VL_BUILD_JOBS ?= 2
-BUILDS        := jm_top jm_top_proof
+SHELL           := /bin/bash
+.SHELLFLAGS     := -o pipefail -c
+BUILD           := build
+JOBS            ?= $(shell nproc)
+SEED            ?= 1
+TEST_TIMEOUT    ?= 1800
+TEST_WALL_LIMIT ?= 5400
+VL_BUILD_JOBS   ?= 2
+BUILDS          := jm_top jm_top_proof
 
 .DEFAULT_GOAL := all
 
@@ -19,7 +20,7 @@ include tools/synth.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test test-results elab coverage ci clean FORCE
+.PHONY: all lint test test-results test-summary elab coverage ci ci-results clean FORCE
 
 # Build status files are kept for the next run to read
 .SECONDARY:
@@ -91,9 +92,32 @@ VERILATOR_CC   := verilator --cc --exe --prefix Vtb $(VERILATOR_FLAGS) \
                   $(CURDIR)/dv/cover/jm_sim_main.cpp
 COVER_RUN       = +verilator+coverage+file+$(1)/coverage.dat
 
+# Every model compiles the same run-time library of Verilator, so the
+# compiler cache keeps one copy of it for the whole run. The cache lives in
+# the build folder and takes the dependencies from the compiler's own output,
+# so a file that misses costs no extra preprocessor pass.
+CCACHE         := $(shell command -v ccache)
+VERILATOR_MAKE ?= $(if $(CCACHE),OBJCACHE=ccache)
+export CCACHE_DIR    := $(abspath $(BUILD))/ccache
+export CCACHE_DEPEND := 1
+
+# $(call limited,CPU,WALL) heads a command. Every process of the command may
+# use CPU seconds of processor time, and the whole command WALL seconds. The
+# processor-time limit holds whatever else the machine runs, and the
+# wall-clock limit only catches a run that hangs without computing. A process
+# over its processor time gets SIGXCPU (exit 152), and SIGKILL ten seconds
+# later.
+limited = ulimit -c 0 && ulimit -t $$(( $(1) + 10 )) && ulimit -S -t $(1) && \
+          timeout --kill-after=10 $(2)
+
+# $(timed) heads a command in braces, and the braces' standard error gets the
+# command's wall-clock, user and system seconds on its last line
+timed = TIMEFORMAT='%R %U %S'; time
+
 # Verdict of one run from its log and exit code
 define judge
-if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(TEST_TIMEOUT) s"; \
+if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(TEST_WALL_LIMIT) s"; \
+elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then echo "FAIL: over $(TEST_TIMEOUT) s of processor time"; \
 elif grep -q '^FAIL' $$log; then grep -m1 '^FAIL' $$log; \
 elif [ $$code -ne 0 ]; then echo "FAIL: exit code $$code"; \
 elif grep -qx '[[:space:]]*PASS[[:space:]]*' $$log; then echo PASS; \
@@ -104,18 +128,18 @@ endef
 define run_test
 mkdir -p $(2); \
 log=$(2)/run.log; \
-timeout --kill-after=10 $(TEST_TIMEOUT) $(3) > $$log 2>&1; code=$$?; \
+{ $(timed) ( $(call limited,$(TEST_TIMEOUT),$(TEST_WALL_LIMIT)) $(3) > $$log 2>&1 ); } 2> $(2)/time; code=$$?; \
 { $(judge); } > $(1)
 endef
 
-# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST,NICE)
+# $(call verilator_build,STATUS,FILE_LIST,TOP,EXTRA_FILE_LIST)
 define verilator_build
 +@mkdir -p $(dir $(1)); \
 log=$(dir $(1))build.log; \
 if [ ! -f $(2) ]; then echo "FAIL: $(2) missing" > $(1); \
-elif TIMEFORMAT='build: %R s wall, %U s user, %S s system'; \
-     { time { $(5) $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
-              && $(5) $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk; } > $$log 2>&1; } 2>> $$log; then \
+elif { $(timed) { $(VERILATOR_CC) -f $(2) $(if $(4),-f $(4)) --top-module $(3) -Mdir $(dir $(1))obj \
+                  && $(MAKE) --no-print-directory -C $(dir $(1))obj -f Vtb.mk $(VERILATOR_MAKE); } > $$log 2>&1; } \
+       2> $(dir $(1))build.time; then \
   echo ok > $(1); \
 else echo "FAIL: build failed, see $$log" > $(1); fi
 endef
@@ -142,39 +166,28 @@ UNIT_SIM = $(BUILD)/sim/unit/$*
 TOP_SIM  = $(BUILD)/sim/top/$*
 
 $(BUILD)/verilator/unit/%/build.status: FORCE
-	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*,,$(RUN_NICE))
+	$(call verilator_build,$@,dv/unit/$*/tb.f,tb_$*)
 
-# make ci builds the top level beside make test and names the build's process
-# in TOP_BUILDER, so that make test waits for that build instead of starting
-# its own
-TOP_BUILDER ?=
-
-ifeq ($(TOP_BUILDER),)
 $(BUILD)/verilator/top/build.status: FORCE
 	$(call verilator_build,$@,dv/top/tb.f,tb_top,$(COVER_POINTS))
-else
-$(BUILD)/verilator/top/build.status: FORCE
-	@while kill -0 $(TOP_BUILDER) 2> /dev/null; do sleep 2; done; \
-	[ -s $@ ] || { mkdir -p $(dir $@); echo "FAIL: top-level build gave no status" > $@; }
-endif
 
 $(BUILD)/results/verilator/unit/%.result: $(BUILD)/verilator/unit/%/build.status
 	@rm -f $(UNIT_VL)/coverage.dat; \
 	$(call checked,$<,$@); \
-	$(call run_test,$@,$(UNIT_VL),$(RUN_NICE) $(UNIT_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(UNIT_VL)) +OUTDIR=$(UNIT_VL))
+	$(call run_test,$@,$(UNIT_VL),$(UNIT_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(UNIT_VL)) +OUTDIR=$(UNIT_VL))
 
 $(BUILD)/results/verilator/top/%.result: $(BUILD)/verilator/top/build.status
 	@rm -f $(TOP_VL)/$*/coverage.dat; \
 	$(call checked,$<,$@); \
-	$(call run_test,$@,$(TOP_VL)/$*,$(call run_nice,$*) $(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_VL)/$*)
+	$(call run_test,$@,$(TOP_VL)/$*,$(TOP_VL)/obj/Vtb $(VERILATOR_RUN) $(call COVER_RUN,$(TOP_VL)/$*) +TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_VL)/$*)
 
 $(BUILD)/results/sim/unit/%.result: FORCE
 	@$(call listed,dv/unit/$*/tb.f,$@); \
-	$(call run_test,$@,$(UNIT_SIM),$(RUN_NICE) $(call sim_run,dv/unit/$*/tb.f,tb_$*,+OUTDIR=$(UNIT_SIM)))
+	$(call run_test,$@,$(UNIT_SIM),$(call sim_run,dv/unit/$*/tb.f,tb_$*,+OUTDIR=$(UNIT_SIM)))
 
 $(BUILD)/results/sim/top/%.result: FORCE
 	@$(call listed,dv/top/tb.f,$@); \
-	$(call run_test,$@,$(TOP_SIM),$(call run_nice,$*) $(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_SIM)))
+	$(call run_test,$@,$(TOP_SIM),$(call sim_run,dv/top/tb.f,tb_top,+TEST=$* +SEED=$(SEED) +OUTDIR=$(TOP_SIM)))
 
 $(BUILD)/results/%/list/unit.result:
 	@mkdir -p $(dir $@); echo "FAIL: $(UNIT_LIST) missing" > $@
@@ -186,26 +199,23 @@ $(BUILD)/results/%/list/top.result:
 # the other top-level tests, the unit builds and the unit tests, so that no
 # long run is left to run alone at the end. The summary keeps the order of
 # the lists.
-TOP_LONG    := insert_curve aging reset_mid_frame
+TOP_LONG    := insert_curve reset_mid_frame aging fill_reorder target_capture
 LONG_TESTS  := $(foreach test,$(TOP_LONG),$(filter top/$(test),$(TESTS)))
 LONG_FIRST  := $(foreach simulator,$(SIMULATORS),$(LONG_TESTS:%=$(BUILD)/results/$(simulator)/%.result))
 TOP_RESULTS := $(foreach simulator,sim verilator,$(filter $(BUILD)/results/$(simulator)/top/%,$(RESULTS)))
 VL_BUILDS   := $(patsubst unit/%,$(BUILD)/verilator/unit/%/build.status,$(filter unit/%,$(TESTS)))
 
-# make ci sets RUN_NICE to a command that lowers the priority of the builds
-# and runs of make test, except the top-level build and the longest tests,
-# which are the critical path
-RUN_NICE ?=
-run_nice  = $(if $(filter $(1),$(TOP_LONG)),,$(RUN_NICE))
-
-test-results: $(BUILD)/verilator/top/build.status $(LONG_FIRST) \
+test-results: $(if $(filter top/%,$(TESTS)),$(BUILD)/verilator/top/build.status) $(LONG_FIRST) \
               $(filter-out $(LONG_FIRST),$(TOP_RESULTS)) $(VL_BUILDS) \
               $(filter-out $(LONG_FIRST) $(TOP_RESULTS),$(RESULTS))
 
-# Known issues are run and reported, and fail no build
 test:
 	@rm -rf $(BUILD)/results
 	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target test-results
+	@$(MAKE) --no-print-directory test-summary
+
+# Known issues are run and reported, and fail no build
+test-summary:
 	@passed=0; failed=0; known=0; \
 	for test in $(TESTS); do \
 	  for simulator in $(SIMULATORS); do \
@@ -263,39 +273,75 @@ coverage:
 # CI
 # =============================================================================
 
-# The six checks of CI. The top-level Verilator build and the longest tests
-# are the critical path, so they start first, at full priority beside the
-# proofs and the mutants, and make test waits for that build. A proof has a
-# hard time limit, and so has a mutant's run, so lint, elaboration and the
-# other tests run at a lower priority on the cores left over. The output
-# keeps the order of the checks, and every check runs whatever the others
-# give.
-CI_FORMAL_JOBS ?= 3
-CI_MUTANT_JOBS ?= 2
-CI_BUILD_JOBS  ?= 3
-CI_NICE        := nice -n 10
+# make ci runs the six checks as one make -j with a job a core, over every
+# build, test run, proof and mutant, so that no check takes cores from
+# another. The proofs and the equivalence check ask this make for a core
+# before each solver they add, and every run has a limit of processor time,
+# so a run's verdict does not depend on what else runs beside it. CI_RESULTS
+# lists the longest chains first: the top-level Verilator build with the
+# longest tests behind it, the long simulator runs and the long proofs, then
+# lint and elaboration, and coverage last. make starts the jobs that can run
+# in that order, and a run that waits for a build joins the queue when the
+# build ends. The output keeps the order of the checks, and every check runs
+# whatever the others give.
+CI_DIR      := $(BUILD)/ci
+CI_JOBS     ?= $(JOBS)
+FORMAL_LONG  = $(wordlist 1,4,$(FORMAL_PROOFS))
+VL_RESULTS  := $(filter $(BUILD)/results/verilator/%,$(RESULTS))
+long_of      = $(foreach test,$(TOP_LONG),$(filter %/top/$(test).result,$(1)))
+
+CI_RESULTS := $(if $(filter top/%,$(TESTS)),$(BUILD)/verilator/top/build.status) \
+              $(call long_of,$(RESULTS)) \
+              $(FORMAL_LONG:%=$(FORMAL_BUILD)/results/proof/%.result) \
+              $(CI_DIR)/lint.status $(CI_DIR)/elab.status \
+              $(filter $(BUILD)/results/verilator/top/%,$(RESULTS)) \
+              $(VL_BUILDS) \
+              $(filter $(BUILD)/results/sim/top/%,$(RESULTS)) \
+              $(FORMAL_RESULTS) \
+              $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result) \
+              $(RESULTS) \
+              $(CI_DIR)/coverage.status
+
+ci-results: $(CI_RESULTS)
+
+$(CI_DIR)/coverage.status: $(VL_RESULTS)
+
+# Status and log of a check that runs as one job
+$(CI_DIR)/%.status: FORCE
+	@mkdir -p $(CI_DIR); \
+	{ $(timed) $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.time; \
+	echo $$? > $@
+
+# $(call check_times,NAME,FILES) prints the processor seconds of a check's
+# jobs and the minutes from CI's start at which they began and ended
+define check_times
+for file in $(2); do [ -f $$file ] && echo "$$(stat -c %Y $$file) $$(tail -n 1 $$file)"; done \
+  | awk -v name=$(1) -v zero=$$start ' \
+      { end = $$1 - zero; begin = end - $$2; cpu += $$3 + $$4; jobs++; \
+        if (jobs == 1 || begin < first) first = begin; if (end > last) last = end } \
+      END { printf "ci: %-8s %4d jobs, %6.0f s of processor time, from minute %5.1f to %5.1f\n", \
+                   name, jobs, cpu, first / 60, last / 60 }'
+endef
 
 ci:
-	@mkdir -p $(TOP_VL); status=0; \
-	rm -f $(TOP_VL)/build.status; \
-	$(MAKE) --no-print-directory -j$(CI_BUILD_JOBS) $(TOP_VL)/build.status & build=$$!; \
-	$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) > $(BUILD)/ci_formal.log 2>&1 & formal=$$!; \
-	$(CI_NICE) $(MAKE) --no-print-directory lint > $(BUILD)/ci_lint.log 2>&1 & lint=$$!; \
-	$(CI_NICE) $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1 & elab=$$!; \
-	$(MAKE) --no-print-directory test TOP_BUILDER=$$build RUN_NICE='$(CI_NICE)' > $(BUILD)/ci_test.log 2>&1 & test=$$!; \
-	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) > $(BUILD)/ci_mutants.log 2>&1 & mutants=$$!; \
-	wait $$lint || status=1; \
-	cat $(BUILD)/ci_lint.log; \
-	wait $$elab || status=1; \
-	cat $(BUILD)/ci_elab.log; \
-	wait $$build; \
-	wait $$test || status=1; \
-	cat $(BUILD)/ci_test.log; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	wait $$formal || status=1; \
-	cat $(BUILD)/ci_formal.log; \
-	wait $$mutants || status=1; \
-	cat $(BUILD)/ci_mutants.log; \
+	@rm -rf $(BUILD)/results $(FORMAL_BUILD)/results $(MUTANT_DIR) $(CI_DIR); \
+	mkdir -p $(CI_DIR); start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -j$(CI_JOBS) -k ci-results > $(CI_DIR)/make.log 2>&1 \
+	  || { status=1; tail -n 20 $(CI_DIR)/make.log; }; \
+	for check in lint elab; do \
+	  cat $(CI_DIR)/$$check.log; [ "$$(cat $(CI_DIR)/$$check.status)" = 0 ] || status=1; \
+	done; \
+	$(MAKE) --no-print-directory test-summary || status=1; \
+	cat $(CI_DIR)/coverage.log; [ "$$(cat $(CI_DIR)/coverage.status)" = 0 ] || status=1; \
+	$(MAKE) --no-print-directory formal-summary || status=1; \
+	$(MAKE) --no-print-directory mutants-summary || status=1; \
+	$(call check_times,lint,$(CI_DIR)/lint.time); \
+	$(call check_times,elab,$(CI_DIR)/elab.time); \
+	$(call check_times,test,$$(find $(BUILD)/verilator $(BUILD)/sim -name time -o -name build.time)); \
+	$(call check_times,coverage,$(CI_DIR)/coverage.time); \
+	$(call check_times,formal,$$(find $(FORMAL_BUILD) -name '*.time')); \
+	$(call check_times,mutants,$$(find $(MUTANT_DIR) -name time -o -name eqy.time)); \
+	echo "ci: $$(( $$(date +%s) - start )) s with $(CI_JOBS) jobs"; \
 	exit $$status
 
 # =============================================================================

@@ -66,19 +66,56 @@ The checks that CI runs, from `.ci/run`:
 make ci
 ```
 
-`make ci` runs the six checks below. It starts the top-level Verilator build
-(three jobs) and the three longest top-level tests at full priority beside
-`formal` (three jobs) and `mutants` (two jobs). `lint`, `elab` and the other
-builds and tests of `test` run at a lower priority, `test` waits for that
-build, and `coverage` follows `test`. Every check runs whatever the others
-give, and the output keeps the order of the checks.
+`make ci` runs the six checks below as one `make -j` with as many jobs as
+`nproc` gives, over every build, test run, proof and mutant, so that the
+checks share the cores without taking more than there are. A proof asks for a
+free job before it starts its second solver, and so does the equivalence
+proof of a mutant for each partition. The simulator can run a model on more
+than one thread, so its runs can take a little more than their job. The jobs
+are listed longest chains first: the top-level Verilator build, the five
+longest top-level tests, the four longest proofs, `lint` and `elab`, then the
+other runs, and `coverage` last. make starts the jobs that can run in that
+order, and a run that needs a Verilator model starts after its build, once a
+job is free. The output keeps the order of the checks and closes with each
+check's processor time and the minutes at which its jobs ran. Every check
+runs whatever the others give.
 
-On this machine with 8 cores and nothing else running, `.ci/run` on a clean
-clone took 24 min 27 s. `make test` gave 80 passed and 2 failed (both
-`unit/verdict_bound`, a listed known issue), and `make mutants` took 511 s
-beside it. An earlier run of nearly the same files with a little other work
-on the machine took 25 min 49 s, of which `make formal` took about 20
-minutes.
+The time limits are processor time for each process of a run, so that a
+verdict does not depend on what else the machine runs. They are 1,800 s for
+a test (`TEST_TIMEOUT`), 600 s for a proof (`FORMAL_TIMEOUT`), 300 s for a
+mutant's run (`MUTANT_TIMEOUT`) and 1,800 s for an equivalence proof
+(`MUTANT_EQY_TIMEOUT`). A wall-clock limit three to six times as long
+catches a run that hangs without computing. A proof whose solver reaches the
+limit is undecided and fails. The Verilator models compile the run-time
+library once, through the compiler cache in the build folder, and the
+simulator keeps each compiled model there for the other runs of the same
+file list. The unmutated run that a mutant's kill is checked against is the
+unit's simulator run of `make test`.
+
+`.ci/run` on a clean clone of commit 615dae0, restricted to two cores
+(`taskset -c 0,1`, so `make ci` ran 2 jobs), took 60 min 46 s and passed,
+while the rest of the team's work ran on the other six cores at a load
+average between 20 and 40. `make test` gave 84 passed and 2 failed (both
+`top/bank_run`, a listed known issue), `formal` 23 passed and the three
+listed proofs undecided at 600 s of processor time, and `mutants` 27 killed,
+1 proved equivalent and 2 waived. The closing lines of that run give the
+time of each check, as the table below shows. The mutants' line of that
+commit left out the equivalence proof of m19, which took 167 s of processor
+time.
+
+| Check | Jobs | Processor time | Minutes from the start |
+| --- | --- | --- | --- |
+| `lint` | 1 | 43 s | 31.2 to 31.9 |
+| `elab` | 1 | 3 s | 31.9 to 32.0 |
+| `test` | 100 | 3,719 s | 0.0 to 57.6 |
+| `coverage` | 1 | 3 s | 57.6 to 57.7 |
+| `formal` | 26 | 2,658 s | 14.2 to 57.0 |
+| `mutants` | 30 | 133 s | 57.3 to 59.1 |
+
+The schedule before this one, with separate job counts for each check and
+wall-clock limits, took 24 min 27 s for `.ci/run` on a clean clone of commit
+8c92860 on this machine with 8 cores and nothing else running. The present
+schedule was not timed on 8 cores.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
@@ -191,6 +228,6 @@ known issues are:
   (interface specification, section 12.7). This was found by reading the
   RTL and was not run. An assertion reports it. A fix needs the free list
   to give each port cells in a rotation over all 16 start banks.
-- CI on a machine with two cores was not measured and will take several
-  times as long as on eight. The three undecided proofs run to their
-  600-second limit in every `make formal`.
+- The three undecided proofs run to their limit of 600 s of processor time
+  in every `make formal`, about 1,900 s of the 2,658 s that `formal` took in
+  the two-core CI run.
