@@ -180,54 +180,66 @@ by unit at full size from one configuration and one SDC (`doc/physical.rst`).
 ## Known issues
 
 Failing tests, surviving mutants and cover points never hit are listed with
-their reasons in `dv/known_issues.txt`; they run and are reported. The other
-known issues are:
+their reasons in `dv/known_issues.txt`; they run and are reported. The block
+is not released: layout does not yet meet timing in every unit (below). The
+other known issues are:
 
 - Formal: properties 1 (cell pool and release lane), 2 (flow lock in
   dispatch), 4 (flow cache, with the scanner, expiry, flush, clear and
   context reads off) and 5 (verdict unit) are proved unbounded by induction,
   and property 3 is proved for the packets the parser holds (`parse.known`),
   not for their order. `parse.order`, `parse.bound` and `dispatch.order` are
-  undecided at their time limit and listed in `dv/known_issues.txt`, so per-
-  flow order rests on the bounded checks (`parse.bmc`, `dispatch.bmc`, depth
-  16) and the simulation checkers. The dispatch proofs leave out fill
-  errors. On the whole flow cache, no cover of a reused fill ID or a write
-  completes within a feasible depth; both are reached on the memory-port
-  cut (`flowctx.portcover`) and in simulation. `doc/formal.rst` section 7
-  gives the rest.
-- Timing at 480 MHz: every unit meets the clock in the synthesis estimate,
-  but the plain reports before repair show negative slack in eight units.
-  The worst plain path of each was traced (`doc/physical.rst`), and those of
-  `jm_tcam`, `jm_capdma` and `jm_flowctx` were shortened in the RTL. The
-  largest left are in `jm_flowctx` (-2,182 ps, the stage C set fan-out into
-  stage B), `jm_pktbuf` (-1,601 ps, the cell-list address fan-out to 64 RAM
-  tiles) and `jm_dispatch` (-1,385 ps, a slice's link RAM address).
-- The whole block was started once in synthesis as one design at full size.
-  After 37 minutes with three threads it was in bit blasting at 16.6 GB of
-  memory and was stopped to keep the 24 GB machine usable. Units are
-  synthesized one by one.
-- Layout: only `jm_csr` is laid out clean. `jm_verdict` kept 4,997 router
-  DRC violations at the register-file macro pins after two attempts, and the
-  other units were not laid out.
-- The release bound of the verdict unit that the top-level checker uses at
-  full size is 1,032 cycles once a packet's verdict and every older one are
-  in. `unit/verdict_bound` reaches 1,037 cycles at full size in both
-  simulators, five more, and is listed in `dv/known_issues.txt`. Carried
-  over from the invariants of the proof-size proof, the argument gives 1,038
-  cycles (`doc/formal.rst`, section 4.1). Meeting 1,032 would need the port
-  arbiters of `jm_verdict` to favour the verdict that the table waits for.
-- Near exhaustion a frame can be dropped as `no_cell` while up to six cells
-  are free, held ready by the other ports (interface specification, section
-  3.2). `top/exhaustion` decides frames from its own count against that
-  figure. An earlier observation of a drop with 21 cells free was not
-  reproduced in either simulator.
-- The 24-cycle bank wait of a window read can be exceeded. The free list
-  does not space the start banks of a port's consecutive cells, so with
-  back-to-back two-beat frames every other cell of each port can start at
-  one bank or the one below, and that bank can be written every cycle
-  (interface specification, section 12.7). This was found by reading the
-  RTL and was not run. An assertion reports it. A fix needs the free list
-  to give each port cells in a rotation over all 16 start banks.
-- The three undecided proofs run to their limit of 600 s of processor time
-  in every `make formal`, about 1,900 s of the 2,658 s that `formal` took in
-  the two-core CI run.
+  undecided at their limit of 600 s of processor time and listed in
+  `dv/known_issues.txt`, so per-flow order rests on the bounded checks
+  (`parse.bmc`, `dispatch.bmc`, depth 16) and the simulation checkers.
+  `dispatch.handoff` passes only on the assumption of the waiting-list
+  invariants that `dispatch.order` does not prove. The dispatch proofs leave
+  out fill errors. `doc/formal.rst` section 9 gives the rest.
+- The release bound of the verdict unit, 1,038 cycles at full size
+  (interface specification, section 8.1), is derived and checked in
+  simulation on one packet slot a port, and proved only at the proof size.
+- The 24-cycle bank wait of a window read (interface specification, section
+  12.7) holds for cells taken from the port's offer. It is not established
+  while a port takes a stash cell because its offered class is empty, or
+  while a frame pauses for 13 cycles or more within a cell. The bank-wait
+  assertion runs in every test.
+- A frame of *n* cells is accepted with *n* + 6 free cells only when it
+  starts alone, at least 17 cycles after a port last took a cell. A class
+  gives at most three cells in four cycles, so two-beat frames back to back
+  on all four ports can be dropped as `no_cell` while the free cells lie in
+  two start-bank classes or fewer, however many are free (interface
+  specification, section 3.2).
+- Verilator with a random start state stops every top-level test at 1 ns on
+  some seeds (2, 6, 7, 10, 11 and 12 of `+verilator+seed`), when the RAM
+  wrappers' `read_address_in_range` assertion sees an address of a register
+  that reset has not yet cleared. No clock edge has occurred then, and the
+  simulator passes the same seeds. The cause inside Verilator's scheduling
+  was not found; a small model of the same reset and clock did not show it.
+  `make test` runs seed 1, which passes.
+- Timing of the whole block (`make synth`, `doc/physical.rst` section 4):
+  two paths between units miss the clock, from the context-write queue of
+  `jm_dispatch` and from `TABLE_SIZE` of `jm_csr` into the stage B set of
+  the flow cache, and paths from the synchronized reset through the ready of
+  the register slices and FIFOs miss it before the reset net is buffered.
+  None of them was changed in the RTL. Registering `context_write` in the
+  flow cache moves a write one cycle against the lookups of its slice, and
+  the ready fix changes the first cycle after reset that section 11.1 of the
+  interface specification states.
+- Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): every unit
+  routes with no DRC violation and no unrouted net, seven at full size and
+  `jm_tcam`, `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced
+  layout size. `jm_csr`, `jm_window`, `jm_ingress`, `jm_pktbuf` and
+  `jm_tcam` meet setup and hold at both corners. `jm_verdict`, `jm_engine`,
+  `jm_parse`, `jm_capdma`, `jm_dispatch` and `jm_flowctx` miss setup or hold,
+  most through hold repair at inputs whose minimum delay is counted from the
+  ideal clock edge. The routed `jm_dispatch` at the layout size has no
+  equivalence answer. The three long RAM address paths were laid out at the
+  layout size only. Each unit had one or two layouts.
+- Gate level: the reset check of the block netlist and of `jm_capdma` fails
+  on `m_host_wlast`, a data field with no reset while `wvalid` is low, and
+  `top/smoke` on the block netlist did not finish within an hour in the
+  simulator. The unit netlists of `jm_csr`, `jm_verdict`, `jm_parse`,
+  `jm_tcam` and `jm_dispatch` pass their unit tests.
+- The pre-repair register-to-register slack of `jm_ingress` is -183 ps, on a
+  path in the cell pool from the rotation counter through the refill slot
+  search into a class FIFO. The synthesis estimate meets the clock by 7 ps.
