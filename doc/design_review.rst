@@ -229,3 +229,67 @@ adopted.
        (section 5.6).
      - Unit test of ``jm_tcam`` (updates under searches on four ports,
        passes), ``top/ring_full_rewrite`` (passes).
+
+4 Review of the built design
+============================
+
+A review of the built design, made on the same terms, found the cases in the
+table below. Each changed the design or a stated bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - The free list handed a port cells in return order. With two-beat
+       frames back to back on four ports and returned cells of adjacent
+       start banks, one bank was written in every cycle, and a window read
+       of that bank waited as long as the run lasted (63 cycles and more
+       against the stated 24).
+     - high
+     - The free list is split into 16 classes by start bank, and in each
+       cycle a port is offered a cell whose start bank rotates with the
+       cycle and the port, so no bank is written in more than 16 of any 21
+       cycles (sections 3.2 and 12.7).
+     - Unit test of ``jm_pktbuf`` (returned cells of two start banks, then
+       frames back to back on four ports against a read of the upper bank,
+       passes), ``top/bank_run`` (passes).
+   * - D2
+     - With the classes of D1, a run that holds most cells left the free
+       cells in a few classes. A port whose offered class was empty took
+       only from its stash, which met a class once in eight cycles, and
+       about 440 frames were dropped as ``no_cell`` with a thousand cells
+       free.
+     - high
+     - Stashes refill through four slots, each taking the first open class
+       of its row of classes, matched round robin to the ports with room, so
+       a lone frame of *n* cells is accepted while *n* + 6 cells are free,
+       whatever their start banks (section 3.2).
+     - ``top/bank_run`` (passes), ``top/exhaustion`` (passes),
+       ``make formal`` (``cells.unique`` and ``cells.starve``, proved).
+   * - D3
+     - The release bound of the verdict unit was stated as 1,032 cycles at
+       full size, while its own argument gave 1,038 and a directed case
+       reached 1,037.
+     - medium
+     - The bound is one formula, 2\ *S* + 4 + *L* *N* (section 8.1), which
+       the top-level checker, the proof and the unit test all take from the
+       verdict package.
+     - ``unit/verdict_bound`` (1,037 cycles against 1,038, passes),
+       ``make formal`` (``verdict.bound`` at 16 cycles, proved).
+   * - D4
+     - Two handshake counts were summed with ``$countones``, which reads an
+       unknown bit as zero in simulation while the netlist counts it either
+       way, so an unknown from a RAM macro could change the flow cache's
+       pending count in the netlist alone.
+     - medium
+     - The counts add the handshakes as four-state bits, and ``make elab``
+       fails on any such path.
+     - ``make elab`` (no such path, passes), unit tests of ``jm_flowctx``
+       and ``jm_dispatch`` (pass), ``unit/common_macro`` (RAM wrappers in
+       their macro form, passes).

@@ -171,11 +171,14 @@ are the requirements' figures.
 | Proofs at proof size | unbounded | 23 of 26 tasks pass: properties 1, 2, 4 and 5 proved unbounded, 3 for the parser's held packets; 3 tasks listed (`parse.order`, `parse.bound`, `dispatch.order` undecided at 600 s), so per-flow order rests on `parse.bmc` and `dispatch.bmc` (depth 16) | `make formal` |
 | Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.4% of lines, 97.0% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
-| Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | see `doc/physical.rst` | `make synth` |
-| Layout of `jm_csr` | routed, no DRC, no negative slack | 0 DRC, +55.9/+59.3 ps setup/hold (WC), +784.8/+16.4 ps (BC), equivalent | `make pnr` |
+| Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
+| Paths between units, whole block at the slow corner before layout | no negative slack | two paths into the flow cache miss, -620 and -571 ps (`doc/physical.rst`, section 4.4) | `make synth` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all routed with no DRC; five units meet setup and hold at both corners, six miss (worst -458.5 ps setup, -309.4 ps hold); ten proved equal, one without an answer (`doc/physical.rst`, section 5) | `make pnr` |
 
-The block is far past 40,000 cells, so `make synth` and `make pnr` work unit
-by unit at full size from one configuration and one SDC (`doc/physical.rst`).
+Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
+`jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
+from one configuration and one SDC. The whole block is synthesized unit by
+unit and joined into one netlist for timing (`doc/physical.rst`).
 
 ## Known issues
 
