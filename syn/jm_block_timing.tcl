@@ -1,0 +1,119 @@
+# =============================================================================
+# jm_block_timing.tcl : slow-corner timing of the whole block netlist
+# =============================================================================
+
+proc setting {name {default ""}} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  if {$default eq ""} {
+    error "block timing: $name is not set"
+  }
+  return $default
+}
+
+proc section {title} {
+  puts "==== $title [clock format [clock seconds] -format %T -gmt 1]"
+}
+
+# Unit of a pin, the first level of its instance path
+proc unit_of {pin} {
+  if {[get_property $pin is_port]} {
+    return port
+  }
+  set first [lindex [split [get_full_name $pin] /] 0]
+  if {[dict exists $::unit_names $first]} {
+    return $first
+  }
+  return top
+}
+
+# One line a path: units, slack, logic levels, start and end points. A
+# level is a cell output on the path, the launching register not counted.
+proc path_lines {label path_ends} {
+  foreach path_end $path_ends {
+    set start [get_property $path_end startpoint]
+    set end [get_property $path_end endpoint]
+    set levels [expr {[get_property $start is_port] ? 0 : -1}]
+    foreach point [get_property $path_end points] {
+      set pin [get_property $point pin]
+      if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
+        incr levels
+      }
+    }
+    puts [format "%s %s %s %.1f %d %s %s" $label [unit_of $start] [unit_of $end] \
+            [get_property $path_end slack] $levels [get_full_name $start] [get_full_name $end]]
+  }
+}
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+section read
+foreach library [concat [setting BLOCK_LIBS] [setting BLOCK_MACRO_LIBS]] {
+  read_liberty $library
+}
+read_verilog [setting BLOCK_NETLIST]
+link_design [setting BLOCK_TOP]
+read_sdc [setting BLOCK_SDC]
+
+set units {}
+set unit_names {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend units $cell
+    dict set unit_names [get_full_name $cell] [get_property $cell ref_name]
+  }
+}
+dict for {name module} $unit_names {
+  puts "unit $name $module"
+}
+puts "reset synchronizer cells [llength [get_cells -quiet [setting BLOCK_RESET_CELLS]]]"
+if {[llength $units] == 0 || [llength [get_cells -quiet [setting BLOCK_RESET_CELLS]]] == 0} {
+  error "block timing: no unit instance or no reset synchronizer found"
+}
+
+# -----------------------------------------------------------------------------
+# Reset into logic
+# -----------------------------------------------------------------------------
+
+# Data pins reached from the synchronized reset, before the reset exception
+section "reset into logic"
+path_lines reset [find_timing_paths -from [get_cells [setting BLOCK_RESET_CELLS]] \
+                    -path_group clk -group_path_count 20 -endpoint_path_count 1]
+
+# -----------------------------------------------------------------------------
+# Whole block
+# -----------------------------------------------------------------------------
+
+read_sdc [setting BLOCK_RESET_SDC]
+
+section "worst endpoints"
+report_checks -path_delay max -group_path_count 20 -format end
+report_wns
+report_tns
+
+section "worst paths"
+path_lines worst [find_timing_paths -path_delay max -group_path_count 50 -endpoint_path_count 1]
+
+section "worst path"
+report_checks -path_delay max -fields {fanout} -digits 1
+
+section "hold"
+report_checks -path_delay min -group_path_count 5 -format end
+
+# -----------------------------------------------------------------------------
+# Paths between units
+# -----------------------------------------------------------------------------
+
+# Paths through the input pins of each unit instance, so that a worse path
+# inside the unit hides none of them
+foreach unit $units {
+  set inputs [get_pins -of_objects $unit -filter "direction == input"]
+  section "into [get_full_name $unit]"
+  path_lines into [find_timing_paths -through $inputs -path_delay max \
+                     -group_path_count [setting BLOCK_UNIT_PATHS 5] -endpoint_path_count 1]
+}
+
+section done
