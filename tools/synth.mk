@@ -71,27 +71,11 @@ synth-summary:
 
 # The top's own logic is synthesized with the units as black boxes and then
 # joined with the unit netlists, so that each unit is synthesized once and
-# the four engines share one netlist. That netlist is too large to be read
-# whole for timing on this machine, so the block is timed on the interface
-# logic of each unit (syn/interface_model.py), which holds every path that
-# crosses a unit port as it is. Each model is timed alone against its unit
-# first, and the summary lists the differences.
-BLOCK_DIR      := $(PNR_BUILD)/block
-BLOCK_FILLER   := BUFx24_ASAP7_75t_R
-BLOCK_TIE_HIGH := TIEHIx1_ASAP7_75t_R:H
-MODEL_ARGS      = $(addprefix --lib ,$(SYN_STD_LIBS)) $(addprefix --macro-lib ,$(SYN_MACRO_LIBS)) \
-                  --filler $(BLOCK_FILLER) --tie-high $(BLOCK_TIE_HIGH)
-
-# Timing of a netlist as it is written. Wide nets that synthesis leaves to
-# layout are timed unbuffered here, where the synthesis reports take them as
-# buffered, so a unit's figures are taken again from its whole netlist.
-# $(call timing_run,TOP,NETLIST,INSTANCES,LOG)
-define timing_run
-TIMING_TOP=$(1) TIMING_NETLIST=$(2) TIMING_INSTANCES=$(3) \
-SYNTH_LIBS="$(SYN_STD_LIBS)" SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
-SYNTH_DONT_USE="$(SYN_DONT_USE)" SYNTH_SDC=$(abspath $(SYN_SDC)) \
-$(RUN_TIMED) -o $(4).usage gatesyn tools/block_timing.tcl > $(4) 2>&1
-endef
+# the four engines share one netlist. OpenSTA times the joined netlist whole
+# (syn/jm_block_timing.tcl), which takes about 14 GB.
+BLOCK_DIR         := $(PNR_BUILD)/block
+BLOCK_THREADS     ?= 6
+BLOCK_RESET_CELLS := u_rst_sync.*
 
 # $(call join_run,NETLISTS,OUT)
 define join_run
@@ -104,18 +88,6 @@ $(BLOCK_DIR)/glue/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.tcl
 	if $(call gatesyn_run,jm_top,$(dir $@),$(SYN_UNITS)); then echo ok; \
 	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
 
-$(BLOCK_DIR)/model/%/status: $(PNR_BUILD)/synth/%/status syn/interface_model.py tools/block_timing.tcl
-	@echo "synth: interface model of $*"; dir=$(dir $@); mkdir -p $$dir; \
-	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no netlist"; \
-	elif ! $(RUN_TIMED) -o $${dir}model_usage.txt python3 syn/interface_model.py $(MODEL_ARGS) \
-	       $(PNR_BUILD)/synth/$*/$*.v $${dir}$*.v > $${dir}model.log 2>&1; then \
-	  echo "FAIL: see $${dir}model.log"; \
-	elif ! $(call timing_run,$*,$${dir}$*.v,,$${dir}model_timing.log); then \
-	  echo "FAIL: see $${dir}model_timing.log"; \
-	elif ! $(call timing_run,$*,$(PNR_BUILD)/synth/$*/$*.v,,$${dir}unit_timing.log); then \
-	  echo "FAIL: see $${dir}unit_timing.log"; \
-	else echo ok; fi > $@
-
 $(BLOCK_DIR)/join.status: $(BLOCK_DIR)/glue/status $(SYN_UNITS:%=$(PNR_BUILD)/synth/%/status) \
                           syn/join_netlist.awk
 	@echo "synth: joining the block netlist"; rm -f $(BLOCK_DIR)/jm_top.v; \
@@ -124,34 +96,34 @@ $(BLOCK_DIR)/join.status: $(BLOCK_DIR)/glue/status $(SYN_UNITS:%=$(PNR_BUILD)/sy
 	elif $(call join_run,$(PNR_BUILD)/synth/%/%.v,$(BLOCK_DIR)/jm_top.v); then echo ok; \
 	else echo "FAIL: see $(BLOCK_DIR)/jm_top.v.log"; fi > $@
 
-$(BLOCK_DIR)/model.status: $(BLOCK_DIR)/glue/status $(SYN_UNITS:%=$(BLOCK_DIR)/model/%/status) \
-                           syn/join_netlist.awk
-	@echo "synth: joining the interface models"; rm -f $(BLOCK_DIR)/jm_top_model.v; \
-	failed=$$(grep -L '^ok$$' $(filter %/status,$^)); \
-	if [ -n "$$failed" ]; then echo "FAIL: no model from $$failed"; \
-	elif $(call join_run,$(BLOCK_DIR)/model/%/%.v,$(BLOCK_DIR)/jm_top_model.v); then echo ok; \
-	else echo "FAIL: see $(BLOCK_DIR)/jm_top_model.v.log"; fi > $@
-
-$(BLOCK_DIR)/timing.status: $(BLOCK_DIR)/model.status tools/block_timing.tcl $(SYN_SDC) syn/jm_top.sdc
-	@echo "synth: timing of the block"; \
-	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no block model"; \
-	elif $(call timing_run,jm_top,$(BLOCK_DIR)/jm_top_model.v,$(BLOCK_DIR)/instances.txt,$(BLOCK_DIR)/timing.log); then echo ok; \
-	else echo "FAIL: see $(BLOCK_DIR)/timing.log"; fi > $@
+# The script ends its log with a "done" section, which a Tcl error skips
+$(BLOCK_DIR)/timing.status: $(BLOCK_DIR)/join.status syn/jm_block_timing.tcl syn/jm_block.sdc \
+                            $(SYN_SDC) syn/jm_top.sdc
+	@echo "synth: timing of the block netlist"; log=$(BLOCK_DIR)/timing.log; \
+	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no block netlist"; \
+	elif BLOCK_TOP=jm_top BLOCK_NETLIST=$(BLOCK_DIR)/jm_top.v BLOCK_LIBS="$(SYN_STD_LIBS)" \
+	     BLOCK_MACRO_LIBS="$(SYN_MACRO_LIBS)" BLOCK_SDC=$(SYN_SDC) BLOCK_RESET_SDC=syn/jm_block.sdc \
+	     BLOCK_RESET_CELLS='$(BLOCK_RESET_CELLS)' $(RUN_TIMED) -o $$log.usage \
+	     sta -threads $(BLOCK_THREADS) -no_init -no_splash -exit syn/jm_block_timing.tcl > $$log 2>&1 && \
+	     grep -q '^==== done' $$log; then echo ok; \
+	else echo "FAIL: see $$log"; fi > $@
 
 synth-block: $(BLOCK_DIR)/join.status $(BLOCK_DIR)/timing.status
 
-# The block's figures and run, the check of each interface model against
-# its whole unit, and the paths into each instance from the others. The
-# target fails if a step did not run or a figure is missing from a log.
+# The block's figures and runs, then three lists from the timing log: the
+# worst paths, the worst path into each unit from each other unit, the top
+# or a port, and the paths from the synchronized reset into logic. The
+# target fails if a step did not run or a list is missing from the log.
 synth-block-summary:
 	@summary=$(BLOCK_DIR)/summary.txt; log=$(BLOCK_DIR)/timing.log; status=0; \
-	for check in glue/status join.status model.status timing.status; do \
+	for check in glue/status join.status timing.status; do \
 	  if [ "$$(cat $(BLOCK_DIR)/$$check 2>/dev/null)" != ok ]; then \
 	    echo "block: FAIL $$check: $$(cat $(BLOCK_DIR)/$$check 2>/dev/null || echo not run)"; status=1; fi; \
 	done; [ $$status = 0 ] || exit 1; \
 	field() { sed -n "/^==== results/,/^====/s/^$$1 //p" $$2 | head -1; }; \
-	group() { sed -n "/^==== group $$1/,/^====/{s/^Endpoint .*, slack //p}" $$2 | head -1; }; \
 	usage() { awk '/ s .* KB$$/ {print $$1, int($$3 / 1024)}' $$1; }; \
+	table() { printf '%-24s %-24s %10s %6s  %s\n' from to slack levels 'startpoint -> endpoint'; \
+	          awk '{printf "%-24s %-24s %10s %6s  %s -> %s\n", $$2, $$3, $$4, $$5, $$6, $$7}'; echo; }; \
 	{ cells=0; registers=0; area=0; macros=0; \
 	  while read instance module; do \
 	    unit=$(PNR_BUILD)/synth/$$module; \
@@ -164,40 +136,23 @@ synth-block-summary:
 	  printf 'block cells %d registers %d area_um2 %.0f macros %d\n' \
 	    $$((cells + $$(field cells $$glue))) $$((registers + $$(field registers $$glue))) \
 	    $$(awk -v a=$$area -v b=$$(field area $$glue) 'BEGIN {print a + b}') $$macros; \
-	  printf 'block groups in2reg %s reg2out %s in2out %s\n' "$$(group in2reg $$log)" \
-	    "$$(group reg2out $$log)" "$$(group in2out $$log)"; \
-	  for step in synth model; do \
-	    for unit in $(SYN_UNITS); do \
-	      file=$(PNR_BUILD)/synth/$$unit/usage.txt; [ $$step = model ] && file=$(BLOCK_DIR)/model/$$unit/model_usage.txt; \
-	      usage $$file; \
-	    done | awk -v step=$$step '{wall += $$1; if ($$2 > peak) peak = $$2} \
-	      END {printf "run %s %.0f s %d MB (sum of the units, largest unit)\n", step, wall, peak}'; \
-	  done; \
+	  grep '^[wt]ns max' $$log | sed 's/^/block /'; \
+	  for unit in $(SYN_UNITS); do usage $(PNR_BUILD)/synth/$$unit/usage.txt; done | \
+	    awk '{wall += $$1; if ($$2 > peak) peak = $$2} \
+	      END {printf "run synth %.0f s %d MB (sum of the units, largest unit)\n", wall, peak}'; \
 	  echo "run top $$(usage $(BLOCK_DIR)/glue/usage.txt | awk '{print $$1, "s", $$2, "MB"}')"; \
 	  echo "run timing $$(usage $$log.usage | awk '{print $$1, "s", $$2, "MB"}')"; \
-	  echo "model cells $$(field cells $$log) area_um2 $$(field area $$log)"; \
-	  echo; \
-	  printf '%-12s %-8s %11s %11s\n' unit group unit model; \
-	  for unit in $(SYN_UNITS); do \
-	    for kind in in2reg reg2out in2out; do \
-	      whole=$$(group $$kind $(BLOCK_DIR)/model/$$unit/unit_timing.log); \
-	      model=$$(group $$kind $(BLOCK_DIR)/model/$$unit/model_timing.log); \
-	      [ -n "$$whole$$model" ] && printf '%-12s %-8s %11s %11s\n' $$unit $$kind "$${whole:-none}" "$${model:-none}"; \
-	    done; \
-	  done; \
-	  echo; \
-	  awk -f tools/block_report.awk $(BLOCK_DIR)/instances.txt $$log > $(BLOCK_DIR)/paths.txt; \
-	  printf '%-22s %-22s %10s %7s  %s\n' from to worst failing 'startpoint -> endpoint'; \
-	  awk '$$1 == "pair"' $(BLOCK_DIR)/paths.txt | sort -g -k4 | \
-	    awk '{printf "%-22s %-22s %10s %7s  %s -> %s\n", $$2, $$3, $$4, $$5, $$6, $$7}'; \
-	  echo; \
-	  printf '%-22s %-22s %10s %5s %5s %-22s %4s %5s %6s\n' from to slack from via 'via instances' top to fanout; \
-	  awk '$$1 == "path"' $(BLOCK_DIR)/paths.txt | sort -g -k4 | \
-	    awk '{printf "%-22s %-22s %10s %5s %5s %-22s %4s %5s %6s  %s -> %s\n", $$2, $$3, $$4, $$5, $$6, $$7, $$8, $$9, $$10, $$11, $$12}'; \
+	  echo; echo "Worst paths"; awk '$$1 == "worst"' $$log | head -10 | table; \
+	  echo "Worst path into each unit from each source"; \
+	  awk '$$1 == "into"' $$log | sort -g -k4 | awk '!seen[$$2 " " $$3]++' | table; \
+	  echo "Synchronized reset into logic, not timed above"; awk '$$1 == "reset"' $$log | table; \
 	} > $$summary; \
 	cat $$summary; \
-	grep -q '^block groups in2reg [-0-9]' $$summary && grep -q '^pair' $(BLOCK_DIR)/paths.txt || \
-	  { echo "block: FAIL a figure is missing from $$log"; exit 1; }
+	for list in worst into reset; do \
+	  grep -q "^$$list " $$log || { echo "block: FAIL no $$list paths in $$log"; status=1; }; \
+	done; \
+	grep -q '^block wns max [-0-9]' $$summary || { echo "block: FAIL no worst slack in $$log"; status=1; }; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Layout
