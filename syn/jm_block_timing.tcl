@@ -28,21 +28,31 @@ proc unit_of {pin} {
   return top
 }
 
-# One line a path: units, slack, logic levels, start and end points. A
-# level is a cell output on the path, the launching register not counted.
-proc path_lines {label path_ends} {
+# Logic levels of a path, the launching register not counted
+proc path_levels {path_end} {
+  set levels [expr {[get_property [get_property $path_end startpoint] is_port] ? 0 : -1}]
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
+      incr levels
+    }
+  }
+  return $levels
+}
+
+# One line a path: units, slack, levels, start and end points. With
+# "between" only the paths whose start and end units differ are listed.
+proc path_lines {label path_ends {between 0}} {
   foreach path_end $path_ends {
     set start [get_property $path_end startpoint]
     set end [get_property $path_end endpoint]
-    set levels [expr {[get_property $start is_port] ? 0 : -1}]
-    foreach point [get_property $path_end points] {
-      set pin [get_property $point pin]
-      if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
-        incr levels
-      }
+    set from [unit_of $start]
+    set to [unit_of $end]
+    if {$between && $from eq $to} {
+      continue
     }
-    puts [format "%s %s %s %.1f %d %s %s" $label [unit_of $start] [unit_of $end] \
-            [get_property $path_end slack] $levels [get_full_name $start] [get_full_name $end]]
+    puts [format "%s %s %s %.1f %d %s %s" $label $from $to [get_property $path_end slack] \
+            [path_levels $path_end] [get_full_name $start] [get_full_name $end]]
   }
 }
 
@@ -80,8 +90,8 @@ if {[llength $units] == 0 || [llength [get_cells -quiet [setting BLOCK_RESET_CEL
 
 # Data pins reached from the synchronized reset, before the reset exception
 section "reset into logic"
-path_lines reset [find_timing_paths -from [get_cells [setting BLOCK_RESET_CELLS]] \
-                    -path_group clk -group_path_count 20 -endpoint_path_count 1]
+path_lines reset [find_timing_paths -from [get_cells [setting BLOCK_RESET_CELLS]] -path_group clk \
+                    -group_path_count [setting BLOCK_RESET_PATHS 2000] -endpoint_path_count 1]
 
 # -----------------------------------------------------------------------------
 # Whole block
@@ -107,13 +117,12 @@ report_checks -path_delay min -group_path_count 5 -format end
 # Paths between units
 # -----------------------------------------------------------------------------
 
-# Paths through the input pins of each unit instance, so that a worse path
-# inside the unit hides none of them
-foreach unit $units {
-  set inputs [get_pins -of_objects $unit -filter "direction == input"]
-  section "into [get_full_name $unit]"
-  path_lines into [find_timing_paths -through $inputs -path_delay max \
-                     -group_path_count [setting BLOCK_UNIT_PATHS 5] -endpoint_path_count 1]
-}
+# The worst path of every endpoint below BLOCK_SLACK_MAX whose start is in
+# another unit, the top or a port. One search serves all pairs of units,
+# where a query for each pair would retime the block. A path between units
+# is hidden at an endpoint behind a worse path from inside the unit.
+section "between units"
+path_lines between [find_timing_paths -path_delay max -group_path_count 1000000 \
+                      -endpoint_path_count 1 -slack_max [setting BLOCK_SLACK_MAX 200]] 1
 
 section done
