@@ -111,9 +111,9 @@ $(BLOCK_DIR)/timing.status: $(BLOCK_DIR)/join.status syn/jm_block_timing.tcl syn
 synth-block: $(BLOCK_DIR)/join.status $(BLOCK_DIR)/timing.status
 
 # The block's figures and runs, then three lists from the timing log: the
-# worst paths, the worst path into each unit from each other unit, the top
-# or a port, and the paths from the synchronized reset into logic. The
-# target fails if a step did not run or a list is missing from the log.
+# worst paths, the worst path of each pair of units with the number of its
+# endpoints below zero, and the paths from the synchronized reset into
+# logic. The target fails if a step did not run or a list is missing.
 synth-block-summary:
 	@summary=$(BLOCK_DIR)/summary.txt; log=$(BLOCK_DIR)/timing.log; status=0; \
 	for check in glue/status join.status timing.status; do \
@@ -124,6 +124,12 @@ synth-block-summary:
 	usage() { awk '/ s .* KB$$/ {print $$1, int($$3 / 1024)}' $$1; }; \
 	table() { printf '%-24s %-24s %10s %6s  %s\n' from to slack levels 'startpoint -> endpoint'; \
 	          awk '{printf "%-24s %-24s %10s %6s  %s -> %s\n", $$2, $$3, $$4, $$5, $$6, $$7}'; echo; }; \
+	pairs() { printf '%-24s %-24s %10s %6s %8s  %s\n' from to slack levels failing 'startpoint -> endpoint'; \
+	          awk '{key = $$2 " " $$3; if (!(key in worst) || $$4 + 0 < worst[key]) {worst[key] = $$4 + 0; line[key] = $$0} \
+	                if ($$4 + 0 < 0) failing[key]++} \
+	               END {for (key in line) {split(line[key], f, " "); \
+	                 printf "%-24s %-24s %10s %6s %8d  %s -> %s\n", f[2], f[3], f[4], f[5], failing[key], f[6], f[7]}}' | \
+	            sort -g -k3; echo; }; \
 	{ cells=0; registers=0; area=0; macros=0; \
 	  while read instance module; do \
 	    unit=$(PNR_BUILD)/synth/$$module; \
@@ -142,14 +148,13 @@ synth-block-summary:
 	      END {printf "run synth %.0f s %d MB (sum of the units, largest unit)\n", wall, peak}'; \
 	  echo "run top $$(usage $(BLOCK_DIR)/glue/usage.txt | awk '{print $$1, "s", $$2, "MB"}')"; \
 	  echo "run timing $$(usage $$log.usage | awk '{print $$1, "s", $$2, "MB"}')"; \
-	  echo; echo "Worst paths"; awk '$$1 == "worst"' $$log | head -10 | table; \
-	  echo "Worst path into each unit from each source"; \
-	  awk '$$1 == "into"' $$log | sort -g -k4 | awk '!seen[$$2 " " $$3]++' | table; \
-	  echo "Synchronized reset into logic, not timed above"; awk '$$1 == "reset"' $$log | table; \
+	  echo; echo "Worst paths"; awk '$$1 == "worst" && NF == 7' $$log | head -10 | table; \
+	  echo "Paths between units, the worst of each pair"; awk '$$1 == "between" && NF == 7' $$log | pairs; \
+	  echo "Synchronized reset into logic, not timed above"; awk '$$1 == "reset" && NF == 7' $$log | pairs; \
 	} > $$summary; \
 	cat $$summary; \
-	for list in worst into reset; do \
-	  grep -q "^$$list " $$log || { echo "block: FAIL no $$list paths in $$log"; status=1; }; \
+	for list in worst between reset; do \
+	  grep -q "^$$list [^ ]* [^ ]* [-0-9]" $$log || { echo "block: FAIL no $$list paths in $$log"; status=1; }; \
 	done; \
 	grep -q '^block wns max [-0-9]' $$summary || { echo "block: FAIL no worst slack in $$log"; status=1; }; \
 	exit $$status
