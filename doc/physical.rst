@@ -62,7 +62,9 @@ Output load         2 fF
 
 Before placement the reset net is not buffered, so synthesis and the block
 timing read ``syn/jm_synth.sdc``, which adds false paths to the asynchronous
-reset pins and times data pins only. The layout reads ``syn/jm_top.sdc``, in
+reset pins and times data pins only. The block timing also reads
+``syn/jm_block.sdc``, which takes the synchronized reset as an ideal network
+(section 3.2). The layout reads ``syn/jm_top.sdc``, in
 which recovery and removal at those pins are timed. A unit alone sees the
 port budgets at every port. In the block a port between two units has no
 budget, and the path is timed from the register in one unit to the register
@@ -82,10 +84,10 @@ The targets below run outside the per-landing CI and write into
 Target                  Steps
 ======================  ==============================================================
 ``make synth``          Synthesis of every unit and of the top level around them,
-                        the block netlist (``build/pnr/block/jm_top.v``), the
-                        interface model of every unit and its check, and the
-                        timing of the block. Writes ``build/pnr/synth/summary.txt``
-                        and ``build/pnr/block/summary.txt``.
+                        the block netlist (``build/pnr/block/jm_top.v``) and the
+                        timing of the whole block netlist. Writes
+                        ``build/pnr/synth/summary.txt`` and
+                        ``build/pnr/block/summary.txt``.
 ``make synth-gatesim``  The reset check and the top-level tests of ``BLOCK_TESTS``
                         (``smoke``) on the block netlist, then the reset check and
                         the unit test of each unit netlist, in the simulator with
@@ -97,8 +99,8 @@ Target                  Steps
                         (``build/pnr/pnr_summary.txt``)
 ======================  ==============================================================
 
-``make synth`` fails if a unit, the top level, the join, a model or the
-block timing does not finish, or if a figure is missing from a log.
+``make synth`` fails if a unit, the top level, the join or the block timing
+does not finish, or if a figure or a list of paths is missing from a log.
 Negative slack is reported and does not fail it. ``make synth-gatesim``
 fails on any check that does not pass. ``make pnr`` fails if any check of
 section 5 is not met or did not run.
@@ -106,29 +108,37 @@ section 5 is not met or did not run.
 3.2 Block timing
 ----------------
 
-The block netlist is too large to be read whole by the timer within the
-memory of the machine (section 6). The block is therefore timed on the
-interface model of each unit, made by ``syn/interface_model.py`` from the
-unit netlist. A model keeps every cell between the unit's inputs and its
-first registers or macros, every cell between its last registers or macros
-and its outputs, the whole fan-in of the inputs of those cells back to
-registers, ports and tie cells, and every load of the nets that they drive.
-The other cells are left out, and cells without connections (``BUFx24`` and
-the macros left out) give the model the unit's area, because the wire
-estimate of the timer follows the area of the design. Asynchronous set and
-reset pins on the reset port are held inactive in the model, so that the
-reset net loads only the logic that reads it. The models are joined under
-the top level as the unit netlists are.
+The block netlist is timed whole by OpenSTA with
+``syn/jm_block_timing.tcl``, at the slow corner with ideal clocks. The
+libraries have no wire load model and no parasitics are read, so a net is
+loaded by the pins that it drives. Each path is given with the unit of its
+start and of its end, which is the first level of the instance path
+(``u_dispatch``, ``g_engine[2].u_engine``). The top level's own cells count
+as ``top`` and the block ports as ``port``. A level is a cell on the path,
+the launching register not counted.
 
-Every path that crosses a unit port is timed in the model as in the whole
-netlist, but for the slew that the reset net brings to gates that read it. Paths inside a unit are left to the unit's own synthesis run. Each
-model is timed alone at its unit's ports and compared with its whole unit,
-and section 4.3 gives the result.
+The script writes three lists into ``build/pnr/block/timing.log``. The first
+holds the paths from the synchronized reset into the data pins of the
+block, for the 2,000 worst endpoints (``BLOCK_RESET_PATHS``). It is taken
+before ``syn/jm_block.sdc`` is read, which sets a false path from the reset
+synchronizer (``u_rst_sync``). That exception stands in for an ideal
+network, because OpenSTA reads ``set_ideal_network`` and ignores it. The
+reset leaves the synchronizer through one inverter that drives 28,954 pins,
+and layout buffers it, so those paths are listed apart and remain real
+paths for layout. The second list holds the worst paths of the block. The
+third holds, for every endpoint below 200 ps of slack (``BLOCK_SLACK_MAX``),
+its worst path where that path starts in another unit, the top level or a
+port. A path between units can therefore be hidden at an endpoint behind a
+worse path from inside the unit. One search serves all pairs of units,
+because a query for each pair retimes the block. Queries through the input
+pins of each unit were tried, and the second of 13 had not finished after
+7 minutes.
 
-The block timing takes the netlist as it is written, with wires estimated
-by fan-out and ideal clocks. Unlike the synthesis reports of section 4.1,
-it does not count as buffered the wide nets that synthesis leaves to layout,
-so a path through such a net is timed with its full load on one cell.
+Nets are not buffered before placement, and the block timing takes the
+netlist as it is written. Unlike the synthesis reports of section 4.1, it
+does not count as buffered the wide nets that synthesis leaves to layout,
+so paths through a net of large fan-out are timed with its full load on
+one cell and are pessimistic.
 
 3.3 Layout settings
 -------------------
@@ -182,8 +192,8 @@ Unit             Cells    Registers  Area (um2)  Macros  Estimate  in2reg  reg2r
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 
 Every unit meets the clock by the estimate, which is the figure that layout
-follows. The reg2reg paths that miss lie inside their units and are the
-same in the block. Those of ``jm_pktbuf`` and ``jm_dispatch`` start at a RAM
+follows. The reg2reg paths that miss lie inside their units, and the block
+timing of section 4.2 times them again without buffers on wide nets. Those of ``jm_pktbuf`` and ``jm_dispatch`` start at a RAM
 address register that drives the address pins of 64 and 16 RAM tiles.
 
 4.2 Block
@@ -191,8 +201,8 @@ address register that drives the address pins of 64 and 16 RAM tiles.
 
 The table below was measured by ``make synth``. The cells, registers, area
 and macros are those of the block netlist, in which each engine counts
-once a place. The run times are the sum over the units of their wall times,
-and the memory is the largest of any one run.
+once a place. The synthesis time of the units is the sum of their wall
+times, and its memory the largest of any one run.
 
 ====================================  ================
 Quantity                              Value
@@ -203,172 +213,86 @@ Area                                  1,647,100 um2
 Macros                                2,804
 Synthesis of the units                1,407 s, 2,835 MB
 Synthesis of the top level            5 s, 277 MB
-Interface models of the units         191 s, 886 MB
-Cells of the joined models            1,664,932
-Block timing on the models            436 s, 4,649 MB
-Worst in2reg of the block             -677 ps
-Worst reg2out of the block            347 ps
+Block timing, six threads             378 s, 14,485 MB
+Worst setup slack                     -6,981 ps
+Total negative setup slack            -83,340,032 ps
+Worst hold slack                      30 ps
 ====================================  ================
 
-The worst in2reg path of the block runs from ``m_mem_awready`` into the
-level count of a slice's write queue in ``jm_flowctx``, where one inverter
-drives 32 loads and takes 919 ps of the path.
+The block timing was run by the target ``build/pnr/block/timing.status`` of
+``make synth`` on the block netlist of the synthesis runs above, with the
+reset exception of section 3.2. The ten worst paths lie inside
+``u_capdma``. They start at the read pointer of the host writer's job queue
+(``u_host.u_wjobs``), and one ``AO32x1`` on them drives 198 loads and takes
+6,191 ps. The next ones, at -5,428 ps, run in ``u_flowctx`` from a read
+address register of a slice's data RAM to the address pins of its
+``fakeregfile_128x64`` tiles. Both are nets that synthesis leaves to layout
+(section 3.2).
 
-4.3 Interface model check
--------------------------
-
-The table below was measured by ``make synth`` and compares the worst slack
-of each model with that of its whole unit, both timed alone at the unit's
-ports as written (section 3.2). The whole unit's figure differs from the
-group columns of section 4.1 in six units, because those count as buffered
-the wide nets that synthesis leaves to layout. In ``jm_window`` the in2reg
-path runs from ``seek_valid``, which drives 72 loads. Slack is in ps.
-
-===============  =======  ==========  ==========
-Unit             Group    Whole unit  Model
-===============  =======  ==========  ==========
-``jm_csr``       in2reg         0.83        0.82
-``jm_csr``       reg2out    1,124.42    1,124.42
-``jm_verdict``   in2reg       477.15      479.85
-``jm_verdict``   reg2out    1,244.80    1,274.65
-``jm_parse``     in2reg       277.06      277.06
-``jm_parse``     reg2out      620.92      620.92
-``jm_tcam``      in2reg       826.05      826.05
-``jm_tcam``      reg2out      836.60      836.60
-``jm_window``    in2reg      -342.93     -342.93
-``jm_window``    reg2out      971.24      971.24
-``jm_engine``    in2reg        68.17       68.17
-``jm_engine``    reg2out      230.50      230.50
-``jm_engine``    in2out       778.96      778.96
-``jm_dispatch``  in2reg       202.89      202.89
-``jm_dispatch``  reg2out      432.68      432.68
-``jm_dispatch``  in2out       -16.15      -16.15
-``jm_ingress``   in2reg       197.05      197.05
-``jm_ingress``   reg2out      360.54      360.54
-``jm_capdma``    in2reg       352.14      397.39
-``jm_capdma``    reg2out      359.01      359.01
-``jm_flowctx``   in2reg    -1,042.72   -1,042.72
-``jm_flowctx``   reg2out      340.42      340.42
-``jm_flowctx``   in2out       577.91      577.91
-``jm_pktbuf``    in2reg       722.56      722.56
-``jm_pktbuf``    reg2out      940.64      940.64
-``jm_pktbuf``    in2out       123.76      123.76
-===============  =======  ==========  ==========
-
-The models agree within 0.01 ps but in ``jm_verdict`` and ``jm_capdma``. In
-``jm_verdict`` the whole unit's path to ``error_ready`` passes a gate whose
-other input is the inverted ``rst_n``, and the slew of the unbuffered reset
-net of about 13,000 loads makes the gate slower. The model leaves the reset pins
-off that net, as layout does once it buffers the reset, and is 30 ps
-faster. The 45 ps of ``jm_capdma`` were not traced, and there the model's
-figure equals that of the synthesis report (397 ps).
-
-4.4 Paths between units
+4.3 Paths between units
 -----------------------
 
 The table below was measured by ``make synth``
-(``build/pnr/block/summary.txt``) and lists, for each source and destination
-instance, the worst slack of the endpoints in the destination whose worst
-path from another instance starts in the source, and how many of them miss
-the clock. A path from one source can be hidden at an endpoint behind a
-worse path from another. The top level's registers are the reset
-synchronizer, and its paths are listed apart, so that they hide no other.
-Slack is in ps.
+(``build/pnr/block/summary.txt``). It lists, for each pair of units with a
+path below 200 ps of slack, the worst path, its logic levels and the
+number of endpoints whose worst path comes from the source and misses the
+clock. The engines are ``g_engine[0]`` to ``g_engine[3]``, and a port of the
+block is given as the source. Slack is in ps.
 
-===============  ===============  =====  =================
-From             To               Worst  Endpoints missing
-===============  ===============  =====  =================
-``u_dispatch``   ``u_flowctx``     -620                178
-``u_csr``        ``u_flowctx``     -571                 22
-top (reset)      ``g_engine[0]``   -398                 24
-top (reset)      ``g_engine[2]``   -380                 22
-top (reset)      ``u_parse``        -96                  2
-top (reset)      ``g_engine[3]``    -82                 17
-top (reset)      ``g_engine[1]``    -75                 17
-top (reset)      ``u_capdma``       -35                  1
-``u_dispatch``   ``g_engine[2]``     19                  0
-``u_dispatch``   ``g_engine[0]``     24                  0
-top (reset)      ``u_flowctx``      215                  0
-top (reset)      ``u_dispatch``     249                  0
-``u_flowctx``    ``u_csr``          289                  0
-``u_pktbuf``     ``u_ingress``      300                  0
-``g_engine[2]``  ``g_engine[3]``    315                  0
-``u_dispatch``   ``g_engine[3]``    316                  0
-``u_dispatch``   ``g_engine[1]``    320                  0
-``u_capdma``     ``u_csr``          332                  0
-``u_ingress``    ``u_parse``        370                  0
-``u_flowctx``    ``u_dispatch``     481                  0
-``u_tcam``       each engine        628                  0
-each engine      ``u_capdma``       741                  0
-``u_capdma``     ``u_pktbuf``       782                  0
-``u_capdma``     ``u_verdict``      852                  0
-``u_ingress``    ``u_pktbuf``     1,110                  0
-``u_csr``        ``u_tcam``       1,334                  0
-``g_engine[0]``  ``u_pktbuf``     1,335                  0
-``g_engine[2]``  ``u_tcam``       1,336                  0
-===============  ===============  =====  =================
-
-The paths that miss, and the closest one that meets, are given in the table
-below with the logic cells on each side (the launching register not
-counted) and the largest fan-out on the path. The reset synchronizer's
-output inverter is counted in the top.
-
-============================  =====  ======  =====  ===  ===========  =======
-Path                          Slack  Source  Other  Top  Destination  Fan-out
-============================  =====  ======  =====  ===  ===========  =======
-dispatch to flow cache         -620       2      0    0           13       42
-register block to flow cache   -571       1      0    0           15       42
-reset to ``g_engine[0]``       -398       0     11    1            5      246
-reset to ``u_parse``            -96       0      0    1            9    2,939
-reset to ``u_capdma``           -35       0      0    1           13       30
-dispatch to ``g_engine[2]``      19      12      0    0            5      246
-============================  =====  ======  =====  ===  ===========  =======
+==================  ==================  ======  ======  =================
+From                To                  Slack   Levels  Endpoints missing
+==================  ==================  ======  ======  =================
+``u_dispatch``      ``g_engine[2]``     -1,161      15                 84
+``u_dispatch``      ``g_engine[0]``     -1,152      14                 84
+``u_dispatch``      ``g_engine[1]``       -979      13                 84
+``u_dispatch``      ``g_engine[3]``       -978      12                 84
+``u_dispatch``      ``u_flowctx``         -556      13                 14
+``u_pktbuf``        ``u_capdma``          -518       3                 42
+port                ``u_flowctx``         -370      13                 17
+``u_pktbuf``        ``u_verdict``         -145       7                 60
+port                ``u_csr``               15      36                  0
+``u_pktbuf``        each engine             33      13                  0
+==================  ==================  ======  ======  =================
 
 The paths are these.
 
-* Dispatch to flow cache. It starts at the level count of a slice's
-  context-write queue in ``jm_dispatch``
-  (``g_slice[0].u_slice.u_write.g_flops.level_q``), whose not-empty compare
-  is ``context_write_valid`` two gates later. In ``jm_flowctx`` it runs
-  through the issue choice into the stage B set register
-  (``g_slice[0].u_slice.u_issue.b_set_q``). One ``INVx1`` on it drives 42
-  loads (220 fF) and takes 1,411 ps of the path, so a buffer tree of a few
-  hundred ps on that net alone would let the path meet. It is the in2reg
-  path of ``jm_flowctx`` alone (section 4.1), now with the real arrival of
-  the dispatch queue in place of the port budget. The dispatch side is already
-  a register and a compare, so the register belongs in ``jm_flowctx``, on
-  ``context_write`` ahead of the issue choice. That moves a write one cycle
-  later against the lookups of its slice, so it is not plainly
-  cycle-neutral and must be checked against the write-back order of the
-  flow protocol.
-* Register block to flow cache. ``TABLE_SIZE`` (``u_csr.table_size_q``)
-  leaves ``jm_csr`` through one inverter as ``cfg`` and runs through 15
-  cells of the flow cache's set selection, the same fan-out of 42 included,
-  into ``b_set_q``. Its cells were read from a query of the same model
-  outside the target. A copy of the table size registered in ``jm_flowctx``
-  removes it, and is cycle-neutral if ``TABLE_SIZE`` never changes while
-  lookups run. The write rules of the register map do not state that.
-* Reset to the engines, the parser and the capture unit. The synchronized
-  reset leaves ``u_rst_sync.stage_q[1]`` through one inverter of the top
-  level and reaches the ready outputs of ``jm_reg_slice`` and ``jm_fifo``,
-  which are ``in_ready_q && rst_n``. In ``g_engine[0]`` the path runs
-  from such a FIFO in a dispatch slice through the slice's room check and
-  the retirement arbitration of ``jm_dispatch`` (11 cells, a fan-out of 246
-  on ``retire_ready``) into the engine's pick arbiter
-  (``u_retire.u_pick_arb.pointer_q``). In the model the reset net carries
-  the logic that reads it, and in the block it carries every reset pin as
-  well. It is not buffered before layout, so this slack is not that of the
-  layout. The reset leaves the path if the ready is held low by the
-  register alone, with ``in_ready_q`` reset to 0 and set in the first cycle
-  after reset. That is a plain register change, and it is
+* Dispatch to the engines. They start at the ``in_ready_q`` register of a
+  dispatch slice's output stage (``g_slice[1].u_slice.u_ready``) and end in
+  the thread choice of the engine's retirement (``u_retire.pick_thread_q``).
+* Dispatch to the flow cache. It starts at the same kind of register and
+  ends at the ``in_ready_q`` of a flow cache slice's output stage.
+* Packet buffer to the capture unit and to the verdict unit. They start at
+  the ``in_ready_q`` of a release request stage of ``jm_pktbuf`` and end in
+  the release slices of ``jm_capdma`` and ``jm_verdict``.
+* Port to the flow cache. It runs from ``m_mem_wready`` into the count of
+  stored words of a slice's write RAM (``u_write.g_ram.stored_q``).
+
+Every pair that misses but the port path starts at an ``in_ready_q``
+register, whose ready output is ``in_ready_q && rst_n``. The timer gives a
+gate output the worst slew of its inputs whether or not the paths through an
+input are false, so the slew of the unbuffered reset net may still slow
+these paths. Their cells were not traced.
+
+The paths from the synchronized reset into logic are listed apart, because
+the block timing takes the reset as ideal (section 3.2). They remain paths
+of the layout, where the reset is buffered.
+
+* The worst runs from ``u_rst_sync.stage_q[1]`` through the top level's
+  inverter, which drives 28,954 pins, and a ``BUFx24`` in ``u_parse`` with
+  2,939 loads, into ``in_ready_q`` of a slice queue in ``u_parse``
+  (``g_port[3].g_slice_queue[3].u_queue``). Its slack is -233,886 ps with 19
+  levels, almost all of it the delay of those two unbuffered nets.
+* Each of the 2,000 worst reset endpoints lies in ``u_parse`` and misses,
+  down to -233,408 ps, so the reset paths into the other units are not
+  listed.
+* The ready outputs of ``jm_reg_slice`` and ``jm_fifo`` are
+  ``in_ready_q && rst_n``. The reset leaves these paths if the ready is held
+  low by the register alone, with ``in_ready_q`` reset to 0 and set in the
+  first cycle after reset. That is a plain register change, and it is
   cycle-neutral for the handshake, because ready may be low in any cycle
   and only the first cycle after reset is lost.
-* Dispatch to ``g_engine[2]`` meets the clock by 19 ps. It starts at the
-  level count of a context-write queue, passes the room check of its slice
-  and the retirement arbitration of ``jm_dispatch`` to ``retire_ready``, and
-  ends in the engine's pick arbiter with the same fan-out of 246.
 
-4.5 Netlist simulation
+4.4 Netlist simulation
 ----------------------
 
 The checks below were run by ``make synth-gatesim`` with the cell models, in
@@ -460,7 +384,7 @@ Unit            Equivalence with RTL     Reset from unknown   Unit test
 
 Equivalence is proved against the RTL on the routed netlist where one
 exists, and else on the synthesized netlist, with the macros compared at
-their pins. The reset check is that of section 4.5 on the unit netlist. The
+their pins. The reset check is that of section 4.4 on the unit netlist. The
 unit test is the unit's own testbench from ``dv/unit``, run on the unit
 netlist.
 
@@ -473,28 +397,28 @@ The table below lists what ``make synth``, ``make synth-gatesim`` and
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     Paths between units miss the clock           -620 ps, dispatch to flow cache, and
-                                                   -571 ps, register block to flow cache
-                                                   (section 4.4)
-2     Paths from the synchronized reset through    -398 ps into ``g_engine[0]`` (section
-      the ready of the register slices and FIFOs   4.4), before the reset net is buffered
+1     Paths between units miss the clock           -1,161 ps, dispatch to ``g_engine[2]``,
+                                                   -556 ps, dispatch to flow cache, and
+                                                   -518 ps, packet buffer to capture unit
+                                                   (section 4.3), not traced
+2     Paths from the synchronized reset through    -233,886 ps into ``u_parse`` (section
+      the ready of the register slices and FIFOs   4.3), before the reset net is buffered
 3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
       units                                        clock on every unit, by 0 to 102 ps
-4     The block netlist is not timed whole         Reading it passed 8 GB and was stopped
-                                                   to stay within the memory given. The
-                                                   block is timed on interface models,
-                                                   which agree with their units within
-                                                   0.01 ps but in ``jm_verdict`` (30 ps) and
-                                                   ``jm_capdma`` (45 ps, not traced)
+4     Paths inside units miss the clock in the     -6,981 ps in ``u_capdma`` and -5,428 ps
+      block timing                                 in ``u_flowctx`` (section 4.2), on nets
+                                                   that synthesis leaves to layout
 5     Block timing counts no buffers on wide       A path through such a net is slower than
       nets                                         after layout, so block slacks of paths
-                                                   with a large fan-out are pessimistic
+                                                   with a large fan-out are pessimistic.
+                                                   The reset net's slew can still reach
+                                                   the paths of items 1 and 4
 6     Reset check of the block netlist fails       ``m_host_wlast`` unknown after reset
-                                                   (section 4.5)
+                                                   (section 4.4)
 7     ``top/smoke`` on the block netlist does not  Stopped after 3,587 s in the table
       finish                                       clear, which the RTL run ends at cycle
                                                    132,714. The unit netlists are checked
-                                                   with their own tests (section 4.5)
+                                                   with their own tests (section 4.4)
 8     ``jm_parse`` is not laid out                 Placement of 201,001 cells and 304 macros
                                                    had reached global placement after 17
                                                    minutes on two threads
