@@ -172,7 +172,7 @@ are the requirements' figures.
 | Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.4% of lines, 97.0% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
-| Paths between units, whole block at the slow corner before layout | no negative slack | two paths into the flow cache miss, -620 and -571 ps (`doc/physical.rst`, section 4.4) | `make synth` |
+| Paths between units, whole block at the slow corner before layout | no negative slack | missed: worst -1,161 ps (`jm_dispatch` to an engine), -556 ps (`jm_dispatch` to the flow cache), -518 ps (`jm_pktbuf` to `jm_capdma`), with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
 | Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all routed with no DRC; five units meet setup and hold at both corners, six miss (worst -458.5 ps setup, -309.4 ps hold); ten proved equal, one without an answer (`doc/physical.rst`, section 5) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
@@ -219,15 +219,18 @@ other known issues are:
   simulator passes the same seeds. The cause inside Verilator's scheduling
   was not found; a small model of the same reset and clock did not show it.
   `make test` runs seed 1, which passes.
-- Timing of the whole block (`make synth`, `doc/physical.rst` section 4):
-  two paths between units miss the clock, from the context-write queue of
-  `jm_dispatch` and from `TABLE_SIZE` of `jm_csr` into the stage B set of
-  the flow cache, and paths from the synchronized reset through the ready of
-  the register slices and FIFOs miss it before the reset net is buffered.
-  None of them was changed in the RTL. Registering `context_write` in the
-  flow cache moves a write one cycle against the lookups of its slice, and
-  the ready fix changes the first cycle after reset that section 11.1 of the
-  interface specification states.
+- Timing of the whole block (`make synth`, `doc/physical.rst` sections 4.2
+  and 4.3): the joined netlist is timed whole at the slow corner before
+  layout, with no buffers on wide nets. Paths between units miss the clock
+  (worst -1,161 ps from `jm_dispatch` into an engine, -556 ps from
+  `jm_dispatch` into the flow cache, -518 ps from `jm_pktbuf` into
+  `jm_capdma`), and so do paths inside units on nets that synthesis leaves
+  to layout (worst -6,981 ps in `jm_capdma`). Paths from the synchronized
+  reset through the ready of the register slices and FIFOs are reported
+  apart. None of these was changed in the RTL or traced cell by cell.
+  Resetting the ready register of those blocks low would remove the reset
+  from the ready paths, but changes the first cycle after reset that section
+  11.1 of the interface specification states.
 - Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): every unit
   routes with no DRC violation and no unrouted net, seven at full size and
   `jm_tcam`, `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced
