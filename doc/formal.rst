@@ -765,8 +765,11 @@ those.
 
 ``make formal`` needs ``sby``, ``yosys`` with ``read_slang``, ``yosys-abc``,
 ``yices-smt2``, ``boolector``, ``bitwuzla`` and the simulator. It runs
-``FORMAL_JOBS`` proofs at a time and stops each after ``FORMAL_TIMEOUT``
-seconds (600 by default). A proof that fails, times out or ends undecided
+its proofs as jobs of make, and a proof's solvers take their job slots from
+the same make. Each solver process may use ``FORMAL_TIMEOUT`` seconds of
+processor time (600 by default), and a proof whose solver reaches it is
+undecided. A wall-clock limit several times as long stops a proof that hangs
+without computing. A proof that fails, times out or ends undecided
 fails the target, and so does a missing tool or file, unless the proof is
 listed in ``dv/known_issues.txt``. The summary is written to
 ``$(BUILD)/formal/results/summary.txt``, and each proof keeps its SymbiYosys
