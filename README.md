@@ -112,10 +112,30 @@ time.
 | `formal` | 26 | 2,658 s | 14.2 to 57.0 |
 | `mutants` | 30 | 133 s | 57.3 to 59.1 |
 
-The schedule before this one, with separate job counts for each check and
-wall-clock limits, took 24 min 27 s for `.ci/run` on a clean clone of commit
-8c92860 on this machine with 8 cores and nothing else running. The present
-schedule was not timed on 8 cores.
+On this machine with 8 cores, `.ci/run` on a clean clone of commit cd5eb39
+took 18 min 37 s and passed, with no other heavy work running. `make test`
+gave 86 passed and 0 failed, `formal` 24 passed and the three listed proofs
+undecided, `mutants` 27 killed, 1 proved equivalent and 2 waived, and
+coverage 98.5% of lines and 97.1% of branches with every cover point hit but the waived `ring_unknown`.
+Its closing lines give the time of each check, as the table below shows.
+The commits after cd5eb39 change documents and the synthesis and layout
+scripts only, which CI does not run.
+
+| Check | Jobs | Processor time | Minutes from the start |
+| --- | --- | --- | --- |
+| `lint` | 1 | 45 s | 2.7 to 3.7 |
+| `elab` | 1 | 3 s | 3.3 to 3.4 |
+| `test` | 100 | 5,147 s | 0.0 to 18.5 |
+| `coverage` | 1 | 3 s | 18.5 to 18.6 |
+| `formal` | 27 | 1,744 s | 0.0 to 15.5 |
+| `mutants` | 31 | 339 s | 15.3 to 18.5 |
+
+The two-core run was of an earlier commit. Since then the free list, the
+cell pool proof (which moved to another solver and takes 14 s), the parse
+and dispatch proof harnesses and the test list (`top/bank_run` now passes)
+have changed, and the two-core time was not measured again. The schedule
+before this one, with separate job counts for each check and wall-clock
+limits, took 24 min 27 s on 8 cores on a clean clone of commit 8c92860.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
@@ -153,24 +173,25 @@ are the requirements' figures.
 | Ingress drops, 4 x 100 Gb/s of 64-byte frames, two-search paths, 10% misses, 400 ns memory | none | 0 frames | `make test` (`top/target_64b`) |
 | The same with 40% of the packets on one flow cache slice | none | 0 frames | `make test` (`top/target_64b_skew`) |
 | Ingress drops, 4 x 100 Gb/s of 512-byte frames, 16-search paths, 40% misses | none | 0 frames | `make test` (`top/target_512b`) |
-| Kept 1,500-byte frames offered on four ports above the host bus, 1 us write response | 200 Gb/s delivered at 90% write-data utilization | 234.24 Gb/s at 99.62% (simulator), 234.24 Gb/s at 99.64% (Verilator) | `make test` (`top/target_capture`) |
+| Kept 1,500-byte frames offered on four ports above the host bus, 1 us write response | 200 Gb/s delivered at 90% write-data utilization | 233.04 Gb/s at 100.00% (simulator and Verilator) | `make test` (`top/target_capture`) |
 | Kept 1,500-byte frames at 200 Gb/s on the wire, two ports | no drop | no drop, 197.22 Gb/s of frame bytes delivered | `make test` (`top/capture_200g`) |
 | Capture unit alone, 400 Gb/s of kept 1,500-byte frames offered into four rings | 90% write-data utilization | 100.0%, 236.9 Gb/s delivered | `make test` (`unit/capdma`) |
-| Capture reads of the packet buffer with ingress at line rate | 0.95 beat pairs per cycle | 0.972 (simulator), 0.969 (Verilator) | `make test` (`unit/pktbuf`) |
+| Capture reads of the packet buffer with ingress at line rate | 0.95 beat pairs per cycle | 0.981 (simulator), 0.974 (Verilator) | `make test` (`unit/pktbuf`) |
 | Search to the same thread's next search, window in the first cell or prefetch | at most 12 cycles | 12 cycles (unit), 9.59 cycles mean over a 410-search packet (top) | `make test` (`unit/engine`, `top/search_loop`) |
 | The same under full ingress and capture load | at most 12 cycles | 11 cycles at most (simulator and Verilator) | `make test` (`top/far_seek_load`) |
 | Search to next search after a far seek, unit packet-buffer model | stated | 24 cycles | `make test` (`unit/engine`) |
-| The same under full ingress and capture load | stated | 22.08 cycles mean, 56 at most (simulator), 21.85 and 56 (Verilator) | `make test` (`top/far_seek_load`) |
-| Window read latency of the packet buffer, stated bound 5 to 47 cycles | at most 47 cycles | 31 cycles at most (simulator), 27 (Verilator) | `make test` (`unit/pktbuf`) |
+| The same under full ingress and capture load | stated | 19.96 cycles mean, 34 at most (simulator), 19.94 and 36 (Verilator) | `make test` (`top/far_seek_load`) |
+| Window read latency of the packet buffer, stated bound 5 to 47 cycles | at most 47 cycles | 17 cycles at most (simulator), 18 (Verilator) | `make test` (`unit/pktbuf`) |
+| Bank wait and write runs with returned cells of few start banks and frames back to back on four ports | bank wait at most 24 cycles | longest run of writes to one bank 4 cycles, read latency at most 27 cycles over 5,282 reads, no drop (both simulators) | `make test` (`top/bank_run`) |
 | Program store search latency | at most 6 cycles | 5 cycles | `make test` (`unit/tcam`) |
 | Flow packets per cycle per flow cache slice, all hits | 0.45 | 0.500 | `make test` (`unit/flowctx`) |
 | Hand-offs to threads with every source offering | 1.24 per cycle | 2.00 per cycle | `make test` (`unit/dispatch`) |
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | 23 of 26 tasks pass: properties 1, 2, 4 and 5 proved unbounded, 3 for the parser's held packets; 3 tasks listed (`parse.order`, `parse.bound`, `dispatch.order` undecided at 600 s), so per-flow order rests on `parse.bmc` and `dispatch.bmc` (depth 16) | `make formal` |
+| Proofs at proof size | unbounded | 18 of 21 proofs and all 6 simulation checks pass: properties 1, 2, 4 and 5 proved unbounded, 3 for the parser's held packets; 3 proofs listed (`parse.order`, `parse.bound`, `dispatch.order` undecided at 600 s of processor time), so per-flow order rests on `parse.bmc` and `dispatch.bmc` (depth 16) | `make formal` |
 | Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.4% of lines, 97.0% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | missed: worst -1,161 ps (`jm_dispatch` to an engine), -556 ps (`jm_dispatch` to the flow cache), -518 ps (`jm_pktbuf` to `jm_capdma`), with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
 | Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all routed with no DRC; five units meet setup and hold at both corners, six miss (worst -458.5 ps setup, -309.4 ps hold); ten proved equal, one without an answer (`doc/physical.rst`, section 5) | `make pnr` |
