@@ -191,7 +191,7 @@ are the requirements' figures.
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
 | Proofs at proof size | unbounded | 18 of 21 proofs and all 6 simulation checks pass: properties 1, 2, 4 and 5 proved unbounded, 3 for the parser's held packets; 3 proofs listed (`parse.order`, `parse.bound`, `dispatch.order` undecided at 600 s of processor time), so per-flow order rests on `parse.bmc` and `dispatch.bmc` (depth 16) | `make formal` |
 | Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | missed: worst -1,161 ps (`jm_dispatch` to an engine), -556 ps (`jm_dispatch` to the flow cache), -518 ps (`jm_pktbuf` to `jm_capdma`), with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
 | Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all routed with no DRC; five units meet setup and hold at both corners, six miss (worst -458.5 ps setup, -309.4 ps hold); ten proved equal, one without an answer (`doc/physical.rst`, section 5) | `make pnr` |
