@@ -36,9 +36,12 @@ Instance            Module       Instances  Macros
 ``u_capdma``        jm_capdma    1          296
 ==================  ===========  =========  ======
 
-The layout is made unit by unit from one configuration. The units chosen
-for layout are ``jm_csr``, ``jm_verdict`` and ``jm_parse`` (``PNR_UNITS`` in
-``syn/pnr.mk``).
+The layout is made unit by unit from one configuration and one SDC, for all
+eleven units (``PNR_UNITS`` in ``syn/pnr.mk``). Seven are laid out at full
+size. ``jm_tcam``, ``jm_dispatch``, ``jm_flowctx`` and ``jm_pktbuf``
+(``PNR_LAYOUT_UNITS``) are laid out at the reduced layout size
+(``JM_CFG_LAYOUT``, section 3.3), because their full-size layouts were not
+expected to finish on this machine in about two hours (section 5).
 
 2 Constraints
 =============
