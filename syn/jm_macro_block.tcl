@@ -7,6 +7,8 @@
 # macro from one cut spacing inside its pin edge. This runs before global
 # routing, because the power grid is cut back where the blockage lies.
 
+source [file join [file dirname [info script]] jm_macro_pins.tcl]
+
 set block     [ord::get_db_block]
 set tech      [ord::get_db_tech]
 set pin_layer [$tech findLayer M4]
@@ -19,26 +21,12 @@ foreach inst [$block getInsts] {
     continue
   }
 
-  # Side of the first M4 signal pin
-  set column ""
-  foreach iterm [$inst getITerms] {
-    if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
-      continue
-    }
-    foreach pin [[$iterm getMTerm] getMPins] {
-      foreach box [$pin getGeometry] {
-        if {[$box getTechLayer] eq $pin_layer} {
-          set column [[$iterm getBBox] xMin]
-        }
-      }
-    }
-    if {$column ne ""} {
-      break
-    }
-  }
-  if {$column eq ""} {
+  # Side of the M4 signal pins
+  set bounds [jm_macro_pin_box $inst $pin_layer]
+  if {$bounds eq ""} {
     continue
   }
+  set column [$bounds xMin]
 
   set box [$inst getBBox]
   if {$column == [$box xMin]} {

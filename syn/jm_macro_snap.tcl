@@ -11,6 +11,8 @@
 # midway between two M5 tracks, and jm_macro_block.tcl blocks V4 over the
 # macro. A pin is then reached by an M4 stub from a via outside the macro.
 
+source [file join [file dirname [info script]] jm_macro_pins.tcl]
+
 set block       [ord::get_db_block]
 set tech        [ord::get_db_tech]
 set pin_layer   [$tech findLayer M4]
@@ -25,27 +27,12 @@ foreach inst [$block getInsts] {
     continue
   }
 
-  # Column of the first M4 signal pin
-  set column ""
-  foreach iterm [$inst getITerms] {
-    if {[[$iterm getMTerm] getSigType] ne "SIGNAL"} {
-      continue
-    }
-    foreach pin [[$iterm getMTerm] getMPins] {
-      foreach box [$pin getGeometry] {
-        if {[$box getTechLayer] eq $pin_layer} {
-          set bounds [$iterm getBBox]
-          set column [list [$bounds xMin] [$bounds xMax]]
-        }
-      }
-    }
-    if {$column ne ""} {
-      break
-    }
-  }
-  if {$column eq ""} {
+  # Column of the M4 signal pins
+  set bounds [jm_macro_pin_box $inst $pin_layer]
+  if {$bounds eq ""} {
     continue
   }
+  set column [list [$bounds xMin] [$bounds xMax]]
 
   # Column centre midway between tracks
   set centre [expr {([lindex $column 0] + [lindex $column 1]) / 2}]
