@@ -425,8 +425,7 @@ module jm_flowctx
 
   memory_answer_has_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (32'(pending_q) + $countones(read_valid & read_ready) + $countones(write_valid & write_ready))
-      >= ($countones(fill_valid & fill_ready) + $countones(write_done_valid)))
+                   (32'(pending_q) + 32'(pending_up)) >= 32'(pending_down))
   else $error("%m: memory answer without a request");
 
   pending_in_range :
