@@ -171,14 +171,17 @@ module jm_tcam_port
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       encode_valid_q <= 1'b0;
+      encode_hit_q   <= 1'b0;
     end else begin
       encode_valid_q <= group_valid_q;
+      if (group_valid_q) begin
+        encode_hit_q <= hit;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (group_valid_q) begin
-      encode_hit_q   <= hit;
       encode_index_q <= IW'((32'(hit_group) * GROUP) + 32'(hit_lane));
       encode_tag_q   <= group_tag_q;
     end
@@ -207,17 +210,21 @@ module jm_tcam_port
       .rdata(action_rdata)
   );
 
+  // The hit is a control output, so it leaves reset known
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q <= 1'b0;
+      result_hit_q   <= 1'b0;
     end else begin
       result_valid_q <= encode_valid_q;
+      if (encode_valid_q) begin
+        result_hit_q <= encode_hit_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (encode_valid_q) begin
-      result_hit_q   <= encode_hit_q;
       result_index_q <= encode_index_q;
       result_tag_q   <= encode_tag_q;
     end
