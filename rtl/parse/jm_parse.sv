@@ -512,23 +512,43 @@ module jm_parse
   // ===========================================================================
 
   // In age order: the slice output, table reads in flight, the queue heads,
-  // the parse pipelines, then frames ending now. A hidden queue head is stood
-  // in for by the last entry taken from that queue. That entry was the oldest
-  // of the slice when it was taken, and the slice takes no other entry until
-  // the head shows, so it needs no compare. The queue heads and pipelines are
-  // searched a cycle ahead. A packet that moves on in that cycle is then seen
-  // twice, which can only give an older time.
-  logic           scan_pipe_found_q;
-  time_t          scan_pipe_time_q;
+  // the parse pipelines, then frames that ended in the last cycle. A hidden
+  // queue head is stood in for by the last entry taken from that queue. That
+  // entry was the oldest of the slice when it was taken, and the slice takes
+  // no other entry until the head shows, so it needs no compare. The queue
+  // heads and pipelines are searched a cycle ahead. A packet that moves on in
+  // that cycle is then seen twice, which can only give an older time.
+  logic  [NP-1:0] arriving_q;
+  time_t [NP-1:0] arriving_time_q;
+  logic           pipe_found_q;
+  time_t          pipe_time_q;
+  logic           scan_pipe_found;
+  time_t          scan_pipe_time;
   logic  [NS-1:0] scan_queue_found_q;
   time_t [NS-1:0] scan_queue_time_q;
   logic           arriving_found;
   time_t          arriving_time;
 
+  // Frame ends go straight into registers. The input minimum delay needs hold
+  // buffers on every input path, and these leave them no logic to share with.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_pipe_found_q  <= 1'b0;
-      scan_pipe_time_q   <= '0;
+      arriving_q <= '0;
+    end else begin
+      arriving_q <= pipe_arriving;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < NP; port++) begin
+      arriving_time_q[port] <= frame_end[port].packet.arrival_time;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_found_q       <= 1'b0;
+      pipe_time_q        <= '0;
       scan_queue_found_q <= '0;
       scan_queue_time_q  <= '0;
     end else begin
@@ -539,8 +559,8 @@ module jm_parse
       for (int unsigned port = 0; port < NP; port++) begin
         pipe_best_time |= pipe_win[port] ? pipe_time[port] : '0;
       end
-      scan_pipe_found_q <= (pipe_busy != '0) || arriving_found;
-      scan_pipe_time_q  <= (pipe_busy != '0) ? pipe_best_time : arriving_time;
+      pipe_found_q <= (pipe_busy != '0);
+      pipe_time_q  <= pipe_best_time;
 
       for (int unsigned index = 0; index < NS; index++) begin
         logic   [NP-1:0] valid;
@@ -569,43 +589,54 @@ module jm_parse
     end
   end
 
-  // Of the frames ending now, the lowest port is the oldest
+  // Of the frames that ended in the last cycle, the lowest port is the oldest
   always_comb begin
-    arriving_found = (pipe_arriving != '0);
+    arriving_found = (arriving_q != '0);
     arriving_time  = '0;
     for (int unsigned port = NP; port > 0; port--) begin
-      if (pipe_arriving[port-1]) begin
-        arriving_time = frame_end[port-1].packet.arrival_time;
+      if (arriving_q[port-1]) begin
+        arriving_time = arriving_time_q[port-1];
       end
     end
   end
 
+  assign scan_pipe_found = pipe_found_q || arriving_found;
+  assign scan_pipe_time  = pipe_found_q ? pipe_time_q : arriving_time;
+
+  // The older sources are chosen into a register and the frames that ended in
+  // the last cycle after it. The outputs keep the cycle of a register fed by
+  // the frame end inputs, with no logic between those inputs and a register.
+  time_t [NS-1:0] older_time_q;
+  logic  [NS-1:0] take_arriving_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oldest_valid <= '0;
-      oldest_time  <= '0;
+      older_time_q    <= '0;
+      take_arriving_q <= '1;
     end else begin
       for (int unsigned index = 0; index < NS; index++) begin
+        take_arriving_q[index] <= 1'b0;
         if (lookup_valid[index]) begin
-          oldest_valid[index] <= 1'b1;
-          oldest_time[index]  <= lookup[index].packet.arrival_time;
+          older_time_q[index] <= lookup[index].packet.arrival_time;
         end else if (slice_pending_q[index]) begin
-          oldest_valid[index] <= 1'b1;
-          oldest_time[index]  <= slice_pending_time_q[index];
+          older_time_q[index] <= slice_pending_time_q[index];
         end else if (slice_issue_q[index]) begin
-          oldest_valid[index] <= 1'b1;
-          oldest_time[index]  <= slice_issue_time_q[index];
+          older_time_q[index] <= slice_issue_time_q[index];
         end else if (scan_queue_found_q[index]) begin
-          oldest_valid[index] <= 1'b1;
-          oldest_time[index]  <= scan_queue_time_q[index];
-        end else if (scan_pipe_found_q) begin
-          oldest_valid[index] <= 1'b1;
-          oldest_time[index]  <= scan_pipe_time_q;
+          older_time_q[index] <= scan_queue_time_q[index];
+        end else if (scan_pipe_found) begin
+          older_time_q[index] <= scan_pipe_time;
         end else begin
-          oldest_valid[index] <= arriving_found;
-          oldest_time[index]  <= arriving_time;
+          take_arriving_q[index] <= 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < NS; index++) begin
+      oldest_valid[index] = !take_arriving_q[index] || arriving_found;
+      oldest_time[index]  = take_arriving_q[index] ? arriving_time : older_time_q[index];
     end
   end
 
