@@ -278,6 +278,7 @@ module jm_flowctx_mem
   logic [         1:0] job_beat_q;
   logic [RECORD_W-1:0] job_record_q;
   logic                job_load;
+  logic                write_load;
   logic                job_last_beat;
   logic                job_finish;
   logic                address_taken;
@@ -289,7 +290,7 @@ module jm_flowctx_mem
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (write_valid),
-      .advance    (job_load && !clear_job && write_grant_valid),
+      .advance    (write_load),
       .grant      (write_grant),
       .grant_valid(write_grant_valid),
       .grant_index(write_grant_index)
@@ -311,9 +312,14 @@ module jm_flowctx_mem
                                      : (job_beat_q == 2'(RECORD_BEATS - 1));
   assign job_finish    = job_active_q && (job_address_sent_q || address_taken)
                        && (job_data_sent_q || (data_taken && job_last_beat));
+
+  // A clear burst follows the last one in the same cycle. A write-back is
+  // taken only when no job is active, a cycle after the last one ends, so
+  // that the slices' write queues see no path from the AXI ready inputs.
   assign job_load = !job_active_q || job_finish;
+  assign write_load = !job_active_q && !clear_job && write_grant_valid;
   assign clear_take = job_load && clear_job;
-  assign write_ready = (job_load && !clear_job) ? write_grant : '0;
+  assign write_ready = write_load ? write_grant : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -324,11 +330,11 @@ module jm_flowctx_mem
       m_mem_wvalid       <= 1'b0;
     end else begin
       if (job_load) begin
-        job_active_q       <= clear_job || write_grant_valid;
+        job_active_q       <= clear_job || write_load;
         job_address_sent_q <= 1'b0;
         job_data_sent_q    <= 1'b0;
         job_beat_q         <= '0;
-        m_mem_wvalid       <= clear_job || write_grant_valid;
+        m_mem_wvalid       <= clear_job || write_load;
       end else begin
         if (address_taken) begin
           job_address_sent_q <= 1'b1;
