@@ -42,6 +42,16 @@ PNR_LAYOUT_CFG  := jm_pkg::JM_CFG_LAYOUT
 PNR_CONFIG      := syn/config.mk
 PNR_TARGET      ?= finish
 
+# Repair margins of single units, passed to the flow in its environment,
+# where they take the place of the defaults of PNR_CONFIG. A register to
+# register hold path of jm_parse and a register file write data pin of
+# jm_flowctx lost 10 ps and 8 ps of hold slack between the repair with
+# estimated wires and the routed layout. The setup margin keeps hold repair
+# from taking a path's last setup slack.
+$(PNR_BUILD)/layout/jm_parse/flow.status: export HOLD_SLACK_MARGIN := 20
+$(PNR_BUILD)/layout/jm_parse/flow.status: export SETUP_SLACK_MARGIN := 20
+$(PNR_BUILD)/layout/jm_flowctx/flow.status: export HOLD_SLACK_MARGIN := 20
+
 # Unit testbenches run on the synthesized netlists (dv/unit/<name>/tb_<name>.sv).
 # Those of the engine and the capture unit read signals inside the RTL,
 # those of the flow cache and the packet buffer also instantiate the
