@@ -58,6 +58,13 @@ export NUM_CORES        ?= 4
 # 5 ps past the hold time
 export HOLD_SLACK_MARGIN ?= 5
 
+# Hold buffers at register inputs that long paths share made these units
+# miss setup after routing, so repair keeps 100 ps of setup slack there
+SETUP_MARGIN_UNITS := jm_verdict jm_engine
+ifneq ($(filter $(DESIGN_NAME),$(SETUP_MARGIN_UNITS)),)
+export SETUP_SLACK_MARGIN ?= 100
+endif
+
 # The RAM wrappers tie every write mask pin of the register file macros
 # high. One tie cell per pin would put 64 tie cells at the pin edge of each
 # macro, so the tie net is left whole for repair to buffer.
