@@ -164,6 +164,8 @@ Macro pin access      pin column moved between M5 tracks after macro
                       over the macros before global routing
                       (``syn/jm_macro_block.tcl``)
 Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``)
+Setup repair margin   100 ps for ``jm_verdict`` and ``jm_engine``
+                      (``SETUP_SLACK_MARGIN``), none for the others
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
 Threads               4 (``PNR_CORES``), 2 for the figures of section 4
@@ -183,6 +185,15 @@ still had 703 after several router passes with the pin column moved but V4
 open, when that layout was stopped. With both settings a pin is reached by
 an M4 stub from a via outside the macro, and the macros themselves are
 unchanged.
+
+Hold repair adds buffers at the drivers along each failing path wherever
+its setup estimate leaves room. For an input this includes the D pin of a
+register that long paths inside the unit share. With the setup margin,
+repair leaves 100 ps of setup slack by its estimate on those paths. The
+margin is set for ``jm_verdict`` and ``jm_engine`` alone
+(``SETUP_MARGIN_UNITS`` in ``syn/config.mk``), because their earlier
+layouts missed setup by 46.3 ps and 40.6 ps through hold buffers, and the
+other units have not been laid out with it.
 
 The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
 ``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.
@@ -395,9 +406,9 @@ flow's own total of its stages, without synthesis and the checks.
 Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence   Minutes
 ===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
 ``jm_csr``       full         6.9      67.1     780.0      20.2    0         0  proved              5
-``jm_verdict``   full       -46.3      11.0     957.1       2.6    0         0  proved             18
+``jm_verdict``   full       -46.3      11.0     957.1       2.6    0         0  proved             30
 ``jm_window``    full       307.7      52.5     915.5      16.7    0         0  proved              3
-``jm_engine``    full       -40.6      27.3     661.4       8.2    0         0  proved             12
+``jm_engine``    full        70.5      25.1     728.9      11.8    0         0  proved             32
 ``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
 ``jm_parse``     full       -58.4      -2.1     727.0      -5.0    0         0  proved             33
 ``jm_capdma``    full      -458.5    -184.9     740.7    -133.6    0         0  proved             35
@@ -418,8 +429,9 @@ not laid out at full size afterwards (section 5).
 
 ``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
 was set (0 ps), ``jm_csr`` and ``jm_pktbuf`` with a margin of 20 ps, and the
-others with the 5 ps of section 3.3. The router left no violation in any
-unit. ``jm_verdict`` had 4,997 before
+others with the 5 ps of section 3.3. ``jm_verdict`` and ``jm_engine`` were
+also laid out with the setup repair margin of 100 ps. The router left no
+violation in any unit. ``jm_verdict`` had 4,997 before
 the pin access settings of section 3.3, and routes clean with them.
 
 Each unit with a miss took thousands of hold buffers. The input minimum
@@ -431,10 +443,23 @@ register's D pin, which the long paths into that register share, and stops
 at its buffer limit of 20 % of the instances. Before hold repair 4,612
 endpoints of ``jm_verdict`` missed hold (worst -253 ps), 10,133 of
 ``jm_dispatch`` and 12,162 of ``jm_capdma``, and repair reached the limit in
-each (52,773 buffers in ``jm_capdma``). The worst setup paths of
-``jm_engine`` and ``jm_parse`` run from an input through 29 and 52 of these
-buffers, and the worst hold paths of ``jm_capdma`` and ``jm_dispatch`` start
-at inputs where repair stopped. The failing paths are listed in section 6.
+each (52,773 buffers in ``jm_capdma``). The worst setup path of
+``jm_parse`` runs from an input through 52 of these buffers, and the worst
+hold paths of ``jm_capdma`` and ``jm_dispatch`` start at inputs where repair
+stopped. The failing paths are listed in section 6.
+
+With the setup margin, ``jm_engine`` meets setup and hold at both corners.
+Its layout without the margin missed setup at WC by 40.6 ps, from input
+``handoff[945]`` through 29 hold buffers and 20 other cells into
+``u_window.request_q[0][0]``. Its worst setup path at WC is now the output
+path from ``u_retire.u_event_arb.pointer_q[1]`` to ``event_record[173]``,
+with 70.5 ps to spare. ``jm_verdict`` gave the same four slacks and the same
+worst path as its layout without the margin, so the margin did not bind on
+that path. At global routing, with the hold buffers of clock tree synthesis
+in place, repair estimated every endpoint at 631 ps of setup slack or more.
+In the routed layout the nine hold buffers at the D pin of the path's end
+form a chain that runs back and forth over 55 um, at 40 to 146 ps a stage,
+and the ``AO332x1`` that drives the chain takes 280 ps.
 
 The three long paths that drive RAM addresses across many tiles were laid
 out at the layout size only, where they are shorter. At the layout size the packet buffer's
@@ -501,17 +526,21 @@ No.   Issue                                        Best figure and reason
                                                    into
                                                    ``g_source[4].u_slice.out_data_q[399]``
                                                    (14 cells, then 9 hold buffers of 755 ps
-                                                   at the D pin). The first layout, with no
-                                                   hold margin, met setup by 483.7 ps
-                                                   and missed hold at BC by 1.2 ps at
+                                                   at the D pin). Three layouts. With no
+                                                   hold margin setup met by 483.7 ps and
+                                                   hold at BC missed by 1.2 ps at
                                                    ``wdata_in[37]`` of a
                                                    ``fakeregfile_128x64`` from
                                                    ``g_port[1].write_entry_q[229]`` (macro
-                                                   hold time 50 ps). Two layouts
-9     ``jm_engine`` setup at WC                    -40.6 ps, from input ``handoff[945]``
-                                                   through 29 hold buffers (1,052 ps) and 20
-                                                   other cells into
-                                                   ``u_window.request_q[0][0]``. One layout
+                                                   hold time 50 ps). The 5 ps hold margin
+                                                   gave -46.3 ps, and the 100 ps setup
+                                                   margin added to it gave the same slacks
+                                                   (section 5). Not tried: the source slice
+                                                   takes the input into ``out_data_q``
+                                                   through one gate that the grant selects,
+                                                   so a register that takes the input with
+                                                   no logic before it would keep the hold
+                                                   buffers off that path
 10    ``jm_parse`` setup at WC, hold at both       -58.4 ps, from input ``frame_end[690]``
       corners                                      through 52 hold buffers (1,772 ps) and 6
                                                    other cells into ``oldest_time[201]``.
@@ -541,7 +570,7 @@ No.   Issue                                        Best figure and reason
                                                    Repair stopped at its buffer limit (15,532
                                                    buffers for 10,133 endpoints). One layout
 14    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
-      items 8 to 11 and 13                         counted from the ideal clock edge, while
+      items 8, 10, 11 and 13                       counted from the ideal clock edge, while
                                                    the registers see the clock 150 to 550 ps
                                                    later (section 5). Neither the
                                                    constraint nor the input stages were
