@@ -393,9 +393,11 @@ module jm_capdma_host
       .level    (wout_level)
   );
 
+  // The queue entries have no reset, so WLAST is held low without WVALID to
+  // keep it known in reset and until the first beat
   assign m_host_wdata = wout_head.data;
   assign m_host_wstrb = wout_head.strb;
-  assign m_host_wlast = wout_head.last;
+  assign m_host_wlast = m_host_wvalid && wout_head.last;
 
   // ===========================================================================
   // Write responses and in-order retirement
