@@ -103,6 +103,10 @@ module jm_capdma_source
   logic             [NE-1:0] event_pop;
   logic             [NE-1:0] event_grant;
   logic                      event_grant_valid;
+  logic                      event_stage_in_ready;
+  logic                      event_stage_push;
+  logic                      event_stage_valid;
+  event_record_t             event_stage;
   logic                      event_take;
   logic                      flow_end_in_ready;
   logic                      flow_end_head_valid;
@@ -128,19 +132,23 @@ module jm_capdma_source
         && !event_in_ready[engine];
   end
 
+  // The arbiter fills a two-entry stage ahead of the lanes. Its grant then
+  // ends at the stage's flops, off the lane select, and an event record
+  // reaches the lanes one cycle later.
   jm_rr_arb #(
       .N(NE)
   ) u_event_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (event_head_valid),
-      .advance    (event_take),
+      .advance    (event_stage_push),
       .grant      (event_grant),
       .grant_valid(event_grant_valid),
       .grant_index()
   );
 
-  assign event_pop = event_take ? event_grant : '0;
+  assign event_stage_push = event_grant_valid && event_stage_in_ready;
+  assign event_pop = event_stage_push ? event_grant : '0;
 
   // The grant is one-hot, which keeps the select inside the engine count
   event_record_t event_pick;
@@ -153,6 +161,21 @@ module jm_capdma_source
       end
     end
   end
+
+  jm_fifo #(
+      .T    (event_record_t),
+      .DEPTH(MISC_DEPTH)
+  ) u_event_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_grant_valid),
+      .in_ready (event_stage_in_ready),
+      .in_data  (event_pick),
+      .out_valid(event_stage_valid),
+      .out_ready(event_take),
+      .out_data (event_stage),
+      .level    ()
+  );
 
   jm_fifo #(
       .T    (flow_end_record_t),
@@ -223,7 +246,7 @@ module jm_capdma_source
         payload: flow_end_head
     };
 
-    candidate_valid[CAPTURE_LANES+2] = event_grant_valid;
+    candidate_valid[CAPTURE_LANES+2] = event_stage_valid;
     candidate_source[CAPTURE_LANES+2] = SOURCE_EVENT;
     candidate[CAPTURE_LANES+2] = '{
         kind: KIND_EVENT,
@@ -235,7 +258,7 @@ module jm_capdma_source
         id: '0,
         first_cell: '0,
         cell_count: '0,
-        payload: {{UNIT_W{1'b0}}, event_pick}
+        payload: {{UNIT_W{1'b0}}, event_stage}
     };
   end
 
