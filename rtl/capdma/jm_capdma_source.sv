@@ -94,6 +94,33 @@ module jm_capdma_source
   assign flow_end_ready = running_q;
 
   // ===========================================================================
+  // Event and flow-end input registers
+  // ===========================================================================
+
+  // Records enter a plain register before their queues. The input's hold
+  // padding then sits on a path with no logic and one load, not at both
+  // entries of a queue.
+  logic             [NE-1:0] event_valid_q;
+  event_record_t    [NE-1:0] event_record_q;
+  logic                      flow_end_valid_q;
+  flow_end_record_t          flow_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q    <= '0;
+      flow_end_valid_q <= 1'b0;
+    end else begin
+      event_valid_q    <= event_valid & event_ready;
+      flow_end_valid_q <= flow_end_valid && flow_end_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_record_q <= event_record;
+    flow_end_q     <= flow_end;
+  end
+
+  // ===========================================================================
   // Event and flow-end queues
   // ===========================================================================
 
@@ -120,16 +147,15 @@ module jm_capdma_source
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (event_valid[engine] && event_ready[engine]),
+        .in_valid (event_valid_q[engine]),
         .in_ready (event_in_ready[engine]),
-        .in_data  (event_record[engine]),
+        .in_data  (event_record_q[engine]),
         .out_valid(event_head_valid[engine]),
         .out_ready(event_pop[engine]),
         .out_data (event_head[engine]),
         .level    ()
     );
-    assign event_lost[engine] = event_valid[engine] && event_ready[engine]
-        && !event_in_ready[engine];
+    assign event_lost[engine] = event_valid_q[engine] && !event_in_ready[engine];
   end
 
   // The arbiter fills a two-entry stage ahead of the lanes. Its grant then
@@ -183,16 +209,16 @@ module jm_capdma_source
   ) u_flow_end (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (flow_end_valid && flow_end_ready),
+      .in_valid (flow_end_valid_q),
       .in_ready (flow_end_in_ready),
-      .in_data  (flow_end),
+      .in_data  (flow_end_q),
       .out_valid(flow_end_head_valid),
       .out_ready(flow_end_take),
       .out_data (flow_end_head),
       .level    ()
   );
 
-  assign flow_end_lost = flow_end_valid && flow_end_ready && !flow_end_in_ready;
+  assign flow_end_lost = flow_end_valid_q && !flow_end_in_ready;
 
 
   // ===========================================================================
