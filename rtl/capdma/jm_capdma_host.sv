@@ -364,12 +364,17 @@ module jm_capdma_host
 
   always_ff @(posedge clk) begin
     if (wstep) begin
-      wbeat_q          <= wbeat + 1'b1;
-      wstage_staging_q <= !wjob.is_desc;
-      wstage_strb_q    <= wjob.is_desc ? desc_beat_strb : wstrb;
-      wstage_last_q    <= wjob_pop;
-      wstage_desc_q    <= desc_beat_data;
+      wbeat_q <= wbeat + 1'b1;
     end
+  end
+
+  // The stage loads in every cycle and is read only behind wstage_valid_q.
+  // An enable would put the job queue's read select on 600 flops.
+  always_ff @(posedge clk) begin
+    wstage_staging_q <= !wjob.is_desc;
+    wstage_strb_q    <= wjob.is_desc ? desc_beat_strb : wstrb;
+    wstage_last_q    <= wjob_pop;
+    wstage_desc_q    <= desc_beat_data;
   end
 
   assign wout_in = '{
