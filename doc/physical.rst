@@ -164,6 +164,9 @@ Macro pin access      pin column moved between M5 tracks after macro
                       over the macros before global routing
                       (``syn/jm_macro_block.tcl``)
 Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``)
+Second hold repair    ``jm_capdma`` only, after the clock tree, with a
+                      buffer limit of 40 % (``HOLD_BUFFER_PERCENT``,
+                      ``syn/jm_hold_repair.tcl``)
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
 Threads               4 (``PNR_CORES``), 2 for the figures of section 4
@@ -183,6 +186,13 @@ still had 703 after several router passes with the pin column moved but V4
 open, when that layout was stopped. With both settings a pin is reached by
 an M4 stub from a via outside the macro, and the macros themselves are
 unchanged.
+
+The hold repair after the clock tree stops at a limit of 20 % of the
+instances. In the first layout of ``jm_capdma`` it stopped there with
+52,773 buffers while inputs still missed hold (section 5), so that unit
+gets a second hold repair with a limit of 40 % in the flow's hook after the
+clock tree, which is then legalized. It keeps setup slack as the first
+repair does. The setting is keyed on the design name in ``syn/config.mk``.
 
 The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
 ``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.

@@ -58,6 +58,13 @@ export NUM_CORES        ?= 4
 # 5 ps past the hold time
 export HOLD_SLACK_MARGIN ?= 5
 
+# The capture unit's inputs take more hold buffers than one repair adds, so
+# a second repair with a higher buffer limit follows the clock tree
+ifeq ($(JM_TOP),jm_capdma)
+export POST_CTS_TCL        = $(PROJECT_ROOT)/syn/jm_hold_repair.tcl
+export HOLD_BUFFER_PERCENT = 40
+endif
+
 # The RAM wrappers tie every write mask pin of the register file macros
 # high. One tie cell per pin would put 64 tie cells at the pin edge of each
 # macro, so the tie net is left whole for repair to buffer.
