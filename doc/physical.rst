@@ -193,6 +193,8 @@ instances. In the first layout of ``jm_capdma`` it stopped there with
 gets a second hold repair with a limit of 40 % in the flow's hook after the
 clock tree, which is then legalized. It keeps setup slack as the first
 repair does. The setting is keyed on the design name in ``syn/config.mk``.
+With it the second layout of ``jm_capdma`` meets hold at both corners
+(section 5).
 
 The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
 ``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.
@@ -314,6 +316,18 @@ gate output the worst slew of its inputs whether or not the paths through an
 input are false, so the slew of the unbuffered reset net may still slow
 these paths. Their cells were not traced.
 
+The capture unit's end of the packet buffer path was read in its unit
+netlist. ``release_ready`` reaches the release slice's registers through at
+most four cells, and no net on the way has more than 32 loads. By the
+groups of section 4.1, the packet buffer's outputs arrive at most 497 ps
+after the clock (reg2out) and the capture unit's inputs need at most
+1,041 ps to their registers (in2reg), 1,538 ps together against the
+2,063 ps that the path may take. The -518 ps of the block timing therefore
+comes from what it adds to these figures, the slew of the unbuffered reset
+at the ready gate most likely and the unbuffered nets behind it, and the
+path is taken as an artefact of the block timing. The block timing was not
+run again to confirm it.
+
 The paths from the synchronized reset into logic are listed apart, because
 the block timing takes the reset as ideal (section 3.2). They remain paths
 of the layout, where the reset is buffered.
@@ -354,12 +368,14 @@ Reset         fails, ``m_host_wlast`` unknown in reset and  36 s, 3,643 MB
                                                             5,187 MB
 ============  ============================================  ================
 
-``m_host_wlast`` is the ``last`` field of the head of the host writer's beat
-queue in ``jm_capdma`` (``jm_capdma_host.sv``), which has no reset.
+``m_host_wlast`` was the ``last`` field of the head of the host writer's
+beat queue in ``jm_capdma`` (``jm_capdma_host.sv``), which has no reset.
 ``m_host_wvalid`` is known and low, and AXI4 reads ``WLAST`` only with
-``WVALID``, so the value has no effect at the port, but the check requires
+``WVALID``, so the value had no effect at the port, but the check requires
 every one-bit output to be known. Every other control output of the block
-is known in reset and after it.
+is known in reset and after it. ``m_host_wlast`` is now that field gated by
+``m_host_wvalid``, and the reset check of the new ``jm_capdma`` netlist
+passes (table below). The block netlist has not been checked again.
 
 The same test on the RTL passes in the simulator in 177 s at 1,801 MB, and
 its table clear runs from cycle 1,430 to cycle 132,714. The simulator holds
@@ -380,7 +396,7 @@ Unit             Reset check                   Unit test
 ``jm_engine``    pass                          not run
 ``jm_dispatch``  pass                          ``unit/dispatch`` passes
 ``jm_ingress``   pass                          not run
-``jm_capdma``    fails, ``m_host_wlast``       not run
+``jm_capdma``    pass                          not run
 ``jm_flowctx``   pass                          not run
 ``jm_pktbuf``    pass                          not run
 ===============  ============================  ==========================
@@ -410,7 +426,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 ``jm_engine``    full       -40.6      27.3     661.4       8.2    0         0  proved             12
 ``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
 ``jm_parse``     full       -58.4      -2.1     727.0      -5.0    0         0  proved             33
-``jm_capdma``    full      -458.5    -184.9     740.7    -133.6    0         0  proved             35
+``jm_capdma``    full        55.8      20.3     803.8       1.9    0         0  proved             58
 ``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
 ``jm_dispatch``  layout     210.4    -309.4     547.9    -189.4    0         0  not proved          5
 ``jm_pktbuf``    layout      43.0      54.2     423.7       7.5    0         0  proved             15
@@ -443,8 +459,25 @@ endpoints of ``jm_verdict`` missed hold (worst -253 ps), 10,133 of
 ``jm_dispatch`` and 12,162 of ``jm_capdma``, and repair reached the limit in
 each (52,773 buffers in ``jm_capdma``). The worst setup paths of
 ``jm_engine`` and ``jm_parse`` run from an input through 29 and 52 of these
-buffers, and the worst hold paths of ``jm_capdma`` and ``jm_dispatch`` start
-at inputs where repair stopped. The failing paths are listed in section 6.
+buffers, and the worst hold path of ``jm_dispatch`` starts at an input where
+repair stopped. The failing paths are listed in section 6.
+
+``jm_capdma`` meets every check in its second layout, in the table above.
+Its event and flow-end records now enter a plain register at the port,
+one register for each input bit where a queue had two entries. Before hold
+repair 10,606 endpoints missed hold, against 12,162 in the first layout,
+with the worst at -512 ps in the ring configuration copy
+(``u_host.cfg_q``). The first repair after the
+clock tree stopped at its limit with 53,077 buffers, and the second repair
+of section 3.3 ended with no endpoint missing hold. It took 959 s. After
+global routing 7,214 endpoints missed hold again and were repaired with
+13,604 more buffers. The finished layout holds 158,122 repair buffers and
+fills 47 % of the core, and the clock reaches the registers 307 to 573 ps
+after the clock edge. Its worst setup path at WC runs from the read pointer
+of the host writer's burst queue (``u_host.u_bursts``) into its write
+address slice (``u_host.u_aw``). The worst hold paths are at the register
+file macros of the copy engine, from a macro's read data at WC and into a
+macro's write data at BC.
 
 The three long paths that drive RAM addresses across many tiles were laid
 out at the layout size only, where they are shorter. At the layout size the packet buffer's
@@ -470,7 +503,7 @@ Unit             Reset from unknown  Unit test
 ``jm_window``    pass                none in ``PNR_UNIT_TESTS``
 ``jm_engine``    pass                none in ``PNR_UNIT_TESTS``
 ``jm_ingress``   pass                none in ``PNR_UNIT_TESTS``
-``jm_capdma``    fail                none in ``PNR_UNIT_TESTS``
+``jm_capdma``    pass                none in ``PNR_UNIT_TESTS``
 ``jm_pktbuf``    pass                none in ``PNR_UNIT_TESTS``
 ``jm_flowctx``   pass                none in ``PNR_UNIT_TESTS``
 ===============  ==================  ==========================================
@@ -487,21 +520,31 @@ No.   Issue                                        Best figure and reason
 1     Paths between units miss the clock           -1,161 ps, dispatch to ``g_engine[2]``,
                                                    -556 ps, dispatch to flow cache, and
                                                    -518 ps, packet buffer to capture unit
-                                                   (section 4.3), not traced
+                                                   (section 4.3). The last was read in the
+                                                   capture unit's netlist and is taken as
+                                                   an artefact of the block timing
 2     Paths from the synchronized reset through    -233,886 ps into ``u_parse`` (section
       the ready of the register slices and FIFOs   4.3), before the reset net is buffered
 3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
       units                                        clock on every unit, by 0 to 102 ps
 4     Paths inside units miss the clock in the     -6,981 ps in ``u_capdma`` and -5,428 ps
       block timing                                 in ``u_flowctx`` (section 4.2), on nets
-                                                   that synthesis leaves to layout
+                                                   that synthesis leaves to layout. The
+                                                   capture unit's write stage no longer
+                                                   takes the job queue's read select as an
+                                                   enable, and the widest net within six
+                                                   cells of that read pointer now has 23
+                                                   loads. The block timing was not run
+                                                   again
 5     Block timing counts no buffers on wide       A path through such a net is slower than
       nets                                         after layout, so block slacks of paths
                                                    with a large fan-out are pessimistic.
                                                    The reset net's slew can still reach
                                                    the paths of items 1 and 4
 6     Reset check of the block netlist fails       ``m_host_wlast`` unknown after reset
-                                                   (section 4.4)
+                                                   (section 4.4). Mended in ``jm_capdma``,
+                                                   whose netlist passes. The block netlist
+                                                   was not checked again
 7     ``top/smoke`` on the block netlist does not  Stopped after 3,587 s in the table
       finish                                       clear, which the RTL run ends at cycle
                                                    132,714. The unit netlists are checked
@@ -529,17 +572,22 @@ No.   Issue                                        Best figure and reason
                                                    ``g_port[2].u_parser.s2_header_q[625]``
                                                    to ``s3_header_q[625]`` (one inverter,
                                                    18 ps of clock skew). One layout
-11    ``jm_capdma`` setup at WC, hold at both      -458.5 ps, from
-      corners                                      ``u_source.u_event_arb.pointer_q[1]``
+11    ``jm_capdma`` layout, met in the second      Setup 55.8 ps and hold 20.3 ps at WC,
+      layout                                       setup 803.8 ps and hold 1.9 ps at BC
+                                                   (section 5). The first layout missed
+                                                   setup at WC by 458.5 ps from
+                                                   ``u_source.u_event_arb.pointer_q[1]``
                                                    through 20 cells into
-                                                   ``u_admit.lane[755]``, with 550 ps of
-                                                   clock insertion and 52,773 hold buffers
-                                                   in the unit. Hold -184.9 ps (WC) and
-                                                   -133.6 ps (BC) from input
-                                                   ``event_record[847]`` into
-                                                   ``u_source.g_event[3].u_queue``
-                                                   ``.g_flops.entry_q[0][79]``, where repair
-                                                   stopped at its buffer limit. One layout
+                                                   ``u_admit.lane[755]``, and hold by
+                                                   184.9 ps (WC) and 133.6 ps (BC) from
+                                                   input ``event_record[847]`` into an
+                                                   event queue entry. Event records now
+                                                   pass a two-entry stage after the
+                                                   arbiter, event and flow-end records
+                                                   enter a plain register at the port, and
+                                                   a second hold repair with a limit of
+                                                   40 % follows the clock tree (section
+                                                   3.3). Two layouts
 12    ``jm_flowctx`` hold at BC, at the layout     -3.0 ps, from
       size                                         ``g_slice[0].u_slice.u_data``
                                                    ``.d_wdata_q[635]`` to ``wdata_in`` of a
@@ -551,22 +599,22 @@ No.   Issue                                        Best figure and reason
                                                    Repair stopped at its buffer limit (15,532
                                                    buffers for 10,133 endpoints). One layout
 14    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
-      items 8 to 11 and 13                         counted from the ideal clock edge, while
+      items 8 to 10 and 13                         counted from the ideal clock edge, while
                                                    the registers see the clock 150 to 550 ps
-                                                   later (section 5). Neither the
-                                                   constraint nor the input stages were
-                                                   changed
+                                                   later (section 5). The constraint was
+                                                   not changed, and the input stages only
+                                                   in ``jm_capdma``, which meets hold with
+                                                   a second repair (item 11)
 15    Equivalence of the routed ``jm_dispatch``    No answer from the check. At one engine
       at the layout size                           synthesis drops the register files of the
                                                    second descriptor copy, whose read data
                                                    nothing uses, and the reference keeps them
                                                    as boxes with no partner
-16    Reset check of ``jm_tcam`` and               ``result_hit`` and ``m_host_wlast`` are
-      ``jm_capdma``                                unknown in reset. Each is a data field
-                                                   qualified by a valid and is driven by a
-                                                   register with no reset
-                                                   (``result_hit_q``, the head of the write
-                                                   queue), the same RTL at both sizes
+16    Reset check of ``jm_tcam``                   ``result_hit`` is unknown in reset. It is
+                                                   a data field qualified by a valid and is
+                                                   driven by a register with no reset
+                                                   (``result_hit_q``), the same RTL at both
+                                                   sizes
 17    ``jm_tcam``, ``jm_flowctx``,                 Laid out at the layout size only
       ``jm_dispatch`` and ``jm_pktbuf`` not laid   (section 5), so the three long RAM
       out at full size                             address paths were not laid out at full
