@@ -364,12 +364,17 @@ module jm_capdma_host
 
   always_ff @(posedge clk) begin
     if (wstep) begin
-      wbeat_q          <= wbeat + 1'b1;
-      wstage_staging_q <= !wjob.is_desc;
-      wstage_strb_q    <= wjob.is_desc ? desc_beat_strb : wstrb;
-      wstage_last_q    <= wjob_pop;
-      wstage_desc_q    <= desc_beat_data;
+      wbeat_q <= wbeat + 1'b1;
     end
+  end
+
+  // The stage loads in every cycle and is read only behind wstage_valid_q.
+  // An enable would put the job queue's read select on 600 flops.
+  always_ff @(posedge clk) begin
+    wstage_staging_q <= !wjob.is_desc;
+    wstage_strb_q    <= wjob.is_desc ? desc_beat_strb : wstrb;
+    wstage_last_q    <= wjob_pop;
+    wstage_desc_q    <= desc_beat_data;
   end
 
   assign wout_in = '{
@@ -393,9 +398,11 @@ module jm_capdma_host
       .level    (wout_level)
   );
 
+  // The queue entries have no reset, so WLAST is held low without WVALID to
+  // keep it known in reset and until the first beat
   assign m_host_wdata = wout_head.data;
   assign m_host_wstrb = wout_head.strb;
-  assign m_host_wlast = wout_head.last;
+  assign m_host_wlast = m_host_wvalid && wout_head.last;
 
   // ===========================================================================
   // Write responses and in-order retirement

@@ -94,6 +94,33 @@ module jm_capdma_source
   assign flow_end_ready = running_q;
 
   // ===========================================================================
+  // Event and flow-end input registers
+  // ===========================================================================
+
+  // Records enter a plain register before their queues. The input's hold
+  // padding then sits on a path with no logic and one load, not at both
+  // entries of a queue.
+  logic             [NE-1:0] event_valid_q;
+  event_record_t    [NE-1:0] event_record_q;
+  logic                      flow_end_valid_q;
+  flow_end_record_t          flow_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid_q    <= '0;
+      flow_end_valid_q <= 1'b0;
+    end else begin
+      event_valid_q    <= event_valid & event_ready;
+      flow_end_valid_q <= flow_end_valid && flow_end_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_record_q <= event_record;
+    flow_end_q     <= flow_end;
+  end
+
+  // ===========================================================================
   // Event and flow-end queues
   // ===========================================================================
 
@@ -103,6 +130,10 @@ module jm_capdma_source
   logic             [NE-1:0] event_pop;
   logic             [NE-1:0] event_grant;
   logic                      event_grant_valid;
+  logic                      event_stage_in_ready;
+  logic                      event_stage_push;
+  logic                      event_stage_valid;
+  event_record_t             event_stage;
   logic                      event_take;
   logic                      flow_end_in_ready;
   logic                      flow_end_head_valid;
@@ -116,31 +147,34 @@ module jm_capdma_source
     ) u_queue (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (event_valid[engine] && event_ready[engine]),
+        .in_valid (event_valid_q[engine]),
         .in_ready (event_in_ready[engine]),
-        .in_data  (event_record[engine]),
+        .in_data  (event_record_q[engine]),
         .out_valid(event_head_valid[engine]),
         .out_ready(event_pop[engine]),
         .out_data (event_head[engine]),
         .level    ()
     );
-    assign event_lost[engine] = event_valid[engine] && event_ready[engine]
-        && !event_in_ready[engine];
+    assign event_lost[engine] = event_valid_q[engine] && !event_in_ready[engine];
   end
 
+  // The arbiter fills a two-entry stage ahead of the lanes. Its grant then
+  // ends at the stage's flops, off the lane select, and an event record
+  // reaches the lanes one cycle later.
   jm_rr_arb #(
       .N(NE)
   ) u_event_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (event_head_valid),
-      .advance    (event_take),
+      .advance    (event_stage_push),
       .grant      (event_grant),
       .grant_valid(event_grant_valid),
       .grant_index()
   );
 
-  assign event_pop = event_take ? event_grant : '0;
+  assign event_stage_push = event_grant_valid && event_stage_in_ready;
+  assign event_pop = event_stage_push ? event_grant : '0;
 
   // The grant is one-hot, which keeps the select inside the engine count
   event_record_t event_pick;
@@ -155,21 +189,36 @@ module jm_capdma_source
   end
 
   jm_fifo #(
+      .T    (event_record_t),
+      .DEPTH(MISC_DEPTH)
+  ) u_event_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_grant_valid),
+      .in_ready (event_stage_in_ready),
+      .in_data  (event_pick),
+      .out_valid(event_stage_valid),
+      .out_ready(event_take),
+      .out_data (event_stage),
+      .level    ()
+  );
+
+  jm_fifo #(
       .T    (flow_end_record_t),
       .DEPTH(MISC_DEPTH)
   ) u_flow_end (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (flow_end_valid && flow_end_ready),
+      .in_valid (flow_end_valid_q),
       .in_ready (flow_end_in_ready),
-      .in_data  (flow_end),
+      .in_data  (flow_end_q),
       .out_valid(flow_end_head_valid),
       .out_ready(flow_end_take),
       .out_data (flow_end_head),
       .level    ()
   );
 
-  assign flow_end_lost = flow_end_valid && flow_end_ready && !flow_end_in_ready;
+  assign flow_end_lost = flow_end_valid_q && !flow_end_in_ready;
 
 
   // ===========================================================================
@@ -223,7 +272,7 @@ module jm_capdma_source
         payload: flow_end_head
     };
 
-    candidate_valid[CAPTURE_LANES+2] = event_grant_valid;
+    candidate_valid[CAPTURE_LANES+2] = event_stage_valid;
     candidate_source[CAPTURE_LANES+2] = SOURCE_EVENT;
     candidate[CAPTURE_LANES+2] = '{
         kind: KIND_EVENT,
@@ -235,7 +284,7 @@ module jm_capdma_source
         id: '0,
         first_cell: '0,
         cell_count: '0,
-        payload: {{UNIT_W{1'b0}}, event_pick}
+        payload: {{UNIT_W{1'b0}}, event_stage}
     };
   end
 
