@@ -77,9 +77,9 @@ module jm_verdict
   assign error_ready     = source_in_ready[NE];
 
   for (genvar index = 0; index < SOURCES; index++) begin : g_source
-    jm_reg_slice #(
+    jm_verdict_input #(
         .T(msg_t)
-    ) u_slice (
+    ) u_input (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (source_in_valid[index]),

@@ -204,18 +204,29 @@ module jm_verdict_fv
     $error("the invariants take one port per lane");
   end
 
-  // Input registers, output then skid entry of each source
+  // Input registers, head then second entry of each source. Entries are
+  // held oldest first, then the arrival register.
   logic         [ INPUTS-1:0] input_valid;
   verdict_msg_t [ INPUTS-1:0] input_item;
   logic         [SOURCES-1:0] input_slice_ok;
 
   for (genvar index = 0; index < SOURCES; index++) begin : g_input
-    assign input_valid[2*index] = u_verdict.g_source[index].u_slice.out_valid_q;
-    assign input_valid[2*index+1] = u_verdict.g_source[index].u_slice.skid_valid_q;
-    assign input_item[2*index] = u_verdict.g_source[index].u_slice.out_data_q;
-    assign input_item[2*index+1] = u_verdict.g_source[index].u_slice.skid_data_q;
-    assign input_slice_ok[index]  = (!input_valid[2*index+1] || input_valid[2*index])
-        && (u_verdict.g_source[index].u_slice.in_ready_q == !input_valid[2*index+1]);
+    logic         [1:0] hold_valid;
+    verdict_msg_t [1:0] hold;
+    logic               arrival_valid;
+    verdict_msg_t       arrival;
+
+    assign hold_valid = u_verdict.g_source[index].u_input.hold_valid_q;
+    assign hold = u_verdict.g_source[index].u_input.hold_q;
+    assign arrival_valid = u_verdict.g_source[index].u_input.arrival_valid_q;
+    assign arrival = u_verdict.g_source[index].u_input.arrival_q;
+
+    assign input_valid[2*index] = hold_valid[0] || arrival_valid;
+    assign input_valid[2*index+1] = hold_valid[0] && (hold_valid[1] || arrival_valid);
+    assign input_item[2*index] = hold_valid[0] ? hold[0] : arrival;
+    assign input_item[2*index+1] = hold_valid[1] ? hold[1] : arrival;
+    assign input_slice_ok[index] = (!hold_valid[1] || hold_valid[0])
+        && !(hold_valid[1] && arrival_valid);
   end
 
   logic [INPUTS-1:0] input_well_formed;

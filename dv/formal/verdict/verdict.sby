@@ -34,6 +34,7 @@ read_slang -D FORMAL \
   jm_rr_arb.sv \
   jm_reg_slice.sv \
   jm_verdict_pkg.sv \
+  jm_verdict_input.sv \
   jm_verdict.sv \
   jm_verdict_shadow.sv \
   jm_verdict_fv.sv \
@@ -68,6 +69,7 @@ rtl/common/jm_ram_1r1w.sv
 rtl/common/jm_rr_arb.sv
 rtl/common/jm_reg_slice.sv
 rtl/verdict/jm_verdict_pkg.sv
+rtl/verdict/jm_verdict_input.sv
 rtl/verdict/jm_verdict.sv
 dv/formal/verdict/jm_verdict_shadow.sv
 dv/formal/verdict/jm_verdict_fv.sv
