@@ -275,13 +275,14 @@ shadow's depth is not an assumption.
 ----------------
 
 The verdict proofs are one-step inductions. Their invariants place every
-open verdict of the shadow in exactly one place of ``jm_verdict`` (an input
-register or skid entry, the table write stage, a valid table slot, a table
-read in flight, an outcome queue or a lane register), holding the verdict's
-ID and keep bit. Verdicts that have been read keep sequence order. Open
-verdicts of a port hold distinct IDs, every register slice keeps its skid
-entry behind its output entry, and every FIFO keeps its write pointer at
-the read pointer plus its level. The invariants take one port per lane, as
+open verdict of the shadow in exactly one place of ``jm_verdict`` (an entry
+of an input stage, the table write stage, a valid table slot, a table read
+in flight, an outcome queue or a lane register), holding the verdict's ID
+and keep bit. Verdicts that have been read keep sequence order. Open
+verdicts of a port hold distinct IDs, every input stage holds at most two
+entries with its second hold entry behind its first, and every FIFO (the
+outcome queues and the lane registers) keeps its write pointer at the read
+pointer plus its level. The invariants take one port per lane, as
 at the proof size. ``verdict.known`` proves them with the exactly-once
 properties.
 

@@ -449,9 +449,15 @@ module jm_verdict
 
   end
 
+  // Lane registers
+  // Two-entry FIFOs rather than skid slices, so that the lane's ready input
+  // moves only the read pointer and the level. In a skid slice it selects
+  // the D pin of every data register, which the long path through the lane
+  // arbiter shares, and the hold delay it needs would land on that path.
   for (genvar lane = 0; lane < CAPTURE_LANES; lane++) begin : g_lane
-    jm_reg_slice #(
-        .T(capture_t)
+    jm_fifo #(
+        .T    (capture_t),
+        .DEPTH(2)
     ) u_capture (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -460,11 +466,13 @@ module jm_verdict
         .in_data  (capture_in[lane]),
         .out_valid(capture_valid[lane]),
         .out_ready(capture_ready[lane]),
-        .out_data (capture[lane])
+        .out_data (capture[lane]),
+        .level    ()
     );
 
-    jm_reg_slice #(
-        .T(release_req_t)
+    jm_fifo #(
+        .T    (release_req_t),
+        .DEPTH(2)
     ) u_release (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -473,7 +481,8 @@ module jm_verdict
         .in_data  (release_in[lane]),
         .out_valid(release_valid[lane]),
         .out_ready(release_ready[lane]),
-        .out_data (release_req[lane])
+        .out_data (release_req[lane]),
+        .level    ()
     );
   end
 

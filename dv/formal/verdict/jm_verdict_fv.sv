@@ -307,22 +307,32 @@ module jm_verdict_fv
           u_verdict.g_port[port].u_out.g_flops.entry_q[entry].release_item.id;
     end
 
-    // Lane registers, capture output and skid, then release output and skid
+    // Lane registers, capture head and second entry, then release head and
+    // second entry
+    logic [1:0] capture_level;
+    logic       capture_read;
+    logic [1:0] release_level;
+    logic       release_read;
+
+    assign capture_level = u_verdict.g_lane[LANE].u_capture.g_flops.level_q;
+    assign capture_read = u_verdict.g_lane[LANE].u_capture.g_flops.read_pointer_q;
+    assign release_level = u_verdict.g_lane[LANE].u_release.g_flops.level_q;
+    assign release_read = u_verdict.g_lane[LANE].u_release.g_flops.read_pointer_q;
+
     assign lane_valid = {
-      u_verdict.g_lane[LANE].u_release.skid_valid_q,
-      u_verdict.g_lane[LANE].u_release.out_valid_q,
-      u_verdict.g_lane[LANE].u_capture.skid_valid_q,
-      u_verdict.g_lane[LANE].u_capture.out_valid_q
+      release_level == 2'd2, release_level != 2'd0, capture_level == 2'd2, capture_level != 2'd0
     };
     assign lane_id = {
-      u_verdict.g_lane[LANE].u_release.skid_data_q.id,
-      u_verdict.g_lane[LANE].u_release.out_data_q.id,
-      u_verdict.g_lane[LANE].u_capture.skid_data_q.id,
-      u_verdict.g_lane[LANE].u_capture.out_data_q.id
+      u_verdict.g_lane[LANE].u_release.g_flops.entry_q[!release_read].id,
+      u_verdict.g_lane[LANE].u_release.g_flops.entry_q[release_read].id,
+      u_verdict.g_lane[LANE].u_capture.g_flops.entry_q[!capture_read].id,
+      u_verdict.g_lane[LANE].u_capture.g_flops.entry_q[capture_read].id
     };
-    assign lane_ok = (!lane_valid[1] || lane_valid[0]) && (!lane_valid[3] || lane_valid[2])
-        && (u_verdict.g_lane[LANE].u_capture.in_ready_q == !lane_valid[1])
-        && (u_verdict.g_lane[LANE].u_release.in_ready_q == !lane_valid[3]);
+    assign lane_ok = (capture_level <= 2'd2) && (release_level <= 2'd2)
+        && (u_verdict.g_lane[LANE].u_capture.g_flops.write_pointer_q == 1'(capture_read + capture_level))
+        && (u_verdict.g_lane[LANE].u_release.g_flops.write_pointer_q == 1'(release_read + release_level))
+        && (u_verdict.g_lane[LANE].u_capture.in_ready_q == (capture_level != 2'd2))
+        && (u_verdict.g_lane[LANE].u_release.in_ready_q == (release_level != 2'd2));
 
     // Read pointer, outcome queue and the count of read verdicts still open
     assign read_count = span_t'(next - base);
