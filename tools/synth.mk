@@ -261,13 +261,14 @@ GATE_SIM     = poppy sim --timescale 1ns/1ps -nospecify --threads 1 --seed $(SEE
 unit_test    = $(patsubst $(1):%,%,$(filter $(1):%,$(PNR_UNIT_TESTS)))
 
 # Netlist checks run on the full-size unit netlists, which the unit
-# testbenches take
+# testbenches take. The RTL packages come along, since a testbench may
+# import one.
 $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	@echo "pnr: netlist simulation of $*"; dir=$(dir $@); rm -rf $$dir; mkdir -p $$dir; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no netlist" > $@; exit 0; fi; \
 	sed '0,/^module $*(/s//module $* #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL) (/' \
 	  $(PNR_BUILD)/synth/$*/$*.v > $$dir/netlist.v; \
-	printf '%s\n' rtl/common/jm_pkg.sv $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/netlist.f; \
+	printf '%s\n' $(filter %_pkg.sv,$(SYN_FILES)) $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/netlist.f; \
 	awk -v top=$* -f syn/reset_harness.awk $$dir/netlist.v > $$dir/tb_reset.sv; \
 	timeout $(TEST_TIMEOUT) $(GATE_SIM) -f $$dir/netlist.f $$dir/tb_reset.sv --top tb_reset > $$dir/reset.log 2>&1; \
 	code=$$?; log=$$dir/reset.log; reset=$$($(judge)); \
