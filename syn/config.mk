@@ -55,7 +55,13 @@ export NUM_CORES        ?= 4
 
 # Hold is repaired with estimated wires, and the routed wires of a register
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
-# 5 ps past the hold time
+# 5 ps past the hold time. In jm_verdict a path from the table write
+# register to that write data still missed by 5.1 ps after routing, so
+# repair aims 20 ps past the hold time there.
+HOLD_MARGIN_UNITS := jm_verdict
+ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
+export HOLD_SLACK_MARGIN ?= 20
+endif
 export HOLD_SLACK_MARGIN ?= 5
 
 # Hold buffers at register inputs that long paths share made these units
