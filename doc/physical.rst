@@ -163,7 +163,8 @@ Macro pin access      pin column moved between M5 tracks after macro
                       placement (``syn/jm_macro_snap.tcl``), V4 blocked
                       over the macros before global routing
                       (``syn/jm_macro_block.tcl``)
-Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``)
+Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
+                      ``jm_verdict``
 Setup repair margin   100 ps for ``jm_verdict`` and ``jm_engine``
                       (``SETUP_SLACK_MARGIN``), none for the others
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
@@ -194,6 +195,13 @@ margin is set for ``jm_verdict`` and ``jm_engine`` alone
 (``SETUP_MARGIN_UNITS`` in ``syn/config.mk``), because their earlier
 layouts missed setup by 46.3 ps and 40.6 ps through hold buffers, and the
 other units have not been laid out with it.
+
+The hold repair margin is 20 ps for ``jm_verdict`` (``HOLD_MARGIN_UNITS`` in
+``syn/config.mk``). With 5 ps its layout missed hold at BC by 5.1 ps, from
+the table write register ``g_port[1].write_entry_q[256]`` through one
+inverter to ``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is
+50 ps. Repair at global routing had left every endpoint at 5.3 ps or more by
+its estimate.
 
 The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
 ``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.
@@ -406,7 +414,7 @@ flow's own total of its stages, without synthesis and the checks.
 Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence   Minutes
 ===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
 ``jm_csr``       full         6.9      67.1     780.0      20.2    0         0  proved              5
-``jm_verdict``   full       -46.3      11.0     957.1       2.6    0         0  proved             30
+``jm_verdict``   full       765.6      61.8   1,078.2       5.8    0         0  proved              5
 ``jm_window``    full       307.7      52.5     915.5      16.7    0         0  proved              3
 ``jm_engine``    full        70.5      25.1     728.9      11.8    0         0  proved             32
 ``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
@@ -428,11 +436,11 @@ layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time, and were
 not laid out at full size afterwards (section 5).
 
 ``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
-was set (0 ps), ``jm_csr`` and ``jm_pktbuf`` with a margin of 20 ps, and the
-others with the 5 ps of section 3.3. ``jm_verdict`` and ``jm_engine`` were
-also laid out with the setup repair margin of 100 ps. The router left no
-violation in any unit. ``jm_verdict`` had 4,997 before
-the pin access settings of section 3.3, and routes clean with them.
+was set (0 ps), ``jm_csr``, ``jm_pktbuf`` and ``jm_verdict`` with a margin
+of 20 ps, and the others with the 5 ps of section 3.3. ``jm_verdict`` and
+``jm_engine`` were also laid out with the setup repair margin of 100 ps. The
+router left no violation in any unit. ``jm_verdict`` had 4,997 before the
+pin access settings of section 3.3, and routes clean with them.
 
 Each unit with a miss took thousands of hold buffers. The input minimum
 delay of 50 ps is counted from the ideal clock edge, while the registers see
@@ -441,7 +449,8 @@ register through a few gates therefore needs that much delay at the fast
 corner, and about twice as much at the slow corner. Repair puts it at the
 register's D pin, which the long paths into that register share, and stops
 at its buffer limit of 20 % of the instances. Before hold repair 4,612
-endpoints of ``jm_verdict`` missed hold (worst -253 ps), 10,133 of
+endpoints of ``jm_verdict`` missed hold (worst -253 ps) in its layouts
+before the input stage change below, 10,133 of
 ``jm_dispatch`` and 12,162 of ``jm_capdma``, and repair reached the limit in
 each (52,773 buffers in ``jm_capdma``). The worst setup path of
 ``jm_parse`` runs from an input through 52 of these buffers, and the worst
@@ -453,13 +462,30 @@ Its layout without the margin missed setup at WC by 40.6 ps, from input
 ``handoff[945]`` through 29 hold buffers and 20 other cells into
 ``u_window.request_q[0][0]``. Its worst setup path at WC is now the output
 path from ``u_retire.u_event_arb.pointer_q[1]`` to ``event_record[173]``,
-with 70.5 ps to spare. ``jm_verdict`` gave the same four slacks and the same
-worst path as its layout without the margin, so the margin did not bind on
-that path. At global routing, with the hold buffers of clock tree synthesis
-in place, repair estimated every endpoint at 631 ps of setup slack or more.
-In the routed layout the nine hold buffers at the D pin of the path's end
-form a chain that runs back and forth over 55 um, at 40 to 146 ps a stage,
-and the ``AO332x1`` that drives the chain takes 280 ps.
+with 70.5 ps to spare.
+
+``jm_verdict`` missed setup at WC by 46.3 ps in three layouts, with and
+without the setup margin, from ``g_source[3].u_slice.out_valid_q`` through
+14 cells and 9 hold buffers (755 ps) into
+``g_source[4].u_slice.out_data_q[399]``. Each verdict input reached that
+register through one gate whose select came from the port grant, so the
+hold buffers that the input needed sat on the grant's path. Each source now
+registers its input in an arrival register with no logic before the D pin,
+and a verdict that is not taken moves into one of two hold registers, which
+only the grant selects. The capture and release lane registers are
+two-entry FIFOs, so the lane ready inputs move only the read pointers and
+the levels and select no data register. The handshakes, the latency and the
+release bound of the interface specification are unchanged, and
+``unit/verdict``, ``unit/verdict_bound`` and the verdict proofs pass. The
+first layout of the changed unit met setup at both corners (776.4 ps at WC)
+and hold at WC, and missed hold at BC by 5.1 ps at a register file's write
+data (section 3.3). The second, with a hold margin of 20 ps, meets setup and
+hold at both corners. Its worst setup path at WC is the output path from
+``g_lane[1].u_capture.g_flops.read_pointer_q`` to ``capture[602]``, and its
+worst hold path at BC runs from ``g_port[0].write_entry_q[102]`` to a
+``fakeregfile_128x64``. Repair at clock tree synthesis stopped at its buffer
+limit (14,622 hold buffers) with an arrival register 29.9 ps short, and
+repair at global routing added 10,389 more and closed hold.
 
 The three long paths that drive RAM addresses across many tiles were laid
 out at the layout size only, where they are shorter. At the layout size the packet buffer's
@@ -521,26 +547,6 @@ No.   Issue                                        Best figure and reason
       finish                                       clear, which the RTL run ends at cycle
                                                    132,714. The unit netlists are checked
                                                    with their own tests (section 4.4)
-8     ``jm_verdict`` setup at WC                   -46.3 ps, from
-                                                   ``g_source[3].u_slice.out_valid_q``
-                                                   into
-                                                   ``g_source[4].u_slice.out_data_q[399]``
-                                                   (14 cells, then 9 hold buffers of 755 ps
-                                                   at the D pin). Three layouts. With no
-                                                   hold margin setup met by 483.7 ps and
-                                                   hold at BC missed by 1.2 ps at
-                                                   ``wdata_in[37]`` of a
-                                                   ``fakeregfile_128x64`` from
-                                                   ``g_port[1].write_entry_q[229]`` (macro
-                                                   hold time 50 ps). The 5 ps hold margin
-                                                   gave -46.3 ps, and the 100 ps setup
-                                                   margin added to it gave the same slacks
-                                                   (section 5). Not tried: the source slice
-                                                   takes the input into ``out_data_q``
-                                                   through one gate that the grant selects,
-                                                   so a register that takes the input with
-                                                   no logic before it would keep the hold
-                                                   buffers off that path
 10    ``jm_parse`` setup at WC, hold at both       -58.4 ps, from input ``frame_end[690]``
       corners                                      through 52 hold buffers (1,772 ps) and 6
                                                    other cells into ``oldest_time[201]``.
@@ -570,11 +576,12 @@ No.   Issue                                        Best figure and reason
                                                    Repair stopped at its buffer limit (15,532
                                                    buffers for 10,133 endpoints). One layout
 14    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
-      items 8, 10, 11 and 13                       counted from the ideal clock edge, while
+      items 10, 11 and 13                          counted from the ideal clock edge, while
                                                    the registers see the clock 150 to 550 ps
-                                                   later (section 5). Neither the
-                                                   constraint nor the input stages were
-                                                   changed
+                                                   later (section 5). The constraint was
+                                                   not changed. The input stages were
+                                                   changed in ``jm_verdict`` alone, which
+                                                   now meets setup and hold (section 5)
 15    Equivalence of the routed ``jm_dispatch``    No answer from the check. At one engine
       at the layout size                           synthesis drops the register files of the
                                                    second descriptor copy, whose read data
