@@ -42,12 +42,14 @@ PNR_LAYOUT_CFG  := jm_pkg::JM_CFG_LAYOUT
 PNR_CONFIG      := syn/config.mk
 PNR_TARGET      ?= finish
 
-# Unit testbenches run on the synthesized netlists (dv/unit/<name>/tb_<name>.sv).
-# Those of the engine and the capture unit read signals inside the RTL,
-# those of the flow cache and the packet buffer also instantiate the
-# dispatch and the ingress, and the ingress and the window have none, so
-# those netlists get the reset check alone.
-PNR_UNIT_TESTS  := jm_csr:csr jm_parse:parse jm_verdict:verdict jm_tcam:tcam jm_dispatch:dispatch
+# Unit testbenches run on the synthesized netlists (dv/unit/<name>/tb_<name>.sv),
+# as unit:test or unit:test:define. The packet buffer's testbench also
+# instantiates the ingress, which stays RTL. The flow cache's testbench
+# times its aging and scanner cases by registers inside the RTL, so that
+# netlist gets the reset check alone, as do the ingress and the window,
+# which have no testbench of their own.
+PNR_UNIT_TESTS  := jm_csr:csr jm_parse:parse jm_verdict:verdict jm_tcam:tcam jm_dispatch:dispatch \
+                   jm_engine:engine jm_capdma:capdma jm_pktbuf:pktbuf
 
 # Expands nested -f lists into project paths
 expand_list = $(foreach entry,$(shell sed -e 's/\/\/.*//' -e 's/^-f[[:space:]]*/@/' $(1)), \
