@@ -258,7 +258,15 @@ CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
                  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
                  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 GATE_SIM     = poppy sim --timescale 1ns/1ps -nospecify --threads 1 --seed $(SEED)
-unit_test    = $(patsubst $(1):%,%,$(filter $(1):%,$(PNR_UNIT_TESTS)))
+
+# Test, defines and file list of a unit's netlist test. The unit testbench's
+# list is taken whole but for the unit's own RTL, which the netlist stands
+# in for. Its packages stay, and so do the other units that the testbench
+# instantiates, which run as RTL.
+unit_entry   = $(subst :, ,$(filter $(1):%,$(PNR_UNIT_TESTS)))
+unit_test    = $(word 2,$(call unit_entry,$(1)))
+unit_defines = $(addprefix +define+,$(wordlist 3,9,$(call unit_entry,$(1))) JM_NETLIST)
+unit_files   = $(filter-out $(filter-out %_pkg.sv,$(filter rtl/$(patsubst jm_%,%,$(1))/%,$(2))),$(2))
 
 # Netlist checks run on the full-size unit netlists, which the unit
 # testbenches take
@@ -269,12 +277,17 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	  $(PNR_BUILD)/synth/$*/$*.v > $$dir/netlist.v; \
 	printf '%s\n' rtl/common/jm_pkg.sv $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/netlist.f; \
 	awk -v top=$* -f syn/reset_harness.awk $$dir/netlist.v > $$dir/tb_reset.sv; \
-	timeout $(TEST_TIMEOUT) $(GATE_SIM) -f $$dir/netlist.f $$dir/tb_reset.sv --top tb_reset > $$dir/reset.log 2>&1; \
+	$(RUN_TIMED) -o $$dir/reset_usage.txt timeout $(TEST_TIMEOUT) \
+	  $(GATE_SIM) -f $$dir/netlist.f $$dir/tb_reset.sv --top tb_reset > $$dir/reset.log 2>&1; \
 	code=$$?; log=$$dir/reset.log; reset=$$($(judge)); \
 	test=$(call unit_test,$*); \
 	if [ -z "$$test" ]; then unit="none: not in PNR_UNIT_TESTS"; \
-	else timeout $(TEST_TIMEOUT) $(GATE_SIM) -f $$dir/netlist.f dv/unit/$$test/tb_$$test.sv --top tb_$$test \
-	       +OUTDIR=$$dir > $$dir/unit.log 2>&1; \
+	elif [ ! -f dv/unit/$$test/tb.f ]; then unit="$$test FAIL: dv/unit/$$test/tb.f missing"; \
+	else printf '%s\n' $(call unit_defines,$*) \
+	       $(if $(call unit_test,$*),$(call unit_files,$*,$(call expand_list,dv/unit/$(call unit_test,$*)/tb.f))) \
+	       $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/unit.f; \
+	     $(RUN_TIMED) -o $$dir/unit_usage.txt timeout $(TEST_TIMEOUT) \
+	       $(GATE_SIM) -f $$dir/unit.f --top tb_$$test +OUTDIR=$$dir > $$dir/unit.log 2>&1; \
 	     code=$$?; log=$$dir/unit.log; unit="$$test $$($(judge))"; fi; \
 	{ echo "reset $$reset"; echo "unit $$unit"; } > $@
 
@@ -283,20 +296,22 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 # -----------------------------------------------------------------------------
 
 # The top-level testbench runs on the joined netlist without the proof
-# checkers, which bind into modules that the netlist has flattened.
+# checkers, which bind into modules that the netlist has flattened. Every
+# module of the netlist takes CFG, which the testbench's probes read. A
+# progress line every 10,000 cycles tells how far a run has got.
 BLOCK_SIM_DIR  := $(PNR_BUILD)/gatesim/jm_top
 BLOCK_TESTS    ?= smoke
 BLOCK_TIMEOUT  ?= 14400
 
 .PHONY: synth-gatesim
 
-$(BLOCK_SIM_DIR)/netlist.f: $(BLOCK_DIR)/join.status
+$(BLOCK_SIM_DIR)/netlist.f: $(BLOCK_DIR)/join.status syn/jm_gate_progress.sv
 	@mkdir -p $(dir $@); rm -f $@; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no block netlist" > $(dir $@)netlist.status; exit 0; fi; \
-	sed '0,/^module jm_top(/s//module jm_top #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL) (/' \
+	sed 's/^module \(jm_[a-z_]*\)(/module \1 #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL) (/' \
 	  $(BLOCK_DIR)/jm_top.v > $(dir $@)netlist.v; \
 	printf '%s\n' rtl/common/jm_pkg.sv $(MACRO_MODELS) $(dir $@)netlist.v $(CELL_MODELS) > $@; \
-	grep -v '^-f ' dv/top/tb.f > $(dir $@)tb.f; \
+	{ echo +define+JM_NETLIST; grep -v '^-f ' dv/top/tb.f; echo syn/jm_gate_progress.sv; } > $(dir $@)tb.f; \
 	echo ok > $(dir $@)netlist.status
 
 $(BLOCK_SIM_DIR)/reset.status: $(BLOCK_SIM_DIR)/netlist.f syn/reset_harness.awk
