@@ -343,12 +343,16 @@ synth-gatesim:
 	  verdict=$$(cat $(BLOCK_SIM_DIR)/$$check.status 2>/dev/null || echo "FAIL: not run"); \
 	  usage=$$(cat $(BLOCK_SIM_DIR)/$$check/usage.txt $(BLOCK_SIM_DIR)/$${check}_usage.txt 2>/dev/null | tail -1); \
 	  printf 'jm_top       %-8s %-40s %s\n' $$check "$$verdict" "$$usage"; \
+	  reached=$$(grep '^progress:' $(BLOCK_SIM_DIR)/$$check/run.log 2>/dev/null | tail -n 1); \
+	  [ -z "$$reached" ] || printf 'jm_top       %-8s last %s\n' $$check "$$reached"; \
 	  [ "$$verdict" = PASS ] || status=1; \
 	done; \
 	for unit in $(SYN_UNITS); do \
 	  file=$(PNR_BUILD)/gatesim/$$unit/status; \
 	  reset=$$(sed -n 's/^reset //p' $$file 2>/dev/null); test=$$(sed -n 's/^unit //p' $$file 2>/dev/null); \
-	  printf '%-12s %-8s %s\n' $$unit reset "$${reset:-FAIL: not run}" $$unit unit "$${test:-FAIL: not run}"; \
+	  usage() { tail -n 1 $(PNR_BUILD)/gatesim/$$unit/$$1_usage.txt 2>/dev/null; }; \
+	  printf '%-12s %-8s %-40s %s\n' $$unit reset "$${reset:-FAIL: not run}" "$$(usage reset)" \
+	    $$unit unit "$${test:-FAIL: not run}" "$$(usage unit)"; \
 	  [ "$$reset" = PASS ] || status=1; \
 	  case "$$test" in none*|*PASS) ;; *) status=1;; esac; \
 	done; exit $$status
