@@ -188,9 +188,19 @@ module tb_top;
 
     name = "smoke";
     seed = 1;
-    // Reset falls after time zero so that every register sees the edge
+    // Reset falls after time zero so that every register sees the edge. The
+    // synchronized reset is held released until then, because a two-state
+    // start value of 0 gives the registers behind it no falling edge, and they
+    // would keep their start values until the first clock edge. A netlist run
+    // starts from unknown values, which fall to 0 as an edge.
+`ifndef JM_NETLIST
+    force u_dut.block_rst_n = 1'b1;
+`endif
     ctrl_if.rst_n = 1'b1;
     #1 ctrl_if.rst_n = 1'b0;
+`ifndef JM_NETLIST
+    release u_dut.block_rst_n;
+`endif
     void'($value$plusargs("TEST=%s", name));
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(seed);
