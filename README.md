@@ -233,13 +233,6 @@ other known issues are:
   on all four ports can be dropped as `no_cell` while the free cells lie in
   two start-bank classes or fewer, however many are free (interface
   specification, section 3.2).
-- Verilator with a random start state stops every top-level test at 1 ns on
-  some seeds (2, 6, 7, 10, 11 and 12 of `+verilator+seed`), when the RAM
-  wrappers' `read_address_in_range` assertion sees an address of a register
-  that reset has not yet cleared. No clock edge has occurred then, and the
-  simulator passes the same seeds. The cause inside Verilator's scheduling
-  was not found; a small model of the same reset and clock did not show it.
-  `make test` runs seed 1, which passes.
 - Timing of the whole block (`make synth`, `doc/physical.rst` sections 4.2
   and 4.3): the joined netlist is timed whole at the slow corner before
   layout, with no buffers on wide nets. Paths between units miss the clock
