@@ -577,7 +577,8 @@ module tb_capdma;
   // Every cycle of the window without a W beat is put down to the first
   // stage, from the host end back, that holds nothing for the next one. The
   // copy engine's own cycles are counted as well, since its gaps reach the
-  // bus later through the staging buffer.
+  // bus later through the staging buffer. The stages are read inside the
+  // RTL, so a netlist run (JM_NETLIST) reports no breakdown.
   typedef enum int {
     IDLE_WRITE_PIPE,
     IDLE_NO_ID,
@@ -633,6 +634,7 @@ module tb_capdma;
   int unsigned read_issued = 0;
   int unsigned read_refused = 0;
 
+`ifndef JM_NETLIST
   function automatic copy_reason_e copy_reason();
     if (dut.u_copy.order_valid) begin
       if (dut.u_copy.close_first) return COPY_BOUNDARY;
@@ -665,11 +667,14 @@ module tb_capdma;
       default: return IDLE_FILLING;
     endcase
   endfunction
+`endif
 
   always @(posedge clk) begin
     if (rst_n && rate_measure) begin
+`ifndef JM_NETLIST
       if (!(wvalid && wready)) idle_count[idle_reason()]++;
       copy_count[copy_reason()]++;
+`endif
       if (read_valid && read_ready) read_issued++;
       if (read_valid && !read_ready) read_refused++;
     end
@@ -1437,6 +1442,7 @@ module tb_capdma;
                counted[ring][0] - counted_before[ring][0], counted[ring][1] - counted_before[ring][1],
                counted[ring][2] - counted_before[ring][2], counted[ring][3] - counted_before[ring][3]);
     end
+`ifndef JM_NETLIST
     for (int reason = 0; reason < IDLE_REASONS; reason++) begin
       $display("capdma cycles: no W beat, %s: %0d (%0.1f %%)", IDLE_NAMES[reason],
                idle_count[reason], 100.0 * real'(idle_count[reason]) / real'(rate_cycles));
@@ -1445,6 +1451,7 @@ module tb_capdma;
       $display("capdma copy: %s: %0d (%0.1f %%)", COPY_NAMES[reason], copy_count[reason],
                100.0 * real'(copy_count[reason]) / real'(rate_cycles));
     end
+`endif
     $display("capdma reads: %0d pair reads issued, %0d refused by the packet buffer", read_issued,
              read_refused);
     if (lossless) begin

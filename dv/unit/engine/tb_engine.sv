@@ -1143,17 +1143,20 @@ module tb_engine;
 
   // A read response that lands in the cycle its thread seeks to a window
   // needing that beat must be merged into the new window. The count shows
-  // that the directed phase reached this case.
+  // that the directed phase reached this case. It is read inside the window,
+  // so a netlist run (JM_NETLIST) leaves the count to the RTL run.
   int unsigned same_cycle_merges = 0;
   longint      last_progress         [T];
 
   always @(posedge clk) begin
     if (rst_n) begin
+`ifndef JM_NETLIST
       if (dut.u_window.response_valid_q && dut.u_window.seek_valid
           && (dut.u_window.response_tag_q.thread == dut.u_window.seek_thread)
           && (dut.u_window.response_hit != '0)) begin
         same_cycle_merges++;
       end
+`endif
       for (int thread = 0; thread < T; thread++) begin
         if (!thread_busy[thread] || (search_valid && (search_tag == thread_t'(thread)))) begin
           last_progress[thread] = cycle;
@@ -1175,12 +1178,14 @@ module tb_engine;
   // waiting threads, until PASS_LIMIT such issues in a row have passed over
   // a waiting thread. The next issue then goes to a waiting thread, so a
   // thread that waits alone is passed over at most PASS_LIMIT times. The
-  // ready and fresh threads are read at the issue stage's inputs.
+  // ready and fresh threads are read at the issue stage's inputs, which a
+  // netlist run (JM_NETLIST) does not have, so the check runs on RTL only.
   int unsigned passed_run = 0;
   int unsigned pass_limit_reached = 0;
   int unsigned passed_alone[T];
   int unsigned passed_alone_max = 0;
 
+`ifndef JM_NETLIST
   always @(posedge clk) begin
     if (!rst_n) begin
       passed_run = 0;
@@ -1219,6 +1224,7 @@ module tb_engine;
       end
     end
   end
+`endif
 
   // ===========================================================================
   // Programs
@@ -1914,11 +1920,13 @@ module tb_engine;
       wait_done();
     end
     hold_percent = 0;
+`ifndef JM_NETLIST
     if (pass_limit_reached == limit_before) begin
       $fatal(1, "FAIL: no issue after %0d fresh issues in a row in phase 8", PASS_LIMIT);
     end
     $display("Phase 8: %0d issues to a waiting thread after %0d fresh issues in a row",
              pass_limit_reached - limit_before, PASS_LIMIT);
+`endif
 
     // Phase 9: event records under back-pressure, which the random programs
     // of phase 4 need not reach
@@ -1975,12 +1983,16 @@ module tb_engine;
     if (cover_flow_call_active == 0) missing = {missing, " flow_call_while_active"};
     if (cover_flow_leave_no_context == 0) missing = {missing, " flow_leave_without_flow"};
     if (cover_stack_discard == 0) missing = {missing, " stack_error_discard"};
+`ifndef JM_NETLIST
     if (same_cycle_merges == 0) missing = {missing, " same_cycle_merge"};
+`endif
     if (loop_far_count == 0) missing = {missing, " far_seek"};
     if (loop_cell_count == 0) missing = {missing, " in_cell_loop"};
     if (loop_mixed_count == 0) missing = {missing, " near_loop_among_far_reads"};
     if (read_waits == 0) missing = {missing, " read_backpressure"};
+`ifndef JM_NETLIST
     if (pass_limit_reached == 0) missing = {missing, " pass_limit"};
+`endif
     if (stats_finished != packets_done) begin
       $fatal(1, "FAIL: %0d finished pulses for %0d packets", stats_finished, packets_done);
     end
@@ -2002,11 +2014,15 @@ module tb_engine;
     $display("loop, near among far reads: max %0d cycles over %0d searches", loop_mixed_max,
              loop_mixed_count);
     $display("loop, all phases with arbitration waits: max %0d cycles", loop_busy_max);
+`ifndef JM_NETLIST
     $display("responses merged in the cycle of their thread's seek: %0d", same_cycle_merges);
     $display("issues to a waiting thread after %0d fresh issues in a row: %0d", PASS_LIMIT,
              pass_limit_reached);
     $display("issues that passed over a thread waiting alone: max %0d in a row",
              passed_alone_max);
+`else
+    $display("netlist run: merge count and issue order are checked in the RTL run only");
+`endif
     if (missing != "") begin
       $fatal(1, "FAIL: not exercised:%s", missing);
     end

@@ -1119,6 +1119,7 @@ module tb_pktbuf;
     hammer_target.held = 1'b0;
     drain();
     dropped = outcome_count[OUT_NO_CELL] + outcome_count[OUT_NO_ID] - dropped;
+`ifndef JM_NETLIST
     $display("tb_pktbuf: bank hammer on bank %0d: %0d writes in %0d cycles, longest run %0d cycles",
              HAMMER_BANK, hammer_writes, HAMMER_CYCLES, hammer_run_max);
     $display(
@@ -1128,6 +1129,10 @@ module tb_pktbuf;
       $fatal(1, "FAIL: engine read waited %0d cycles for bank %0d, more than %0d", read_wait_max,
              HAMMER_BANK, BANK_WAIT_LIMIT);
     end
+`else
+    $display("tb_pktbuf: bank hammer: %0d frames dropped, bank wait measured in the RTL run only",
+             dropped);
+`endif
     hammer        = 1'b0;
     pace_off      = 1'b0;
     fixed_length  = 0;
@@ -1255,8 +1260,12 @@ module tb_pktbuf;
       capture_rate = real'(capture_pairs_seen - start_count) / real'(CAPTURE_WINDOW);
       $display("tb_pktbuf: capture delivered %0.3f pairs a cycle over %0d cycles at line rate",
                capture_rate, CAPTURE_WINDOW);
+`ifndef JM_NETLIST
       $display("tb_pktbuf: engine reads waited at most %0d cycles for a bank, latency %0d cycles",
                read_wait_max, phase_latency_max);
+`else
+      $display("tb_pktbuf: engine read latency at most %0d cycles", phase_latency_max);
+`endif
       if (capture_rate < CAPTURE_RATE) begin
         $fatal(1, "FAIL: capture rate %0.3f pairs a cycle, below %0.2f", capture_rate,
                CAPTURE_RATE);
@@ -1348,7 +1357,9 @@ module tb_pktbuf;
              capture_taken_count, capture_offered, read_accepted, read_offered);
     $display("tb_pktbuf: read latency %0d to %0d cycles, capture %0d to %0d cycles",
              read_latency_min, read_latency_max, capture_latency_min, capture_latency_max);
+`ifndef JM_NETLIST
     $display("tb_pktbuf: at most %0d writes to one bank in %0d cycles", span_writes_max, BANK_SPAN);
+`endif
     $display("tb_pktbuf: beats written %0d to %0d cycles after they entered the write FIFO",
              write_delay_min, write_delay_max);
     $display("PASS");
@@ -1358,6 +1369,12 @@ module tb_pktbuf;
   always @(posedge clk) begin
     block_time <= block_time + 64'd3;
   end
+
+  // Bank measurements
+  // The bank writes and an engine's bank wait are read inside the RTL, so a
+  // netlist run (JM_NETLIST) leaves them and the bank-wait bound to the RTL
+  // run.
+`ifndef JM_NETLIST
 
   // Writes to the hammered bank while the hammer reads it
   always @(posedge clk) begin
@@ -1393,6 +1410,8 @@ module tb_pktbuf;
     end
   end
 
+`endif
+
   // Cycles from a beat entering a port's write FIFO to its write, by the
   // order number the port gives it
   int unsigned write_delay_min;
@@ -1423,6 +1442,7 @@ module tb_pktbuf;
     end
   end
 
+`ifndef JM_NETLIST
   // Longest bank wait of an engine read in the capture rate window
   always @(posedge clk) begin
     for (int unsigned engine = 0; engine < NE; engine++) begin
@@ -1431,5 +1451,6 @@ module tb_pktbuf;
       end
     end
   end
+`endif
 
 endmodule
