@@ -269,11 +269,14 @@ unit_defines = $(addprefix +define+,$(wordlist 3,9,$(call unit_entry,$(1))) JM_N
 unit_files   = $(filter-out $(filter-out %_pkg.sv,$(filter rtl/$(patsubst jm_%,%,$(1))/%,$(2))),$(2))
 
 # Netlist checks run on the full-size unit netlists, which the unit
-# testbenches take
+# testbenches take. The engine's index only names it in assertion messages,
+# so its netlist copy takes and ignores it.
+GATE_PARAMETERS_jm_engine := , parameter int unsigned ENGINE = 0
+
 $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	@echo "pnr: netlist simulation of $*"; dir=$(dir $@); rm -rf $$dir; mkdir -p $$dir; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no netlist" > $@; exit 0; fi; \
-	sed '0,/^module $*(/s//module $* #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL) (/' \
+	sed '0,/^module $*(/s//module $* #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL$(GATE_PARAMETERS_$*)) (/' \
 	  $(PNR_BUILD)/synth/$*/$*.v > $$dir/netlist.v; \
 	printf '%s\n' rtl/common/jm_pkg.sv $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/netlist.f; \
 	awk -v top=$* -f syn/reset_harness.awk $$dir/netlist.v > $$dir/tb_reset.sv; \
