@@ -326,22 +326,26 @@ of the layout, where the reset is buffered.
 4.4 Netlist simulation
 ----------------------
 
-The checks below were run by ``make synth-gatesim`` with the cell models, in
+The checks below were run by ``make synth-gatesim`` on the netlists of the
+synthesis runs of section 4.1, in the simulator with the cell models, in
 four states with every register unknown at the start. The reset check holds
 every input at zero and ``rst_n`` low for eight cycles, and requires every
 control output (one-bit outputs and those named as handshakes, interrupts
-or status) to be known in reset and in the four cycles after it. The
-results on the block netlist are given in the table below, with the wall
-time and peak memory of each run.
+or status) to be known in reset and in the four cycles after it. A unit
+test runs the testbench of ``dv/unit`` on the unit netlist, with every
+other unit that the testbench instantiates as RTL. Time is the wall time of
+the run, with compilation, and memory its peak, on a machine shared with
+other runs.
+
+The results on the block netlist (``build/pnr/block/jm_top.v``) are given in
+the table below.
 
 ============  ============================================  ================
 Check         Result                                        Run
 ============  ============================================  ================
-Reset         fails, ``m_host_wlast`` unknown in reset and  36 s, 3,643 MB
+Reset         fails, ``m_host_wlast`` unknown in reset and  41 s, 3,773 MB
               in the four cycles after it
-``smoke``     did not finish, stopped by hand while still   3,587 s (43 min
-              in the table clear at the start of the test   of CPU),
-                                                            5,187 MB
+``smoke``     passes                                        4,776 s, 5,052 MB
 ============  ============================================  ================
 
 ``m_host_wlast`` is the ``last`` field of the head of the host writer's beat
@@ -351,34 +355,51 @@ queue in ``jm_capdma`` (``jm_capdma_host.sv``), which has no reset.
 every one-bit output to be known. Every other control output of the block
 is known in reset and after it.
 
-The same test on the RTL passes in the simulator in 177 s at 1,801 MB, and
-its table clear runs from cycle 1,430 to cycle 132,714. The simulator holds
-the block netlist, but it had not reached the end of the clear after an
-hour on a loaded machine, so each unit netlist is also run with the reset
-check and with its own testbench from ``dv/unit`` where that testbench
-drives the unit alone through its ports (``PNR_UNIT_TESTS`` in ``syn/pnr.mk``). The
-results are given in the table below.
+The simulator holds the whole block netlist on this machine. ``top/smoke``
+runs on it as on the RTL: the table clear ends at cycle 132,714, the capture
+ring decodes and the test passes. The run prints a progress line every
+10,000 cycles, and ran at about 1,700 cycles a minute. The same test on the RTL
+passes in the simulator in 148 s (``make test``).
 
-===============  ============================  ==========================
-Unit             Reset check                   Unit test
-===============  ============================  ==========================
-``jm_csr``       pass                          ``unit/csr`` passes
-``jm_verdict``   pass                          ``unit/verdict`` passes
-``jm_parse``     pass                          ``unit/parse`` passes
-``jm_tcam``      pass                          ``unit/tcam`` passes
-``jm_window``    pass                          not run
-``jm_engine``    pass                          not run
-``jm_dispatch``  pass                          ``unit/dispatch`` passes
-``jm_ingress``   pass                          not run
-``jm_capdma``    fails, ``m_host_wlast``       not run
-``jm_flowctx``   pass                          not run
-``jm_pktbuf``    pass                          not run
-===============  ============================  ==========================
+The results on the unit netlists are given in the table below.
 
-The testbenches of ``jm_engine`` and ``jm_capdma`` read signals inside the
-RTL, those of ``jm_flowctx`` and ``jm_pktbuf`` also instantiate
-``jm_dispatch`` and ``jm_ingress``, and ``jm_ingress`` and ``jm_window`` have
-none, so these netlists get the reset check alone.
+===============  =======================  ========  ========  ========================  ========  ========
+Unit             Reset check              Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
+===============  =======================  ========  ========  ========================  ========  ========
+``jm_csr``       pass                          0.6       174  ``unit/csr`` passes            1.6       200
+``jm_verdict``   pass                          0.3       169  ``unit/verdict`` passes        3.7       219
+``jm_parse``     pass                          0.9       322  ``unit/parse`` passes           54       460
+``jm_tcam``      pass                          3.1       913  ``unit/tcam`` passes            73     1,206
+``jm_window``    pass                          0.2        95  none
+``jm_engine``    pass                          1.4       261  ``unit/engine`` passes          35       389
+``jm_dispatch``  pass                          1.3       426  ``unit/dispatch`` passes        25       523
+``jm_ingress``   pass                          0.4       228  none
+``jm_capdma``    fails, ``m_host_wlast``       2.5       378  ``unit/capdma`` passes         312       755
+``jm_flowctx``   pass                          3.5       770  not run
+``jm_pktbuf``    pass                          2.4       412  ``unit/pktbuf`` passes         296       804
+===============  =======================  ========  ========  ========================  ========  ========
+
+The packet buffer's testbench also instantiates ``jm_ingress``, which runs as
+RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
+``jm_window`` is part of the engine netlist, on which ``unit/engine`` runs.
+
+Testbench code that reads signals inside a unit is compiled only when
+``JM_NETLIST`` is not defined, and the netlist runs define it. Every check
+that works from the ports runs on the netlist, and the RTL runs of
+``make test`` keep all of them. The checks left to the RTL are these.
+
+* ``unit/engine``: the count of read responses merged in the cycle of their
+  thread's seek, and the issue order after eight fresh issues in a row.
+* ``unit/capdma``: the breakdown of the rate window's cycles without a write
+  beat by stage, which is a report and not a check.
+* ``unit/pktbuf``: the 24-cycle bound on the bank wait of an engine read,
+  and the reports of the bank-hammer write runs and of the most writes to
+  one bank in 21 cycles.
+
+The testbench of ``jm_flowctx`` times its aging, scanner and meeting cases
+by registers inside the unit (the scan pointer, the issue stage of slice 0
+and the fill and scan handshakes), so ``unit/flowctx`` is not run on the
+netlist. Running it there would need those cases recast on the ports.
 
 5 Layout results
 ================
