@@ -13,8 +13,8 @@ module jm_gate_progress #(
   always @(posedge clk) begin
     cycles++;
     if (cycles % INTERVAL == 0) begin
-      $display("progress: cycle %0d, testbench cycle %0d, at %0t", cycles, jm_tb_pkg::jm_report::cycle,
-               $time);
+      $display("progress: cycle %0d, testbench cycle %0d, at %0t", cycles,
+               jm_tb_pkg::jm_report::cycle, $time);
     end
   end
 

@@ -43,7 +43,7 @@ PNR_CONFIG      := syn/config.mk
 PNR_TARGET      ?= finish
 
 # Unit testbenches run on the synthesized netlists (dv/unit/<name>/tb_<name>.sv),
-# as unit:test or unit:test:define. The packet buffer's testbench also
+# as unit:test. The packet buffer's testbench also
 # instantiates the ingress, which stays RTL. The flow cache's testbench
 # times its aging and scanner cases by registers inside the RTL, so that
 # netlist gets the reset check alone, as do the ingress and the window,
