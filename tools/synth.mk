@@ -259,13 +259,12 @@ CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
                  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 GATE_SIM     = poppy sim --timescale 1ns/1ps -nospecify --threads 1 --seed $(SEED)
 
-# Test, defines and file list of a unit's netlist test. The unit testbench's
+# Test and file list of a unit's netlist test. The unit testbench's
 # list is taken whole but for the unit's own RTL, which the netlist stands
 # in for. Its packages stay, and so do the other units that the testbench
 # instantiates, which run as RTL.
 unit_entry   = $(subst :, ,$(filter $(1):%,$(PNR_UNIT_TESTS)))
 unit_test    = $(word 2,$(call unit_entry,$(1)))
-unit_defines = $(addprefix +define+,$(wordlist 3,9,$(call unit_entry,$(1))) JM_NETLIST)
 unit_files   = $(filter-out $(filter-out %_pkg.sv,$(filter rtl/$(patsubst jm_%,%,$(1))/%,$(2))),$(2))
 
 # Netlist checks run on the full-size unit netlists, which the unit
@@ -286,7 +285,7 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	test=$(call unit_test,$*); \
 	if [ -z "$$test" ]; then unit="none: not in PNR_UNIT_TESTS"; \
 	elif [ ! -f dv/unit/$$test/tb.f ]; then unit="$$test FAIL: dv/unit/$$test/tb.f missing"; \
-	else printf '%s\n' $(call unit_defines,$*) \
+	else printf '%s\n' +define+JM_NETLIST \
 	       $(if $(call unit_test,$*),$(call unit_files,$*,$(call expand_list,dv/unit/$(call unit_test,$*)/tb.f))) \
 	       $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/unit.f; \
 	     $(RUN_TIMED) -o $$dir/unit_usage.txt timeout $(TEST_TIMEOUT) \
