@@ -55,10 +55,11 @@ export NUM_CORES        ?= 4
 
 # Hold is repaired with estimated wires, and the routed wires of a register
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
-# 5 ps past the hold time. In jm_verdict a path from the table write
-# register to that write data still missed by 5.1 ps after routing, so
-# repair aims 20 ps past the hold time there.
-HOLD_MARGIN_UNITS := jm_verdict
+# 5 ps past the hold time. In jm_verdict and jm_flowctx a path into that
+# write data still missed by 5.1 ps and 3.0 ps after routing, and in
+# jm_parse a register to register path by 5.0 ps, so repair aims 20 ps past
+# the hold time there.
+HOLD_MARGIN_UNITS := jm_verdict jm_parse jm_flowctx
 ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
 export HOLD_SLACK_MARGIN ?= 20
 endif
@@ -66,7 +67,7 @@ export HOLD_SLACK_MARGIN ?= 5
 
 # Hold buffers at register inputs that long paths share made these units
 # miss setup after routing, so repair keeps 100 ps of setup slack there
-SETUP_MARGIN_UNITS := jm_verdict jm_engine
+SETUP_MARGIN_UNITS := jm_verdict jm_engine jm_parse
 ifneq ($(filter $(DESIGN_NAME),$(SETUP_MARGIN_UNITS)),)
 export SETUP_SLACK_MARGIN ?= 100
 endif
