@@ -164,9 +164,10 @@ Macro pin access      pin column moved between M5 tracks after macro
                       over the macros before global routing
                       (``syn/jm_macro_block.tcl``)
 Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
-                      ``jm_verdict``
-Setup repair margin   100 ps for ``jm_verdict`` and ``jm_engine``
-                      (``SETUP_SLACK_MARGIN``), none for the others
+                      ``jm_verdict``, ``jm_parse`` and ``jm_flowctx``
+Setup repair margin   100 ps for ``jm_verdict``, ``jm_engine`` and
+                      ``jm_parse`` (``SETUP_SLACK_MARGIN``), none for the
+                      others
 Second hold repair    ``jm_capdma`` only, after the clock tree, with a
                       buffer limit of 40 % (``HOLD_BUFFER_PERCENT``,
                       ``syn/jm_hold_repair.tcl``)
@@ -194,10 +195,10 @@ Hold repair adds buffers at the drivers along each failing path wherever
 its setup estimate leaves room. For an input this includes the D pin of a
 register that long paths inside the unit share. With the setup margin,
 repair leaves 100 ps of setup slack by its estimate on those paths. The
-margin is set for ``jm_verdict`` and ``jm_engine`` alone
+margin is set for ``jm_verdict``, ``jm_engine`` and ``jm_parse``
 (``SETUP_MARGIN_UNITS`` in ``syn/config.mk``), because their earlier
-layouts missed setup by 46.3 ps and 40.6 ps through hold buffers, and the
-other units have not been laid out with it.
+layouts missed setup by 46.3 ps, 40.6 ps and 58.4 ps through hold buffers,
+and the other units have not been laid out with it.
 
 The hold repair after the clock tree stops at a limit of 20 % of the
 instances. In the first layout of ``jm_capdma`` it stopped there with
@@ -208,12 +209,15 @@ repair does. The setting is keyed on the design name in ``syn/config.mk``.
 With it the second layout of ``jm_capdma`` meets hold at both corners
 (section 5).
 
-The hold repair margin is 20 ps for ``jm_verdict`` (``HOLD_MARGIN_UNITS`` in
-``syn/config.mk``). With 5 ps its layout missed hold at BC by 5.1 ps, from
-the table write register ``g_port[1].write_entry_q[256]`` through one
-inverter to ``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is
-50 ps. Repair at global routing had left every endpoint at 5.3 ps or more by
-its estimate.
+The hold repair margin is 20 ps for ``jm_verdict``, ``jm_parse`` and
+``jm_flowctx`` (``HOLD_MARGIN_UNITS`` in ``syn/config.mk``). With 5 ps the
+layout of ``jm_verdict`` missed hold at BC by 5.1 ps, from the table write
+register ``g_port[1].write_entry_q[256]`` through one inverter to
+``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is 50 ps.
+Repair at global routing had left every endpoint at 5.3 ps or more by its
+estimate. The first layouts of ``jm_flowctx`` and ``jm_parse`` missed hold
+at BC by 3.0 ps at the same kind of write data pin and by 5.0 ps on a
+register to register path (section 6).
 
 The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
 ``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.
@@ -414,7 +418,7 @@ Unit             Reset check              Time (s)  Mem (MB)  Unit test         
 ``jm_csr``       pass                          0.6       174  ``unit/csr`` passes            1.6       200
 ``jm_verdict``   pass                          0.3       169  ``unit/verdict`` passes        3.7       219
 ``jm_parse``     pass                          0.9       322  ``unit/parse`` passes           54       460
-``jm_tcam``      pass                          3.1       913  ``unit/tcam`` passes            73     1,206
+``jm_tcam``      pass                          7.3       946  ``unit/tcam`` passes           717     1,463
 ``jm_window``    pass                          0.2        95  none
 ``jm_engine``    pass                          1.4       261  ``unit/engine`` passes          35       389
 ``jm_dispatch``  pass                          1.3       426  ``unit/dispatch`` passes        25       523
@@ -423,6 +427,12 @@ Unit             Reset check              Time (s)  Mem (MB)  Unit test         
 ``jm_flowctx``   pass                          3.5       770  not run
 ``jm_pktbuf``    pass                          2.4       412  ``unit/pktbuf`` passes         296       804
 ===============  =======================  ========  ========  ========================  ========  ========
+
+The ``jm_tcam`` row is from a later netlist, in which the search hit
+registers of each port (``encode_hit_q`` and ``result_hit_q``) are reset to
+0. The earlier netlist had left ``result_hit`` unknown in reset (section 6).
+That run shared the machine with several layouts, which accounts for its
+longer times.
 
 The packet buffer's testbench also instantiates ``jm_ingress``, which runs as
 RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
@@ -667,11 +677,12 @@ No.   Issue                                        Best figure and reason
                                                    second descriptor copy, whose read data
                                                    nothing uses, and the reference keeps them
                                                    as boxes with no partner
-16    Reset check of ``jm_tcam``                   ``result_hit`` is unknown in reset. It is
-                                                   a data field qualified by a valid and is
-                                                   driven by a register with no reset
-                                                   (``result_hit_q``), the same RTL at both
-                                                   sizes
+16    Reset check of ``jm_tcam``, met after the    ``result_hit`` was unknown in reset,
+      hit registers were given a reset             driven by ``result_hit_q``, which had no
+                                                   reset. The search hit registers now reset
+                                                   to 0, and the reset check and
+                                                   ``unit/tcam`` pass on the new full-size
+                                                   netlist (section 4.4)
 17    ``jm_tcam``, ``jm_flowctx``,                 Laid out at the layout size only
       ``jm_dispatch`` and ``jm_pktbuf`` not laid   (section 5), so the three long RAM
       out at full size                             address paths were not laid out at full
