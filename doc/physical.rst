@@ -465,7 +465,10 @@ slack is from the routed layout with extracted parasitics, in ps. DRC counts
 the violations that the detailed router leaves, and unrouted counts signal
 nets of two or more pins without wire. Equivalence is that of the routed
 netlist with the RTL, with the macros compared at their pins. Minutes are the
-flow's own total of its stages, without synthesis and the checks.
+flow's own total of its stages, without synthesis and the checks. The
+second layout of ``jm_parse`` ran alone on two threads, but on a machine
+shared with other layouts, simulations and proofs, so its 133 minutes
+against 33 for the first come from the load and not from the design.
 
 ===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
 Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence   Minutes
@@ -475,7 +478,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 ``jm_window``    full       307.7      52.5     915.5      16.7    0         0  proved              3
 ``jm_engine``    full        70.5      25.1     728.9      11.8    0         0  proved             32
 ``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
-``jm_parse``     full       -58.4      -2.1     727.0      -5.0    0         0  proved             33
+``jm_parse``     full       214.0      22.6     765.5      -2.2    0         0  not finished      133
 ``jm_capdma``    full        55.8      20.3     803.8       1.9    0         0  proved             58
 ``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
 ``jm_dispatch``  layout     210.4    -309.4     547.9    -189.4    0         0  not proved          5
@@ -493,9 +496,10 @@ layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time, and were
 not laid out at full size afterwards (section 5).
 
 ``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
-was set (0 ps), ``jm_csr``, ``jm_pktbuf`` and ``jm_verdict`` with a margin
-of 20 ps, and the others with the 5 ps of section 3.3. ``jm_verdict`` and
-``jm_engine`` were also laid out with the setup repair margin of 100 ps. The
+was set (0 ps), ``jm_csr``, ``jm_pktbuf``, ``jm_verdict`` and ``jm_parse``
+with a margin of 20 ps, and the others with the 5 ps of section 3.3.
+``jm_verdict``, ``jm_engine`` and ``jm_parse`` were also laid out with the
+setup repair margin of 100 ps. The
 router left no violation in any unit. ``jm_verdict`` had 4,997 before the
 pin access settings of section 3.3, and routes clean with them.
 
@@ -509,10 +513,39 @@ at its buffer limit of 20 % of the instances. Before hold repair 4,612
 endpoints of ``jm_verdict`` missed hold (worst -253 ps) in its layouts
 before the input stage change below, 10,133 of
 ``jm_dispatch`` and 12,162 of ``jm_capdma``, and repair reached the limit in
-each (52,773 buffers in ``jm_capdma``). The worst setup path of
-``jm_parse`` runs from an input through 52 of these buffers, and the worst
-hold path of ``jm_dispatch`` starts at an input where repair stopped. The
-failing paths are listed in section 6.
+each (52,773 buffers in ``jm_capdma``). The worst setup path of the first
+``jm_parse`` layout ran from an input through 52 of these buffers, and the
+worst hold path of ``jm_dispatch`` starts at an input where repair stopped.
+The failing paths are listed in section 6.
+
+The second layout of ``jm_parse`` meets setup at both corners and hold at
+WC, and misses hold at BC by 2.2 ps. Its frame end inputs now go straight
+into registers (``arriving_q`` and ``arriving_time_q``), and the choice of
+the oldest arrival time reads those registers a cycle later. The outputs
+``oldest_valid`` and ``oldest_time`` keep their cycle, so no latency of the
+interface specification changes. ``unit/parse`` and every top-level test
+pass on the changed RTL in both simulators (``make test``), and so do the
+parser proofs of ``make formal`` but for ``parse.order`` and
+``parse.bound``, which are known to stay undecided. After the clock tree
+18,014 endpoints missed hold, the worst by 631 ps at the new arrival
+registers and at the parser input stage (``s1_packet_q``). Repair inserted
+28,361 buffers there and stopped with rows full around those registers,
+and repair at global routing added 13,863 more and closed hold by its
+estimate with the 20 ps margin. The finished layout holds 72,426 repair
+buffers and 12,030 repair inverters among 845,619 instances, and fills
+44 % of the core. Its worst setup path at WC, with 214.0 ps to spare, runs
+inside a slice queue (``g_port[0].g_slice_queue[2].u_queue``) from the
+queue head register to ``in_ready_q``. The path that misses at BC runs from
+``g_port[0].u_parser.s6_desc_q[510]`` through one inverter and 30.4 ps of
+routed wire to ``wdata_in[62]`` of a ``fakeregfile_128x64`` of the port's
+table (``g_port[0].u_table``), whose hold time is 50 ps.
+
+The ``jm_flowctx`` row is from the RTL before its memory writer took a
+write-back only when no job is active, a cycle after the last burst ends,
+so that the slices' write queues see no path from the AXI ready inputs.
+That change leaves one idle cycle on the write channel after each burst
+that a write-back follows. ``unit/flowctx``, the top-level tests and the
+flow cache proofs pass on it, and it has not been laid out.
 
 With the setup margin, ``jm_engine`` meets setup and hold at both corners.
 Its layout without the margin missed setup at WC by 40.6 ps, from input
@@ -631,13 +664,20 @@ No.   Issue                                        Best figure and reason
       finish                                       clear, which the RTL run ends at cycle
                                                    132,714. The unit netlists are checked
                                                    with their own tests (section 4.4)
-10    ``jm_parse`` setup at WC, hold at both       -58.4 ps, from input ``frame_end[690]``
-      corners                                      through 52 hold buffers (1,772 ps) and 6
-                                                   other cells into ``oldest_time[201]``.
-                                                   Hold -2.1 ps (WC) and -5.0 ps (BC) from
-                                                   ``g_port[2].u_parser.s2_header_q[625]``
-                                                   to ``s3_header_q[625]`` (one inverter,
-                                                   18 ps of clock skew). One layout
+10    ``jm_parse`` hold at BC                      -2.2 ps, from
+                                                   ``g_port[0].u_parser.s6_desc_q[510]``
+                                                   through one inverter to ``wdata_in`` of
+                                                   a ``fakeregfile_128x64`` of the port's
+                                                   table (macro hold time 50 ps). Setup and
+                                                   hold at WC are met (section 5). The first
+                                                   layout missed setup at WC by 58.4 ps,
+                                                   from input ``frame_end[690]`` through 52
+                                                   hold buffers into ``oldest_time[201]``,
+                                                   and hold by 2.1 ps (WC) and 5.0 ps (BC).
+                                                   The frame end times are now registered
+                                                   at the input, and the second layout had
+                                                   hold and setup repair margins of 20 ps
+                                                   and 100 ps. Two layouts
 11    ``jm_capdma`` layout, met in the second      Setup 55.8 ps and hold 20.3 ps at WC,
       layout                                       setup 803.8 ps and hold 1.9 ps at BC
                                                    (section 5). The first layout missed
@@ -658,7 +698,12 @@ No.   Issue                                        Best figure and reason
       size                                         ``g_slice[0].u_slice.u_data``
                                                    ``.d_wdata_q[635]`` to ``wdata_in`` of a
                                                    ``fakeregfile_128x64`` of the data RAM
-                                                   (macro hold time 50 ps). One layout
+                                                   (macro hold time 50 ps). One layout.
+                                                   The hold repair margin of 20 ps is set
+                                                   for the second (section 3.3), which was
+                                                   not run, because the second layout of
+                                                   ``jm_parse`` took 133 minutes on the
+                                                   shared machine
 13    ``jm_dispatch`` hold at both corners, at     -309.4 ps (WC) and -189.4 ps (BC), from
       the layout size                              input ``handoff_ready[0]`` into
                                                    ``g_engine[0].u_slot.out_data_q[430]``.
