@@ -41,7 +41,7 @@ A proof is named by its harness and its task, as ``make formal`` reports it
 ============
 
 The table below maps each property of the requirements to its proofs. Every
-proof named in it is an unbounded proof by induction. Three of them are
+proof named in it is an unbounded proof by induction. Two of them are
 undecided, and section 9 says what that leaves unproved.
 
 .. list-table::
@@ -67,12 +67,13 @@ undecided, and section 9 says what that leaves unproved.
        another thread holds that line. The proof takes no fill errors
        (section 3.2).
    * - Per-flow dispatch order equals arrival order
-     - ``parse.known``, ``parse.order``, ``dispatch.order``,
-       ``dispatch.handoff``
+     - ``parse.known``, ``parse.stamps``, ``parse.order``,
+       ``dispatch.order``, ``dispatch.handoff``
      - ``parse.known`` proves that every lookup or bypass of ``jm_parse`` is
-       a packet that arrived and has not left. That lookups leave in
-       arrival order (``parse.order``) and that ``jm_dispatch`` makes the
-       packets of one line ready in arrival order (``dispatch.order``) are
+       a packet that arrived and has not left, ``parse.stamps`` that the
+       slice pick takes the oldest queued packet, and ``parse.order`` that
+       lookups leave in arrival order. That ``jm_dispatch`` makes the
+       packets of one line ready in arrival order (``dispatch.order``) is
        undecided (section 9). ``dispatch.handoff`` proves that each
        hand-off carries the ID of the oldest packet waiting on its line,
        read back from the shared packet record store, on the condition
@@ -440,29 +441,43 @@ them. Packets taken in one cycle share a stamp, and the lower port is
 older. A stamp has one bit more than the count of packet IDs of all ports
 (5 bits at the proof size).
 
-``parse.order`` proves the same order on a watched pair, which is an
-equivalent form. Two packets are picked by free inputs as they arrive, a
-first one and then one that arrives later (in a later cycle, or in the same
-cycle on the higher port), and the later one must never be looked up ahead
-of the first (``lookup_of_pair_in_arrival_order``). The picks take every
-value, so the pair stands for every two packets, and lookups in arrival
-order for every pair is the order of the relation. The task takes the
-invariants and properties of ``parse.known`` as assumptions, with its
-queue bookkeeping and the rule that a slice queue is never pushed while
-full, and asserts these invariants:
+``parse.stamps`` proves that the stamps order the queue heads exactly. It
+is a one-step induction that takes the queue bookkeeping of
+``parse.known`` and the rule that a slice queue is never pushed while full
+as assumptions, and asserts these invariants of each queued packet:
 
-- The stamp age of a queued packet (the slice's stamp count less its
-  stamp) lies between 1 and 16 and falls along its queue. Each queued
-  packet has a harness register that counts the packets of the other
-  port's queue at least as old as itself. It is set at the push to that
-  queue's next level and lowered by each pop of that queue. The other
-  queue's packets are at least as old up to that count and younger after
-  it, and the age less one is at most the packets behind it in its own
-  queue plus the younger ones of the other queue, because every push cycle
-  since its own left a younger packet queued. The age is therefore exact in
-  the wrapped compare of the slice pick, and the pick takes the oldest
-  head. The queues are read by slot, so that each slot keeps its index from
-  one cycle to the next.
+- Its stamp age (the slice's stamp count less its stamp) lies between 1 and
+  16 and falls along its queue. The wrapped compare of the slice pick is
+  therefore exact, and the pick takes the oldest packet of both queues.
+- A harness register counts the packets of the other port's queue that are
+  at least as old as the packet. It is set at the push to that queue's next
+  level and lowered by each pop of that queue. The other queue's packets
+  are at least as old up to that count and younger after it.
+- The age less one is at most the packets behind it in its own queue plus
+  the younger ones of the other queue, because every push cycle since its
+  own left a younger packet queued.
+
+The queues are read by slot, so that each slot keeps its index from one
+cycle to the next. The task checks the invariants of one watched slot, a
+register that is never written, and assumes those of every slot in the
+cycle before, through a register that holds their state from that cycle
+ORed with the start flag. The watched slot takes every value, so the step
+shows the invariants of every slot. Checked on all sixteen slots at once,
+the same step had not ended after five minutes of processor time, when it
+was stopped.
+
+``parse.order`` proves the same order as the relation on a watched pair,
+which is an equivalent form. Two packets are picked by free inputs as they
+arrive, a first one and then one that arrives later (in a later cycle, or
+in the same cycle on the higher port), and the later one must never be
+looked up ahead of the first (``lookup_of_pair_in_arrival_order``). The
+picks take every value, so the pair stands for every two packets, and
+lookups in arrival order for every pair is the order of the relation. The
+task is a one-step induction. It takes the invariants and properties of
+``parse.known`` and the first invariant of ``parse.stamps`` (ages between
+1 and 16, falling along each queue) as assumptions, and asserts these
+invariants:
+
 - Each watched packet is a waiting packet of the shadow, found by its port
   and local ID.
 - While both watched packets are bound for the lookup output, the first is
@@ -470,10 +485,14 @@ full, and asserts these invariants:
   the table read, the table address, the slice queues by falling stamp age
   (a tie goes to port 0), then the parser stages from the deepest (a tie
   goes to port 0). A packet in stages 1 to 3 counts as bound for the lookup
-  output, and one in stages 4 to 6 only with its flow-valid bit.
+  output, and one in stages 4 to 6 only with its flow-valid bit. Each
+  waiting packet is held in one place only, so each watched packet's place
+  is reduced to one key and the two keys are compared once.
 - Once the second has been looked up, the first is bound for the bypass.
 
-The task is undecided at its time limit (section 9).
+The cover statement ``pair_looked_up`` (a lookup of the first packet while
+the second waits for its lookup) shows that the antecedent of the pair
+property is reached.
 
 5 Bounded checks and covers
 ===========================
@@ -510,7 +529,8 @@ behaviour. The following table gives each depth and what it covers.
    * - ``parse.cover``
      - 24
      - A lookup and a bypass on each port, a packet slot taken a second
-       time, and a lookup of a reused slot.
+       time, a lookup of a reused slot, and a lookup of the first packet of
+       a watched pair while the second waits for its lookup.
    * - ``verdict.cover``
      - 12
      - A capture and a release, a packet slot taken a second time, and a
@@ -556,7 +576,11 @@ The run reported 24 passed (18 proofs and 6 testbenches) and 3 failed, all
 three listed in ``dv/known_issues.txt``. The two cell pool rows were measured
 later, by their own targets
 (``make build/formal/results/proof/cells.unique.result`` and the same for
-``cells.starve``), after the last change of the pool.
+``cells.starve``), after the last change of the pool. The ``parse.stamps``,
+``parse.order`` and ``parse.cover`` rows were measured in the same way, after
+the last change of the parse harness, while the other work on the machine
+held the load average between 14 and 20. They took 60, 100 and
+115 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -592,11 +616,16 @@ later, by their own targets
      - 1
      - Proved
      - 438
+   * - ``parse.stamps``
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved
+     - 125
    * - ``parse.order``
      - ``smtbmc bitwuzla``
      - 1
-     - Undecided (known issue)
-     - 600 (limit)
+     - Proved
+     - 212
    * - ``parse.bound``
      - ``abc pdr``
      - none
@@ -611,7 +640,7 @@ later, by their own targets
      - ``smtbmc bitwuzla``
      - 24
      - Every cover reached
-     - 306
+     - 249
    * - ``dispatch.lock``
      - ``smtbmc bitwuzla``
      - 1
@@ -672,11 +701,6 @@ later, by their own targets
      - 12
      - Every cover reached
      - 61
-
-``parse.order`` in its present form, which also takes the queue bookkeeping
-and the full-queue rule of ``parse.known`` as assumptions, was run again by
-its own target (``make build/formal/results/proof/parse.order.result``) and
-was undecided at 600 s as well.
 
 7 Assertion checks in simulation
 ================================
@@ -778,15 +802,9 @@ folder and log beside it, with the counterexample trace of a failed proof.
 9 Not proved
 ============
 
-The three proofs below are undecided at the time limit of ``make formal``
+The two proofs below are undecided at the time limit of ``make formal``
 and are listed in ``dv/known_issues.txt``, each with its reason.
 
-- ``parse.order``: the one-step induction does not end within the limit,
-  and neither does the induction of its stamp-age invariants of the slice
-  queues alone. Lookup order in ``jm_parse`` therefore has no unbounded
-  proof. ``parse.bmc`` checks it to depth 16, ``tb_parse_sva`` checks it in
-  simulation, and every top-level test runs the unit's own assertion
-  ``lookups_in_arrival_order``.
 - ``dispatch.order``: the one-step induction of the waiting-list invariants
   does not end. The order in which ``jm_dispatch`` makes packets ready, and
   the hand-off IDs and order that ``dispatch.handoff`` proves on the

@@ -16,7 +16,7 @@ FORMAL_JOBS       ?= $(JOBS)
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2 boolector bitwuzla
 # The longest proofs come first, so that they start first under -j
 FORMAL_PROOFS  := dispatch.order parse.order parse.bound verdict.bound \
-                  parse.known parse.cover parse.bmc \
+                  parse.known parse.cover parse.bmc parse.stamps \
                   verdict.known verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.cover \

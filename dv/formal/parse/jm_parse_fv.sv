@@ -480,7 +480,7 @@ module jm_parse_fv
   // the same cycle on the higher port. The picks take every value, so the
   // pair stands for every two packets, and the later one must never be looked
   // up ahead of the first. Each is followed through the unit by its port and
-  // local ID. Only the order task reads this part.
+  // local ID. Only the stamps and order tasks read this part.
 `ifdef ORDER_INVARIANTS
   localparam int unsigned QUEUED = NP * IDS;
   localparam int unsigned KEY_W = 6;
@@ -640,11 +640,13 @@ module jm_parse_fv
   end
 
   // A queued packet's age lies between 1 and the queue capacity and falls
-  // along its queue. The packets of the other queue are at least as old up
-  // to its count and younger after it. Every push cycle since its own left
-  // a younger packet in one of the queues, so its age less one is at most
-  // the packets behind it plus the younger ones of the other queue.
-  logic [QUEUED-1:0] age_ok;
+  // along its queue, so the wrapped compare of the slice pick is exact. The
+  // packets of the other queue are at least as old up to its count and
+  // younger after it. Every push cycle since its own left a younger packet
+  // in one of the queues, so its age less one is at most the packets behind
+  // it plus the younger ones of the other queue.
+  logic [QUEUED-1:0] age_ordered;
+  logic [QUEUED-1:0] age_counted;
 
   for (genvar first = 0; first < QUEUED; first++) begin : g_age
     localparam int unsigned PORT = first / IDS;
@@ -660,24 +662,45 @@ module jm_parse_fv
         + KEY_W'(queue_level[OTHER]) - KEY_W'(older);
 
     always_comb begin
-      age_ok[first] = !queued_valid[first] || ((queued_age[first] != '0)
-          && (32'(queued_age[first]) <= QUEUED) && (older <= queue_level[OTHER])
-          && (KEY_W'(queued_age[first]) <= younger + 1'b1));
+      age_ordered[first] = (queued_age[first] != '0) && (32'(queued_age[first]) <= QUEUED);
+      age_counted[first] = (older <= queue_level[OTHER])
+          && (KEY_W'(queued_age[first]) <= younger + 1'b1);
       for (int unsigned slot = 0; slot < IDS; slot++) begin
         logic [ID_W-1:0] own_offset;
         logic [ID_W-1:0] other_offset;
         own_offset   = ID_W'(slot) - queue_read[PORT];
         other_offset = ID_W'(slot) - queue_read[OTHER];
-        if (queued_valid[first] && queued_valid[PORT*IDS+slot]
+        if (queued_valid[PORT*IDS+slot]
             && ((own_offset < offset) != (queued_age[PORT*IDS+slot] > queued_age[first]))) begin
-          age_ok[first] = 1'b0;
+          age_ordered[first] = 1'b0;
         end
-        if (queued_valid[first] && queued_valid[OTHER*IDS+slot]
+        if (queued_valid[OTHER*IDS+slot]
             && ((OLDER_W'(other_offset) < older)
                 != (queued_age[OTHER*IDS+slot] >= queued_age[first]))) begin
-          age_ok[first] = 1'b0;
+          age_counted[first] = 1'b0;
         end
       end
+      age_ordered[first] |= !queued_valid[first];
+      age_counted[first] |= !queued_valid[first];
+    end
+  end
+
+  // The stamps task checks the ages of one watched queue slot, a register
+  // that is never written, so it stands for every slot. The ages of every
+  // slot are assumed on the cycle before only. The OR with the start flag
+  // keeps the proof script from moving that assumption onto the present
+  // cycle, which would make it assume what it proves.
+  logic [$clog2(QUEUED)-1:0] age_watch_q;
+  logic                      ages_held_q;
+
+  always_ff @(posedge clk) begin
+    age_watch_q <= age_watch_q;
+    ages_held_q <= !rst_n || ((&age_ordered) && (&age_counted));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      stamp_ages_before : assume (ages_held_q || !started_q);
     end
   end
 
@@ -761,17 +784,19 @@ module jm_parse_fv
     end
   end
 
-  logic [PLACES-1:0] pair_ok;
+  // Each waiting packet is in one place only, so the keys can be merged
+  key_t first_key;
+  key_t second_key;
+  logic pair_ok;
 
-  for (genvar first = 0; first < PLACES; first++) begin : g_pair
-    always_comb begin
-      pair_ok[first] = 1'b1;
-      for (int unsigned second = 0; second < PLACES; second++) begin
-        if (first_at[first] && second_at[second] && (place_key[first] >= place_key[second])) begin
-          pair_ok[first] = 1'b0;
-        end
-      end
+  always_comb begin
+    first_key  = '0;
+    second_key = '0;
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      first_key |= first_at[place] ? place_key[place] : '0;
+      second_key |= second_at[place] ? place_key[place] : '0;
     end
+    pair_ok = (first_at == '0) || (second_at == '0) || (first_key < second_key);
   end
 
   // The watched packets are waiting packets of the shadow. While both are
@@ -788,9 +813,10 @@ module jm_parse_fv
 
   always_comb begin
     if (rst_n) begin
-      stamps_consistent : assert (&age_ok);
+      stamp_ages_ordered : assert (&age_ordered);
+      stamp_ages_of_watched_slot : assert (age_ordered[age_watch_q] && age_counted[age_watch_q]);
       watched_pair_waiting : assert (pair_tracked);
-      watched_pair_in_order : assert (&pair_ok);
+      watched_pair_in_order : assert (pair_ok);
       first_bypassed_after_second_lookup : assert (!second_looked_up_q || (first_at == '0));
     end
   end
@@ -798,6 +824,13 @@ module jm_parse_fv
   always_ff @(posedge clk) begin
     if (rst_n && first_live_q && first_looked_up) begin
       lookup_of_pair_in_arrival_order : assert (!second_looked_up_q);
+    end
+  end
+
+  // The first of a pair is looked up while the second waits for its lookup
+  always_comb begin
+    if (rst_n) begin
+      pair_looked_up : cover (first_live_q && first_looked_up && (second_at != '0));
     end
   end
 `endif

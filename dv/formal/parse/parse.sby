@@ -1,4 +1,5 @@
 [tasks]
+stamps
 order
 known
 bound
@@ -6,6 +7,8 @@ bmc
 cover
 
 [options]
+stamps: mode prove
+stamps: depth 1
 order: mode prove
 order: depth 1
 known: mode prove
@@ -17,6 +20,7 @@ cover: mode cover
 cover: depth 24
 
 [engines]
+stamps: smtbmc bitwuzla
 order: smtbmc bitwuzla
 known: smtbmc bitwuzla
 bound: abc pdr
@@ -44,17 +48,22 @@ read_slang -D FORMAL \
   jm_parse.sv \
   jm_parse_shadow.sv \
   jm_parse_fv.sv \
+stamps: -D ORDER_INVARIANTS \
 order: -D ORDER_INVARIANTS \
+cover: -D ORDER_INVARIANTS \
   --top jm_parse_fv
 prep -top jm_parse_fv
 flatten
 bmc: chformal -remove c:packet_leaves_within_bound c:ports_consistent c:slice_output_consistent c:slice_issue_consistent
 cutpoint w:u_parse.g_port?*?.u_parser.parse
-order: chformal -remove c:packet_leaves_within_bound c:lookup_in_arrival_order
-order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken c:*of_waiting_packet
+stamps: chformal -remove c:packet_leaves_within_bound c:lookup_in_arrival_order c:*of_waiting_packet c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:watched_pair_* c:first_bypassed_after_second_lookup c:lookup_of_pair_in_arrival_order c:stamp_ages_ordered
+stamps: chformal -assert2assume c:slice_queues_in_step c:slice_push_taken
+order: chformal -remove c:packet_leaves_within_bound c:lookup_in_arrival_order c:stamp_ages_of_watched_slot c:stamp_ages_before
+order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken c:*of_waiting_packet c:stamp_ages_ordered
 known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
 bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken
 cover: chformal -remove -assert
+cover: chformal -remove c:stamp_ages_before
 memory_map
 opt -full
 splitcells
