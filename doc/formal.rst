@@ -490,9 +490,9 @@ invariants:
   is reduced to one key and the two keys are compared once.
 - Once the second has been looked up, the first is bound for the bypass.
 
-The cover statement ``pair_looked_up`` (a lookup of the first packet while
-the second waits for its lookup) shows that the antecedent of the pair
-property is reached.
+The cover statement ``pair_looked_up`` of ``parse.cover`` (a lookup of the
+first packet while the second waits for its lookup) shows that the
+antecedent of the pair property is reached.
 
 5 Bounded checks and covers
 ===========================
