@@ -41,8 +41,10 @@ A proof is named by its harness and its task, as ``make formal`` reports it
 ============
 
 The table below maps each property of the requirements to its proofs. Every
-proof named in it is an unbounded proof by induction. Two of them are
-undecided, and section 9 says what that leaves unproved.
+proof named in it is an unbounded proof by induction, except the bounded
+check ``parse.bound`` (section 5), which holds a weaker form of its
+property. Section 9 lists that check and the undecided proofs, and says what
+they leave unproved.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +96,8 @@ undecided, and section 9 says what that leaves unproved.
        dropped, within 16 cycles once the verdicts of the packet and of
        every older packet of its port are in (section 4.4). That ``jm_parse``
        passes every arrived packet to the lookup or bypass outputs within
-       24 cycles (``parse.bound``) is undecided (section 9).
+       24 cycles is checked by ``parse.bound`` only for waits in which every
+       output stays ready (section 9).
 
 Cycles in a bound are counted only while every output of the unit is
 ready, so the bound holds under any back-pressure. A bound is checked on one
@@ -494,13 +497,23 @@ The cover statement ``pair_looked_up`` of ``parse.cover`` (a lookup of the
 first packet while the second waits for its lookup) shows that the
 antecedent of the pair property is reached.
 
+``parse.bound`` is a bounded check of ``packet_leaves_within_bound``. It
+starts not from reset but from any state that the invariants of
+``parse.known`` and the first invariant of ``parse.stamps`` allow, with the
+watched packet not yet arrived, and takes those invariants as assumptions
+in every cycle. Every reachable state is such a state, so the check holds
+from every reachable state for its depth (section 5).
+
 5 Bounded checks and covers
 ===========================
 
-The bounded checks and cover tasks hold for a stated depth only. A bounded
-check is kept beside the unbounded proofs of its harness and is not counted
-as a proof of its property, because no depth below covers the whole
-behaviour. The following table gives each depth and what it covers.
+The bounded checks and cover tasks hold for a stated depth only.
+``parse.bmc`` and ``dispatch.bmc`` are kept beside the unbounded proofs of
+their harnesses and are not counted as proofs of their properties, because
+their depths do not cover the whole behaviour. ``parse.bound`` is the only
+formal check of the parser bound, and its depth covers the waits in which
+every output stays ready, a weaker form of the bound (section 9). The
+following table gives each depth and what it covers.
 
 .. list-table::
    :header-rows: 1
@@ -516,6 +529,18 @@ behaviour. The following table gives each depth and what it covers.
        takes more than 16 cycles, so the depth does not cover the
        behaviour. ``parse.known`` and ``parse.order`` prove the same
        properties unbounded.
+   * - ``parse.bound``
+     - 27
+     - The parser bound of 24 counted cycles, from every state that the
+       proved invariants allow (section 4.7). The watched packet can
+       arrive in the first cycle, its arrival is registered in the second,
+       and 25 counted cycles later a 25th would show in its wait counter,
+       so 27 cycles hold every wait in which every output stays ready. The
+       depth counts every cycle and the bound only cycles in which every
+       output is ready, so a wait that stalled outputs stretch past 27
+       cycles is not covered. No argument is given that stalls cannot
+       lengthen the counted wait, so the check is not counted as a proof
+       of the bound.
    * - ``dispatch.bmc``
      - 16
      - The safety properties of the dispatch harness with fill errors, on
@@ -577,10 +602,10 @@ three listed in ``dv/known_issues.txt``. The two cell pool rows were measured
 later, by their own targets
 (``make build/formal/results/proof/cells.unique.result`` and the same for
 ``cells.starve``), after the last change of the pool. The ``parse.stamps``,
-``parse.order`` and ``parse.cover`` rows were measured in the same way, after
-the last change of the parse harness, while the other work on the machine
-held the load average between 14 and 20. They took 60, 100 and
-115 s of processor time.
+``parse.order``, ``parse.bound`` and ``parse.cover`` rows were measured in
+the same way, after the last change of their tasks, while the other work on
+the machine held the load average between 14 and 20. They took 60, 100, 169
+and 115 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -627,10 +652,10 @@ held the load average between 14 and 20. They took 60, 100 and
      - Proved
      - 212
    * - ``parse.bound``
-     - ``abc pdr``
-     - none
-     - Undecided (known issue)
-     - 600 (limit)
+     - ``smtbmc yices``
+     - 27
+     - Bounded, depth 27, no failure, weaker form (known issue)
+     - 375
    * - ``parse.bmc``
      - ``abc bmc3``
      - 16
@@ -802,8 +827,9 @@ folder and log beside it, with the counterexample trace of a failed proof.
 9 Not proved
 ============
 
-The two proofs below are undecided at the time limit of ``make formal``
-and are listed in ``dv/known_issues.txt``, each with its reason.
+The two checks below are listed in ``dv/known_issues.txt``, each with its
+reason. ``dispatch.order`` is undecided at the time limit of
+``make formal``, and ``parse.bound`` holds a weaker form of its property.
 
 - ``dispatch.order``: the one-step induction of the waiting-list invariants
   does not end. The order in which ``jm_dispatch`` makes packets ready, and
@@ -814,9 +840,16 @@ and are listed in ``dv/known_issues.txt``, each with its reason.
 - ``parse.bound``: no invariant bounds the watched packet's remaining wait.
   It must count the packets ahead of the watched one and the round-robin
   turns that later packets of its port, on packet IDs freed meanwhile, take
-  at the port's table arbiter. The 24-cycle bound of ``jm_parse`` is
-  checked only by ``tb_parse_sva``, which watches every packet slot.
-  ``parse.bmc`` leaves the bound out.
+  at the port's table arbiter. An unbounded proof with ``abc pdr`` was
+  undecided at the limit, and a bounded check from reset would need 42
+  cycles (the 16 in which every packet ID of both ports can arrive and reach
+  its queue, the 24 of the bound and 2 more), of which ``abc bmc3`` checks
+  39 within the limit. ``parse.bound`` is therefore the bounded check of
+  section 5 from every state that the proved invariants allow. It passes,
+  but holds the bound only for waits in which every output stays ready, and
+  is listed. Waits with stalled outputs are checked otherwise only by
+  ``tb_parse_sva``, which watches every packet slot. ``parse.bmc`` leaves
+  the bound out.
 
 The proofs cover single units. The paths between them, the top level and
 the units not named in section 2 are not proved. In particular:

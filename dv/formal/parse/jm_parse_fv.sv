@@ -134,6 +134,16 @@ module jm_parse_fv
     started_q <= 1'b1;
   end
 
+`ifdef ANY_START
+  // The bound task starts in any state that the proved invariants allow,
+  // with the watched packet not yet arrived, instead of from reset
+  always_comb begin
+    assume (rst_n);
+    if (!started_q) begin
+      assume (!watch_pending && (watch_wait == '0));
+    end
+  end
+`else
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
@@ -141,6 +151,7 @@ module jm_parse_fv
       assume (rst_n);
     end
   end
+`endif
 
   always_comb begin
     if (rst_n) begin

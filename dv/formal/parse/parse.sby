@@ -13,7 +13,8 @@ order: mode prove
 order: depth 1
 known: mode prove
 known: depth 1
-bound: mode prove
+bound: mode bmc
+bound: depth 27
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
@@ -23,7 +24,7 @@ cover: depth 24
 stamps: smtbmc bitwuzla
 order: smtbmc bitwuzla
 known: smtbmc bitwuzla
-bound: abc pdr
+bound: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc bitwuzla
 
@@ -51,6 +52,7 @@ read_slang -D FORMAL \
 stamps: -D ORDER_INVARIANTS \
 order: -D ORDER_INVARIANTS \
 cover: -D ORDER_INVARIANTS \
+bound: -D ORDER_INVARIANTS -D ANY_START \
   --top jm_parse_fv
 prep -top jm_parse_fv
 flatten
@@ -61,7 +63,8 @@ stamps: chformal -assert2assume c:slice_queues_in_step c:slice_push_taken
 order: chformal -remove c:packet_leaves_within_bound c:lookup_in_arrival_order c:stamp_ages_of_watched_slot c:stamp_ages_before
 order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken c:*of_waiting_packet c:stamp_ages_ordered
 known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
-bound: chformal -remove c:*of_waiting_packet c:lookup_in_arrival_order c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken
+bound: chformal -remove c:lookup_in_arrival_order c:stamp_ages_of_watched_slot c:stamp_ages_before c:watched_pair_* c:first_bypassed_after_second_lookup c:lookup_of_pair_in_arrival_order
+bound: chformal -assert2assume c:*of_waiting_packet c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken c:stamp_ages_ordered
 cover: chformal -remove -assert
 cover: chformal -remove c:stamp_ages_before
 memory_map
