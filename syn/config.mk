@@ -55,8 +55,28 @@ export NUM_CORES        ?= 4
 
 # Hold is repaired with estimated wires, and the routed wires of a register
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
-# 5 ps past the hold time
+# 5 ps past the hold time. In jm_verdict a path from the table write
+# register to that write data still missed by 5.1 ps after routing, so
+# repair aims 20 ps past the hold time there.
+HOLD_MARGIN_UNITS := jm_verdict
+ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
+export HOLD_SLACK_MARGIN ?= 20
+endif
 export HOLD_SLACK_MARGIN ?= 5
+
+# Hold buffers at register inputs that long paths share made these units
+# miss setup after routing, so repair keeps 100 ps of setup slack there
+SETUP_MARGIN_UNITS := jm_verdict jm_engine
+ifneq ($(filter $(DESIGN_NAME),$(SETUP_MARGIN_UNITS)),)
+export SETUP_SLACK_MARGIN ?= 100
+endif
+
+# The capture unit's inputs take more hold buffers than one repair adds, so
+# a second repair with a higher buffer limit follows the clock tree
+ifeq ($(JM_TOP),jm_capdma)
+export POST_CTS_TCL        = $(PROJECT_ROOT)/syn/jm_hold_repair.tcl
+export HOLD_BUFFER_PERCENT = 40
+endif
 
 # The RAM wrappers tie every write mask pin of the register file macros
 # high. One tie cell per pin would put 64 tie cells at the pin edge of each

@@ -204,18 +204,29 @@ module jm_verdict_fv
     $error("the invariants take one port per lane");
   end
 
-  // Input registers, output then skid entry of each source
+  // Input registers, head then second entry of each source. Entries are
+  // held oldest first, then the arrival register.
   logic         [ INPUTS-1:0] input_valid;
   verdict_msg_t [ INPUTS-1:0] input_item;
   logic         [SOURCES-1:0] input_slice_ok;
 
   for (genvar index = 0; index < SOURCES; index++) begin : g_input
-    assign input_valid[2*index] = u_verdict.g_source[index].u_slice.out_valid_q;
-    assign input_valid[2*index+1] = u_verdict.g_source[index].u_slice.skid_valid_q;
-    assign input_item[2*index] = u_verdict.g_source[index].u_slice.out_data_q;
-    assign input_item[2*index+1] = u_verdict.g_source[index].u_slice.skid_data_q;
-    assign input_slice_ok[index]  = (!input_valid[2*index+1] || input_valid[2*index])
-        && (u_verdict.g_source[index].u_slice.in_ready_q == !input_valid[2*index+1]);
+    logic         [1:0] hold_valid;
+    verdict_msg_t [1:0] hold;
+    logic               arrival_valid;
+    verdict_msg_t       arrival;
+
+    assign hold_valid = u_verdict.g_source[index].u_input.hold_valid_q;
+    assign hold = u_verdict.g_source[index].u_input.hold_q;
+    assign arrival_valid = u_verdict.g_source[index].u_input.arrival_valid_q;
+    assign arrival = u_verdict.g_source[index].u_input.arrival_q;
+
+    assign input_valid[2*index] = hold_valid[0] || arrival_valid;
+    assign input_valid[2*index+1] = hold_valid[0] && (hold_valid[1] || arrival_valid);
+    assign input_item[2*index] = hold_valid[0] ? hold[0] : arrival;
+    assign input_item[2*index+1] = hold_valid[1] ? hold[1] : arrival;
+    assign input_slice_ok[index] = (!hold_valid[1] || hold_valid[0])
+        && !(hold_valid[1] && arrival_valid);
   end
 
   logic [INPUTS-1:0] input_well_formed;
@@ -296,22 +307,32 @@ module jm_verdict_fv
           u_verdict.g_port[port].u_out.g_flops.entry_q[entry].release_item.id;
     end
 
-    // Lane registers, capture output and skid, then release output and skid
+    // Lane registers, capture head and second entry, then release head and
+    // second entry
+    logic [1:0] capture_level;
+    logic       capture_read;
+    logic [1:0] release_level;
+    logic       release_read;
+
+    assign capture_level = u_verdict.g_lane[LANE].u_capture.g_flops.level_q;
+    assign capture_read = u_verdict.g_lane[LANE].u_capture.g_flops.read_pointer_q;
+    assign release_level = u_verdict.g_lane[LANE].u_release.g_flops.level_q;
+    assign release_read = u_verdict.g_lane[LANE].u_release.g_flops.read_pointer_q;
+
     assign lane_valid = {
-      u_verdict.g_lane[LANE].u_release.skid_valid_q,
-      u_verdict.g_lane[LANE].u_release.out_valid_q,
-      u_verdict.g_lane[LANE].u_capture.skid_valid_q,
-      u_verdict.g_lane[LANE].u_capture.out_valid_q
+      release_level == 2'd2, release_level != 2'd0, capture_level == 2'd2, capture_level != 2'd0
     };
     assign lane_id = {
-      u_verdict.g_lane[LANE].u_release.skid_data_q.id,
-      u_verdict.g_lane[LANE].u_release.out_data_q.id,
-      u_verdict.g_lane[LANE].u_capture.skid_data_q.id,
-      u_verdict.g_lane[LANE].u_capture.out_data_q.id
+      u_verdict.g_lane[LANE].u_release.g_flops.entry_q[!release_read].id,
+      u_verdict.g_lane[LANE].u_release.g_flops.entry_q[release_read].id,
+      u_verdict.g_lane[LANE].u_capture.g_flops.entry_q[!capture_read].id,
+      u_verdict.g_lane[LANE].u_capture.g_flops.entry_q[capture_read].id
     };
-    assign lane_ok = (!lane_valid[1] || lane_valid[0]) && (!lane_valid[3] || lane_valid[2])
-        && (u_verdict.g_lane[LANE].u_capture.in_ready_q == !lane_valid[1])
-        && (u_verdict.g_lane[LANE].u_release.in_ready_q == !lane_valid[3]);
+    assign lane_ok = (capture_level <= 2'd2) && (release_level <= 2'd2)
+        && (u_verdict.g_lane[LANE].u_capture.g_flops.write_pointer_q == 1'(capture_read + capture_level))
+        && (u_verdict.g_lane[LANE].u_release.g_flops.write_pointer_q == 1'(release_read + release_level))
+        && (u_verdict.g_lane[LANE].u_capture.in_ready_q == (capture_level != 2'd2))
+        && (u_verdict.g_lane[LANE].u_release.in_ready_q == (release_level != 2'd2));
 
     // Read pointer, outcome queue and the count of read verdicts still open
     assign read_count = span_t'(next - base);
