@@ -19,7 +19,9 @@ module jm_parse_fv
     input logic               lookup_ready,
     input logic    [1:0]      bypass_ready,
     input logic    [1:0]      first_pick,
-    input logic    [1:0]      second_pick
+    input logic    [1:0]      second_pick,
+    input logic               watch_port,
+    input logic    [2:0]      watch_slot
 );
 
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
@@ -75,14 +77,9 @@ module jm_parse_fv
   // Shadow
   // ===========================================================================
 
-  // Uninitialized registers that never change stand for any constant
+  // Watched packet slot
   logic       watch_port_q;
   logic [2:0] watch_slot_q;
-
-  always_ff @(posedge clk) begin
-    watch_port_q <= watch_port_q;
-    watch_slot_q <= watch_slot_q;
-  end
 
   logic [NP-1:0] arrival;
   logic [NP-1:0] arrival_well_formed;
@@ -132,6 +129,16 @@ module jm_parse_fv
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
+  end
+
+  // The watched slot is taken from free inputs in the first cycle and then
+  // held, so it stands for any constant. A register that only holds itself
+  // would be folded to a constant by the optimization of the proof script.
+  always_ff @(posedge clk) begin
+    if (!started_q) begin
+      watch_port_q <= watch_port;
+      watch_slot_q <= watch_slot;
+    end
   end
 
 `ifdef ANY_START
@@ -844,6 +851,281 @@ module jm_parse_fv
       pair_looked_up : cover (first_live_q && first_looked_up && (second_at != '0));
     end
   end
+
+  // ===========================================================================
+  // Remaining wait of the watched packet
+  // ===========================================================================
+
+  // The wait tasks limit the counted cycles that the watched packet has left
+  // by its place and the packets ahead of it, and show that the limit falls
+  // in every counted cycle and never rises. Toward the lookup output, every
+  // older packet not yet read from the table costs two cycles: its read, and
+  // one round-robin turn that the bypass queue of its port can take first.
+  // Toward a bypass output, every older packet of the port costs three: its
+  // read, a turn of the slice, and a cycle without room in the output queue.
+  // Output queue entries and table reads ahead cost one cycle each.
+`ifdef WAIT_INVARIANTS
+  typedef logic [6:0] wait_t;
+
+  logic [ID_W-1:0] watch_id;
+
+  assign watch_id = shadow_id[watch_port_q][watch_slot_q];
+
+  logic [PLACES-1:0] watch_at;
+  key_t              watch_key;
+
+  always_comb begin
+    watch_key = '0;
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      watch_at[place] = watch_pending && place_valid[place]
+          && (place_port[place] == watch_port_q) && (place_id[place] == watch_id);
+      watch_key |= watch_at[place] ? place_key[place] : '0;
+    end
+  end
+
+  // Older packets toward the lookup output, not yet read, one bit per ID
+  logic [NP-1:0][IDS-1:0] lookup_ahead;
+  wait_t                  lookup_ahead_count;
+
+  always_comb begin
+    lookup_ahead = '0;
+    for (int unsigned place = QUEUE_PLACE; place < PLACES; place++) begin
+      if (place_valid[place] && (place_key[place] < watch_key)) begin
+        lookup_ahead[place_port[place]][place_id[place]] = 1'b1;
+      end
+    end
+    lookup_ahead[watch_port_q][watch_id] = 1'b0;
+    lookup_ahead_count = '0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      for (int unsigned id = 0; id < IDS; id++) begin
+        lookup_ahead_count += wait_t'(lookup_ahead[port][id]);
+      end
+    end
+  end
+
+  // Slice output queue and table reads toward it
+  wait_t         slice_backlog;
+  wait_t         slice_read_backlog;
+  logic          slice_full;
+  logic [NP-1:0] arbiter_pointer;
+  logic          front_turn_lost;
+
+  for (genvar port = 0; port < NP; port++) begin : g_arbiter
+    assign arbiter_pointer[port] = u_parse.g_port[port].u_read_arb.pointer_q;
+  end
+
+  assign slice_backlog = wait_t'(slice_out_level);
+  assign slice_read_backlog = slice_backlog + wait_t'(u_parse.slice_pending_q[0]);
+  assign slice_full = (32'(slice_out_level) + 32'(u_parse.slice_issue_q[0])
+      + 32'(u_parse.slice_pending_q[0])) == OUT_DEPTH;
+  assign front_turn_lost = arbiter_pointer[u_parse.slice_pick[0][1]];
+
+  // Wait toward the lookup output, by place
+  wait_t lookup_wait;
+
+  always_comb begin
+    lookup_wait = '0;
+    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+      if (watch_at[entry]) begin
+        lookup_wait = wait_t'(place_key[entry]) + 1'b1;
+      end
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (watch_at[OUT_DEPTH+port]) begin
+        lookup_wait = slice_backlog + 2'd2;
+      end
+      if (watch_at[OUT_DEPTH+NP+port]) begin
+        lookup_wait = slice_read_backlog + 2'd3;
+      end
+    end
+    for (int unsigned entry = 0; entry < QUEUED; entry++) begin
+      if (watch_at[QUEUE_PLACE+entry]) begin
+        lookup_wait = 2 * lookup_ahead_count + wait_t'(front_turn_lost) + wait_t'(slice_full)
+            + 3'd7;
+      end
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        if (watch_at[QUEUE_PLACE+QUEUED+port*STAGES+stage]) begin
+          lookup_wait = 2 * lookup_ahead_count + wait_t'(15 - stage);
+        end
+      end
+    end
+  end
+
+  // Wait toward the bypass output of each port, by place
+  wait_t [NP-1:0] bypass_wait;
+  logic  [NP-1:0] watch_in_bypass_queue;
+  logic  [NP-1:0] watch_in_stage;
+
+  for (genvar port = 0; port < NP; port++) begin : g_bypass_wait
+    logic [STAGES-1:0] stage_bypass;
+    logic [STAGES-1:0] watch_stage;
+    logic [   IDS-1:0] ahead;
+    wait_t             ahead_count;
+    wait_t             backlog;
+    wait_t             in_flight;
+    wait_t             port_wait;
+
+    always_comb begin
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        stage_bypass[stage] = g_invariant_port[port].stage_valid[stage]
+            && ((stage < 3) || !g_invariant_port[port].stage_packet[stage].parse.flow_valid);
+        watch_stage[stage] = watch_pending && (watch_port_q == 1'(port)) && stage_bypass[stage]
+            && (g_invariant_port[port].stage_packet[stage].id[ID_W-1:0] == watch_id);
+      end
+    end
+
+    // Older packets of the port toward its bypass, not yet read, for a
+    // watched packet in a parser stage
+    always_comb begin
+      ahead = '0;
+      for (int unsigned entry = 0; entry < IDS; entry++) begin
+        if (entry < 32'(g_invariant_port[port].bypass_level)) begin
+          ahead[g_invariant_port[port].bypass_entry[ID_W'(g_invariant_port[port].bypass_read
+              + ID_W'(entry))]] = 1'b1;
+        end
+      end
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        for (int unsigned later = 0; later < stage; later++) begin
+          if (watch_stage[later] && stage_bypass[stage]) begin
+            ahead[g_invariant_port[port].stage_packet[stage].id[ID_W-1:0]] = 1'b1;
+          end
+        end
+      end
+      ahead[watch_id] = 1'b0;
+      ahead_count = '0;
+      for (int unsigned id = 0; id < IDS; id++) begin
+        ahead_count += wait_t'(ahead[id]);
+      end
+    end
+
+    assign backlog = wait_t'(g_invariant_port[port].out_level);
+    assign in_flight = backlog
+        + wait_t'(g_invariant_port[port].address_valid && g_invariant_port[port].address_bypass)
+        + wait_t'(g_invariant_port[port].read_valid && g_invariant_port[port].read_bypass);
+
+    always_comb begin
+      port_wait = '0;
+      if (watch_pending && (watch_port_q == 1'(port))) begin
+        for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+          if ((entry < 32'(g_invariant_port[port].out_level))
+              && (g_invariant_port[port].out_entry[2'(g_invariant_port[port].out_read
+              + 2'(entry))].id[ID_W-1:0] == watch_id)) begin
+            port_wait = wait_t'(entry + 1);
+          end
+        end
+        if (g_invariant_port[port].read_valid && g_invariant_port[port].read_bypass
+            && (g_invariant_port[port].read_packet.id[ID_W-1:0] == watch_id)) begin
+          port_wait = backlog + 2'd2;
+        end
+        if (g_invariant_port[port].address_valid && g_invariant_port[port].address_bypass
+            && (g_invariant_port[port].address == watch_id)) begin
+          port_wait = backlog
+              + wait_t'(g_invariant_port[port].read_valid && g_invariant_port[port].read_bypass)
+              + 2'd3;
+        end
+        for (int unsigned entry = 0; entry < IDS; entry++) begin
+          if ((entry < 32'(g_invariant_port[port].bypass_level))
+              && (g_invariant_port[port].bypass_entry[ID_W'(g_invariant_port[port].bypass_read
+              + ID_W'(entry))] == watch_id)) begin
+            port_wait = in_flight + 3 * wait_t'(entry + 1)
+                + wait_t'(arbiter_pointer[port] == 1'b0) + 1'b1;
+          end
+        end
+        for (int unsigned stage = 0; stage < STAGES; stage++) begin
+          if (watch_stage[stage]) begin
+            port_wait = in_flight + 3 * ahead_count + wait_t'(11 - stage);
+          end
+        end
+      end
+    end
+
+    assign bypass_wait[port] = port_wait;
+    assign watch_in_stage[port] = watch_stage != '0;
+
+    always_comb begin
+      watch_in_bypass_queue[port] = 1'b0;
+      for (int unsigned entry = 0; entry < IDS; entry++) begin
+        if (watch_pending && (watch_port_q == 1'(port))
+            && (entry < 32'(g_invariant_port[port].bypass_level))
+            && (g_invariant_port[port].bypass_entry[ID_W'(g_invariant_port[port].bypass_read
+            + ID_W'(entry))] == watch_id)) begin
+          watch_in_bypass_queue[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  wait_t remaining_wait;
+
+  always_comb begin
+    remaining_wait = lookup_wait;
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (bypass_wait[port] > remaining_wait) begin
+        remaining_wait = bypass_wait[port];
+      end
+    end
+  end
+
+  // Kind of place the watched packet is in: 0 none, or past the table read,
+  // 1 oldest in the slice queues, 2 parser stage, 3 bypass queue, 4 and 5
+  // behind an older packet in the slice queues while the oldest is on port 0
+  // and port 1
+  logic [2:0] wait_place;
+
+  always_comb begin
+    wait_place = 3'd0;
+    if (watch_at[QUEUE_PLACE+:QUEUED] != '0) begin
+      if (lookup_ahead_count == '0) begin
+        wait_place = 3'd1;
+      end else begin
+        wait_place = u_parse.slice_pick[0][1] ? 3'd5 : 3'd4;
+      end
+    end
+    if ((watch_at[QUEUE_PLACE+QUEUED+:NP*STAGES] != '0) || (watch_in_stage != '0)) begin
+      wait_place = 3'd2;
+    end
+    if (watch_in_bypass_queue != '0) begin
+      wait_place = 3'd3;
+    end
+  end
+
+  logic wait_bounded;
+
+  assign wait_bounded = (wait_t'(watch_wait) + remaining_wait) <= wait_t'(BOUND);
+
+`ifdef WAIT_PLACES
+  // Each wait task checks the steps out of some kinds of place, given as a
+  // mask, and assumes the bound for every kind in the cycle before, as the
+  // stamps task does for its slots
+  logic [7:0] checked_places;
+  logic [2:0] wait_place_q;
+  logic       wait_held_q;
+
+  assign checked_places = 8'(`WAIT_PLACES);
+
+  always_ff @(posedge clk) begin
+    wait_place_q <= wait_place;
+    wait_held_q  <= !rst_n || wait_bounded;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      wait_bounded_before : assume (wait_held_q || !started_q);
+      if (checked_places[wait_place_q]) begin
+        wait_within_remaining_bound : assert (wait_bounded);
+      end
+    end
+  end
+`else
+  always_comb begin
+    if (rst_n) begin
+      wait_within_remaining_bound : assert (wait_bounded);
+    end
+  end
+`endif
+`endif
 `endif
 
   // ===========================================================================

@@ -1,5 +1,9 @@
 [tasks]
 stamps
+waitout wait
+waitstage wait
+waitqueue0 wait
+waitqueue1 wait
 order
 known
 bound
@@ -11,6 +15,8 @@ stamps: mode prove
 stamps: depth 1
 order: mode prove
 order: depth 1
+wait: mode prove
+wait: depth 1
 known: mode prove
 known: depth 1
 bound: mode bmc
@@ -23,6 +29,7 @@ cover: depth 24
 [engines]
 stamps: smtbmc bitwuzla
 order: smtbmc bitwuzla
+wait: smtbmc bitwuzla
 known: smtbmc bitwuzla
 bound: smtbmc yices
 bmc: abc bmc3
@@ -52,6 +59,11 @@ read_slang -D FORMAL \
 stamps: -D ORDER_INVARIANTS \
 order: -D ORDER_INVARIANTS \
 cover: -D ORDER_INVARIANTS \
+wait: -D ORDER_INVARIANTS -D WAIT_INVARIANTS -G BOUND=45 \
+waitout: -D WAIT_PLACES=11 \
+waitstage: -D WAIT_PLACES=4 \
+waitqueue0: -D WAIT_PLACES=16 \
+waitqueue1: -D WAIT_PLACES=32 \
 bound: -D ORDER_INVARIANTS -D ANY_START \
   --top jm_parse_fv
 prep -top jm_parse_fv
@@ -63,6 +75,8 @@ stamps: chformal -assert2assume c:slice_queues_in_step c:slice_push_taken
 order: chformal -remove c:packet_leaves_within_bound c:lookup_in_arrival_order c:stamp_ages_of_watched_slot c:stamp_ages_before
 order: chformal -assert2assume c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken c:*of_waiting_packet c:stamp_ages_ordered
 known: chformal -remove c:lookup_in_arrival_order c:packet_leaves_within_bound
+wait: chformal -remove c:lookup_in_arrival_order c:stamp_ages_of_watched_slot c:stamp_ages_before c:watched_pair_* c:first_bypassed_after_second_lookup c:lookup_of_pair_in_arrival_order
+wait: chformal -assert2assume c:*of_waiting_packet c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken c:stamp_ages_ordered
 bound: chformal -remove c:lookup_in_arrival_order c:stamp_ages_of_watched_slot c:stamp_ages_before c:watched_pair_* c:first_bypassed_after_second_lookup c:lookup_of_pair_in_arrival_order
 bound: chformal -assert2assume c:*of_waiting_packet c:ports_consistent c:slice_output_consistent c:slice_issue_consistent c:slice_queues_in_step c:slice_push_taken c:stamp_ages_ordered
 cover: chformal -remove -assert
