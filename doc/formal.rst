@@ -41,10 +41,9 @@ A proof is named by its harness and its task, as ``make formal`` reports it
 ============
 
 The table below maps each property of the requirements to its proofs. Every
-proof named in it is an unbounded proof by induction, except the bounded
-check ``parse.bound`` (section 5), which holds a weaker form of its
-property. Section 9 lists that check and the undecided proofs, and says what
-they leave unproved.
+proof named in it is an unbounded proof by induction. Section 9 lists the
+undecided proofs and the bounded check ``parse.bound`` (section 5), and says
+what they leave unproved.
 
 .. list-table::
    :header-rows: 1
@@ -90,20 +89,21 @@ they leave unproved.
        a fill ID in flight. The proof covers the whole unit, with fill ID
        reuse and write-backs, together with the slice rules of section 3.2.
    * - Every accepted packet reaches exactly one verdict within a bound
-     - ``verdict.known``, ``verdict.bound``, ``parse.bound``
+     - ``verdict.known``, ``verdict.bound``, ``parse.waitout``,
+       ``parse.waitstage``, ``parse.waitqueue0``, ``parse.waitqueue1``
      - ``jm_verdict`` releases every packet whose verdict it took exactly
        once, on the capture lanes if kept and on the release lanes if
        dropped, within 16 cycles once the verdicts of the packet and of
-       every older packet of its port are in (section 4.4). That ``jm_parse``
+       every older packet of its port are in (section 4.4). ``jm_parse``
        passes every arrived packet to the lookup or bypass outputs within
-       24 cycles is checked by ``parse.bound`` only for waits in which every
-       output stays ready (section 9).
+       45 counted cycles (section 4.7). The tighter figure of 24 cycles is
+       checked by ``parse.bound`` only for waits in which every output
+       stays ready (section 9).
 
 Cycles in a bound are counted only while every output of the unit is
 ready, so the bound holds under any back-pressure. A bound is checked on one
-watched packet slot, held by a register that is never written (in the
-verdict harness, loaded from free inputs in the first cycle only), so it
-takes every value in the proof. The simulation checkers watch every slot.
+watched packet slot, loaded from free inputs in the first cycle only, so
+it takes every value in the proof. The simulation checkers watch every slot.
 
 The cover tasks (``parse.cover``, ``verdict.cover``, ``release.cover``,
 ``dispatch.cover``, ``flowctx.rulescover``, ``flowctx.portcover`` and
@@ -498,12 +498,87 @@ The cover statement ``pair_looked_up`` of ``parse.cover`` (a lookup of the
 first packet while the second waits for its lookup) shows that the
 antecedent of the pair property is reached.
 
-``parse.bound`` is a bounded check of ``packet_leaves_within_bound``. It
-starts not from reset but from any state that the invariants of
-``parse.known`` and the first invariant of ``parse.stamps`` allow, with the
-watched packet not yet arrived, and takes those invariants as assumptions
-in every cycle. Every reachable state is such a state, so the check holds
-from every reachable state for its depth (section 5).
+The parser bound is proved by the four wait tasks (``parse.waitout``,
+``parse.waitstage``, ``parse.waitqueue0`` and ``parse.waitqueue1``), a
+one-step induction split into four tasks. The harness gives the watched
+packet a limit on the counted cycles it has left, from its place and the
+packets ahead of it, and the tasks prove that its wait so far plus that
+limit never exceeds 45. The limits are given in the following table. *A* is
+the number of older packets bound for the lookup output that the table has
+not yet read (a packet in stages 1 to 3 counts as bound for it), *L* the
+level of the slice output queue and *R* a table read toward it. For the
+bypass output of the packet's port, *Ab* is the number of older packets of
+the port bound for it that the table has not yet read, *Lb* the level of the
+queue, *Rb* a table read toward it and *Fb* the sum of *Lb* and the table
+address and read toward it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Place of the watched packet
+     - Counted cycles left, at most
+   * - Slice output queue, *k* entries behind the head
+     - *k* + 1
+   * - Table read toward the slice output
+     - *L* + 2
+   * - Table address toward the slice output
+     - *L* + *R* + 3
+   * - Slice queue
+     - 2\ *A* + *T* + *F* + 7. *T* is 1 while the arbiter of the port that
+       holds the oldest queued packet gives its bypass the next turn, and
+       *F* is 1 while the slice output queue and the reads toward it hold
+       four packets.
+   * - Parser stage *s*, bound for the lookup output
+     - 2\ *A* + 16 - *s*
+   * - Bypass output queue, *k* entries behind the head
+     - *k* + 1
+   * - Table read toward the bypass output
+     - *Lb* + 2
+   * - Table address toward the bypass output
+     - *Lb* + *Rb* + 3
+   * - Bypass queue, *j* entries behind the head
+     - *Fb* + 3\ *j* + *Tb* + 4. *Tb* is 1 while the port's arbiter gives
+       the slice the next turn.
+   * - Parser stage *s*, bound for the bypass
+     - *Fb* + 3\ *Ab* + 12 - *s*
+
+A packet in stages 1 to 3, whose flow-valid bit is not yet known, takes the
+larger of the two stage rows. The limits are set so that every counted
+cycle lowers the limit by at least one and no cycle raises it. In a counted
+cycle the slice pick either reads the oldest queued packet, or loses one
+turn to the bypass of that packet's port (after which the slice goes
+first), or finds the slice output full, which that cycle's lookup
+relieves. Each older packet toward the lookup output therefore costs two
+counted cycles. Toward the bypass each costs three: its read, a turn of the
+slice, and a cycle without room in the bypass output queue. New packets
+arrive behind the watched one, and the cycle in which the watched packet
+leaves counts toward its wait. In stage 1, with all 15 other packet IDs
+older and bound for the lookup output, the limit is 2 x 15 + 15 = 45, the
+largest it can take at arrival.
+
+The induction step is split by the kind of place the watched packet held in
+the cycle before. ``parse.waitout`` takes the steps from no place, the
+output queues, the table reads, the bypass queue and the head of the slice
+queues, ``parse.waitstage`` those from the parser stages, and
+``parse.waitqueue0`` and ``parse.waitqueue1`` those from behind an older
+packet in the slice queues, while the oldest queued packet is on port 0
+and port 1. Each task assumes the limit for every kind of place in the
+cycle before, through a register as in ``parse.stamps``, so together they
+cover every step. They take the invariants of ``parse.known`` and the first
+invariant of ``parse.stamps`` as assumptions. Checked in one task, the step
+had not ended after 486 s of processor time, when it was stopped.
+
+The bound of 45 cycles is larger than the 24 that ``parse.bound`` reaches
+while every output stays ready, because the limit charges every older
+packet a round-robin turn whether or not a bypass packet of its port is
+there to take it. ``parse.bound`` is a bounded check of
+``packet_leaves_within_bound`` against 24 cycles. It starts not from reset
+but from any state that the invariants of ``parse.known`` and the first
+invariant of ``parse.stamps`` allow, with the watched packet not yet
+arrived, and takes those invariants as assumptions in every cycle. Every
+reachable state is such a state, so the check holds from every reachable
+state for its depth (section 5).
 
 5 Bounded checks and covers
 ===========================
@@ -511,10 +586,10 @@ from every reachable state for its depth (section 5).
 The bounded checks and cover tasks hold for a stated depth only.
 ``parse.bmc`` and ``dispatch.bmc`` are kept beside the unbounded proofs of
 their harnesses and are not counted as proofs of their properties, because
-their depths do not cover the whole behaviour. ``parse.bound`` is the only
-formal check of the parser bound, and its depth covers the waits in which
-every output stays ready, a weaker form of the bound (section 9). The
-following table gives each depth and what it covers.
+their depths do not cover the whole behaviour. ``parse.bound`` checks a
+tighter parser bound than the one proved, and its depth covers only the
+waits in which every output stays ready (section 9). The following table
+gives each depth and what it covers.
 
 .. list-table::
    :header-rows: 1
@@ -532,16 +607,15 @@ following table gives each depth and what it covers.
        properties unbounded.
    * - ``parse.bound``
      - 27
-     - The parser bound of 24 counted cycles, from every state that the
+     - A parser bound of 24 counted cycles, from every state that the
        proved invariants allow (section 4.7). The watched packet can
        arrive in the first cycle, its arrival is registered in the second,
        and 25 counted cycles later a 25th would show in its wait counter,
        so 27 cycles hold every wait in which every output stays ready. The
        depth counts every cycle and the bound only cycles in which every
        output is ready, so a wait that stalled outputs stretch past 27
-       cycles is not covered. No argument is given that stalls cannot
-       lengthen the counted wait, so the check is not counted as a proof
-       of the bound.
+       cycles is not covered, so the check does not prove 24 cycles. The
+       bound proved under any back-pressure is 45 cycles.
    * - ``dispatch.bmc``
      - 16
      - The safety properties of the dispatch harness with fill errors, on
@@ -602,11 +676,44 @@ The run reported 24 passed (18 proofs and 6 testbenches) and 3 failed, all
 three listed in ``dv/known_issues.txt``. The two cell pool rows were measured
 later, by their own targets
 (``make build/formal/results/proof/cells.unique.result`` and the same for
-``cells.starve``), after the last change of the pool. The ``parse.stamps``,
-``parse.order``, ``parse.bound`` and ``parse.cover`` rows were measured in
-the same way, after the last change of their tasks, while the other work on
-the machine held the load average between 14 and 20. They took 60, 100, 169
-and 115 s of processor time.
+``cells.starve``), after the last change of the pool. The parse rows come
+from a later run of the whole ``make formal`` with ``FORMAL_JOBS`` of 2,
+after the last change of the parse harness and of ``jm_parse``, while the
+other work on the machine held the load average between 28 and 45. That run
+took 39 min 57 s and reported 31 passed (25 proofs and 6 testbenches) and 1
+failed, ``dispatch.order``, which is listed. The parse proofs took the
+processor seconds in the following table, the sums over each proof's model
+build and solvers. The largest is less than 600 s, the limit of each of
+those processes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Proof
+     - Processor time (s)
+   * - ``parse.known``
+     - 131
+   * - ``parse.stamps``
+     - 58
+   * - ``parse.order``
+     - 81
+   * - ``parse.waitout``
+     - 103
+   * - ``parse.waitstage``
+     - 185
+   * - ``parse.waitqueue0``
+     - 347
+   * - ``parse.waitqueue1``
+     - 257
+   * - ``parse.bound``
+     - 232
+   * - ``parse.bmc``
+     - 36
+   * - ``parse.cover``
+     - 128
+
+The next table gives each proof's result and its wall-clock time.
 
 .. list-table::
    :header-rows: 1
@@ -641,32 +748,52 @@ and 115 s of processor time.
      - ``smtbmc bitwuzla``
      - 1
      - Proved
-     - 438
+     - 178
    * - ``parse.stamps``
      - ``smtbmc bitwuzla``
      - 1
      - Proved
-     - 125
+     - 89
    * - ``parse.order``
      - ``smtbmc bitwuzla``
      - 1
      - Proved
-     - 212
+     - 104
+   * - ``parse.waitout``
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved
+     - 153
+   * - ``parse.waitstage``
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved
+     - 251
+   * - ``parse.waitqueue0``
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved
+     - 642
+   * - ``parse.waitqueue1``
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved
+     - 359
    * - ``parse.bound``
      - ``smtbmc yices``
      - 27
      - Bounded, depth 27, no failure, weaker form (known issue)
-     - 375
+     - 393
    * - ``parse.bmc``
      - ``abc bmc3``
      - 16
      - No failure to depth 16
-     - 91
+     - 49
    * - ``parse.cover``
      - ``smtbmc bitwuzla``
      - 24
      - Every cover reached
-     - 249
+     - 176
    * - ``dispatch.lock``
      - ``smtbmc bitwuzla``
      - 1
@@ -830,7 +957,8 @@ folder and log beside it, with the counterexample trace of a failed proof.
 
 The two checks below are listed in ``dv/known_issues.txt``, each with its
 reason. ``dispatch.order`` is undecided at the time limit of
-``make formal``, and ``parse.bound`` holds a weaker form of its property.
+``make formal``, and ``parse.bound`` holds a weaker form of a tighter
+parser bound than the one proved.
 
 - ``dispatch.order``: the one-step induction of the waiting-list invariants
   does not end. The order in which ``jm_dispatch`` makes packets ready, and
@@ -838,17 +966,18 @@ reason. ``dispatch.order`` is undecided at the time limit of
   condition of those invariants, therefore have no unbounded proof.
   ``dispatch.bmc`` checks them to depth 16, and ``jm_dispatch_sva`` checks
   them in the unit testbench and in every top-level test.
-- ``parse.bound``: no invariant bounds the watched packet's remaining wait.
-  It must count the packets ahead of the watched one and the round-robin
-  turns that later packets of its port, on packet IDs freed meanwhile, take
-  at the port's table arbiter. An unbounded proof with ``abc pdr`` was
-  undecided at the limit, and a bounded check from reset would need 42
-  cycles (the 16 in which every packet ID of both ports can arrive and reach
-  its queue, the 24 of the bound and 2 more), of which ``abc bmc3`` checks
-  39 within the limit. ``parse.bound`` is therefore the bounded check of
-  section 5 from every state that the proved invariants allow. It passes,
-  but holds the bound only for waits in which every output stays ready, and
-  is listed. Waits with stalled outputs are checked otherwise only by
+- ``parse.bound``: the parser bound is proved at 45 counted cycles
+  (section 4.7), and the figure of 24 cycles only for waits in which every
+  output stays ready, by the bounded check of section 5 from every state
+  that the proved invariants allow. An invariant for 24 cycles must count
+  the round-robin turns at each port's table arbiter only for bypass
+  packets that are there to take them, including later packets on packet
+  IDs freed meanwhile, which the wait tasks do not do. A bounded check from
+  reset would need 42 cycles (the 16 in which every packet ID of both ports
+  can arrive and reach its queue, the 24 of the bound and 2 more), of which
+  ``abc bmc3`` checks 39 within the limit, and it would still leave out
+  waits that stalled outputs stretch past its depth. Waits of more than 24
+  counted cycles under back-pressure are looked for otherwise only by
   ``tb_parse_sva``, which watches every packet slot. ``parse.bmc`` leaves
   the bound out.
 
@@ -863,9 +992,9 @@ the units not named in section 2 are not proved. In particular:
 - The ingress ports, which take cells, drop frames and return their cells,
   are not in a proof. Their use of the pool is covered only as far as the
   pool's contract.
-- The bound of property 5 is stated for ``jm_parse`` and ``jm_verdict``
-  alone and proved for ``jm_verdict`` only. The
-  time a packet spends in the flow cache, dispatch and the engines depends
+- The bound of property 5 is stated and proved for ``jm_parse`` (45
+  cycles at the proof size) and ``jm_verdict`` alone. The time a packet
+  spends in the flow cache, dispatch and the engines depends
   on the search budget, memory latency and queue depths and is not proved.
 - ``jm_flowctx`` is proved with expiry, the scanner, table clear, cache
   flush and context reads off, and with four buckets.
