@@ -106,7 +106,8 @@ export CCACHE_DEPEND := 1
 # processor-time limit holds whatever else the machine runs, and the
 # wall-clock limit only catches a run that hangs without computing. A process
 # over its processor time gets SIGXCPU (exit 152), and SIGKILL ten seconds
-# later.
+# later. A SIGKILL (exit 137) may also come from the wall-clock limit or from
+# outside, such as the kernel when memory runs out.
 limited = ulimit -c 0 && ulimit -t $$(( $(1) + 10 )) && ulimit -S -t $(1) && \
           timeout --kill-after=10 $(2)
 
@@ -117,7 +118,8 @@ timed = TIMEFORMAT='%R %U %S'; time
 # Verdict of one run from its log and exit code
 define judge
 if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(TEST_WALL_LIMIT) s"; \
-elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then echo "FAIL: over $(TEST_TIMEOUT) s of processor time"; \
+elif [ $$code -eq 152 ]; then echo "FAIL: over $(TEST_TIMEOUT) s of processor time"; \
+elif [ $$code -eq 137 ]; then echo "FAIL: killed, by a time limit or from outside"; \
 elif grep -q '^FAIL' $$log; then grep -m1 '^FAIL' $$log; \
 elif [ $$code -ne 0 ]; then echo "FAIL: exit code $$code"; \
 elif grep -qx '[[:space:]]*PASS[[:space:]]*' $$log; then echo PASS; \

@@ -101,7 +101,8 @@ $(FORMAL_BUILD)/results/sim/%.result: FORCE
 	  2> $(FORMAL_BUILD)/sim/$*.time; \
 	code=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$code -eq 124 ]; then echo "FAIL timed out after $(FORMAL_WALL_LIMIT) s" > $@; \
-	elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then echo "FAIL over $(FORMAL_TIMEOUT) s of processor time" > $@; \
+	elif [ $$code -eq 152 ]; then echo "FAIL over $(FORMAL_TIMEOUT) s of processor time" > $@; \
+	elif [ $$code -eq 137 ]; then echo "FAIL killed, by a time limit or from outside" > $@; \
 	elif grep -q '^FAIL' $$log; then grep -m1 '^FAIL' $$log > $@; \
 	elif [ $$code -ne 0 ]; then echo "FAIL exit code $$code, see $$log" > $@; \
 	elif grep -qx '[[:space:]]*PASS[[:space:]]*' $$log; then echo "PASS $$seconds s" > $@; \
