@@ -479,8 +479,10 @@ and 852 macros) are about three times the largest unit laid out at full size
 (``jm_capdma``, 172,431 cells), and their full-size layout was not tried.
 ``jm_dispatch`` (237,546 cells and 408 macros) and ``jm_pktbuf`` (174,987
 cells and 576 macros) were put at the layout size before the full-size
-layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time, and were
-not laid out at full size afterwards (section 5).
+layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time.
+``jm_dispatch`` was not laid out at full size afterwards. ``jm_pktbuf`` was
+laid out once at full size and missed setup, so it stays at the layout size
+(below).
 
 ``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
 was set (0 ps), ``jm_csr``, ``jm_pktbuf`` and ``jm_verdict`` with a margin
@@ -551,14 +553,76 @@ address slice (``u_host.u_aw``). The worst hold paths are at the register
 file macros of the copy engine, from a macro's read data at WC and into a
 macro's write data at BC.
 
+``jm_pktbuf`` was laid out once at full size by the target
+``build/pnr/layout/jm_pktbuf/flow.status`` of ``make pnr``, with the unit
+left out of ``PNR_LAYOUT_UNITS``, on three threads (``PNR_CORES=3``) beside
+two other layouts. The stages up to global routing took 92 minutes, of which
+global placement took 12, the clock tree 21 and global routing 48, and global
+routing peaked at 11.4 GB. A first start of global placement was ended when
+the machine ran out of memory, and the flow resumed at that stage. The layout
+was stopped at the start of detailed routing, because it had missed setup
+and detailed routing with the checks after it would not have finished in the
+time left. No DRC count, extraction or equivalence exists for it. Its slacks
+after global routing are given in the table below, in ps. They were read
+with ``report_checks`` from the database of that stage, with propagated clocks
+and the wires of the global route.
+
+======  ========  ========  ========  ========
+Size    WC setup  WC hold   BC setup  BC hold
+======  ========  ========  ========  ========
+full      -764.9      41.7     -68.4      -1.6
+======  ========  ========  ========  ========
+
+The core is 1,989,530 um2, about 1.41 mm a side, at 41 % utilization, and
+the macros take 784,394 um2 of it. The clock tree has 20 levels and 2,218
+buffers for 31,470 sinks, and reaches the registers 1,057 to 1,109 ps after
+the clock edge, about twice as late as in the other units. The port budgets
+of section 2 are counted from the ideal edge, so an output leaves about
+1.1 ns into the period and an input needs nearly the clock latency in delay
+before its register for hold. The pins were placed around the whole die.
+After the clock tree the worst setup path ran from the input
+``write_data[805]`` on the top edge to the output ``write_ready[3]`` on the
+bottom edge. In the flow's report after global routing the worst setup path
+at WC (-758.4 ps) runs from the pointer of the write arbiter of bank 3
+(``g_bank[3].u_write_arb.pointer_q[1]``) to ``write_ready[3]``, and 1,920
+endpoints miss setup at WC. Hold repair added 53,915 buffers after the clock
+tree and 10,255 after global routing, and many of them sit on paths that
+long paths share. The pointer loop of the write arbiter of bank 7 runs
+through 67 of them and misses setup by 463.5 ps. The worst setup path at BC
+was not traced.
+
+At full size the cell-list address of each port drives 64 tiles of
+``fakeram_512x8`` in its low table (32 rows of two) and 16 in its high
+table. The address meets setup and hold at every tile of the full-size
+layout after global routing. The table below gives its slack by port, in ps.
+
+====  ==================  ===================  ===========  ============
+Port  Low table WC setup  High table WC setup  Low BC hold  High BC hold
+====  ==================  ===================  ===========  ============
+0                  275.4                560.8        130.8          96.5
+1                  192.5                365.1        179.5         200.7
+2                   24.7                145.6        328.9         308.4
+3                  222.2                403.4         60.6          70.3
+====  ==================  ===================  ===========  ============
+
+The worst address path starts at the head of the request queue of engine 3's
+read port (``g_reader[3].u_reader.u_resolve``) and runs through seven hold
+buffers, the cached-cell compare, the arbiter of port 2's table and the
+select of the granted lookup, then through 24 repeaters across the die to
+row 28 of the low table. The same lookup reads the cell count, a table of
+512 words of six bits built of flip-flops, and that read misses setup at WC
+by 228.5 ps at port 1 and by 162.1 ps at ports 2 and 3. It meets by 94.5 ps
+at port 0.
+
 The three long paths that drive RAM addresses across many tiles were laid
-out at the layout size only, where they are shorter. At the layout size the packet buffer's
+out at the layout size, where they are shorter. At the layout size the packet buffer's
 cell-list address drives 40 tiles of ``fakeram_512x8`` and meets setup at WC
-by 431 ps. The link RAM of a dispatch slice is 2,048 bits at the layout size
-and is built of flip-flops, so its path into 16 tiles does not arise there.
-The flow cache's read set drives the 23 tiles of its tag and state RAMs and
-meets setup at WC by 154 ps. Whether the three paths close at full size is
-not known (section 6).
+by 431 ps, and at full size it meets as given above. The link RAM of a
+dispatch slice is 2,048 bits at the layout size and is built of flip-flops,
+so its path into 16 tiles does not arise there. The flow cache's read set
+drives the 23 tiles of its tag and state RAMs and meets setup at WC by
+154 ps. Whether the dispatch and flow cache paths close at full size is not
+known (section 6).
 
 The checks of the unit netlists are those of section 4.4, run on the
 full-size netlists of ``make synth`` by ``make synth-gatesim``. Their
@@ -672,10 +736,25 @@ No.   Issue                                        Best figure and reason
                                                    driven by a register with no reset
                                                    (``result_hit_q``), the same RTL at both
                                                    sizes
-17    ``jm_tcam``, ``jm_flowctx``,                 Laid out at the layout size only
-      ``jm_dispatch`` and ``jm_pktbuf`` not laid   (section 5), so the three long RAM
-      out at full size                             address paths were not laid out at full
-                                                   size. ``jm_dispatch`` and ``jm_pktbuf``
-                                                   are smaller than a layout of about two
-                                                   hours and should be tried at full size
+17    ``jm_tcam``, ``jm_flowctx`` and              Laid out at the layout size only
+      ``jm_dispatch`` not laid out at full size    (section 5), so the RAM address paths
+                                                   of dispatch and the flow cache were not
+                                                   laid out at full size. ``jm_dispatch``
+                                                   is smaller than a layout of about two
+                                                   hours and should be tried at full size.
+                                                   ``jm_pktbuf`` is item 18
+18    ``jm_pktbuf`` at full size misses setup at   -764.9 ps (WC) and -68.4 ps (BC) after
+      both corners and hold at BC, and stays at    global routing, at WC from
+      the layout size                              ``g_bank[3].u_write_arb.pointer_q[1]``
+                                                   to ``write_ready[3]``. Hold -1.6 ps at
+                                                   BC. The clock reaches the registers
+                                                   1,057 to 1,109 ps after the edge on a
+                                                   die of 1.41 mm a side, while the port
+                                                   budgets count from the ideal edge, and
+                                                   64,170 hold buffers sit partly on long
+                                                   paths (section 5). The cell-list address
+                                                   meets (24.7 ps at WC), and the cell
+                                                   count read misses by 228.5 ps. Stopped
+                                                   before detailed routing, so no DRC
+                                                   count or equivalence. One layout
 ====  ===========================================  ==========================================
