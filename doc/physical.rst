@@ -582,14 +582,18 @@ of section 2 are counted from the ideal edge, so an output leaves about
 before its register for hold. The pins were placed around the whole die.
 After the clock tree the worst setup path ran from the input
 ``write_data[805]`` on the top edge to the output ``write_ready[3]`` on the
-bottom edge. In the flow's report after global routing the worst setup path
-at WC (-758.4 ps) runs from the pointer of the write arbiter of bank 3
-(``g_bank[3].u_write_arb.pointer_q[1]``) to ``write_ready[3]``, and 1,920
-endpoints miss setup at WC. Hold repair added 53,915 buffers after the clock
+bottom edge. After global routing the worst setup path at WC runs from the
+pointer of the write arbiter of bank 3
+(``g_bank[3].u_write_arb.pointer_q[1]``) to ``write_ready[3]``, and by the
+flow's report 1,920 endpoints miss setup at WC. At BC the worst setup path
+is the path through logic alone from the input ``write_valid[1]`` to
+``write_ready[3]``. The worst hold path at BC runs from the input
+``capture_req[16]`` into the capture port's request queue
+(``u_capture.u_resolve.u_request``), whose clock arrives 747 ps after the
+edge at BC. Hold repair added 53,915 buffers after the clock
 tree and 10,255 after global routing, and many of them sit on paths that
 long paths share. The pointer loop of the write arbiter of bank 7 runs
-through 67 of them and misses setup by 463.5 ps. The worst setup path at BC
-was not traced.
+through 67 of them and misses setup by 463.5 ps.
 
 At full size the cell-list address of each port drives 64 tiles of
 ``fakeram_512x8`` in its low table (32 rows of two) and 16 in its high
@@ -607,9 +611,9 @@ Port  Low table WC setup  High table WC setup  Low BC hold  High BC hold
 
 The worst address path starts at the head of the request queue of engine 3's
 read port (``g_reader[3].u_reader.u_resolve``) and runs through seven hold
-buffers, the cached-cell compare, the arbiter of port 2's table and the
-select of the granted lookup, then through 24 repeaters across the die to
-row 28 of the low table. The same lookup reads the cell count, a table of
+buffers and 21 cells of the lookup request, the arbiter of port 2's table
+and the select of the granted lookup, then through 24 repeaters across the
+die to row 28 of the low table. The same lookup reads the cell count, a table of
 512 words of six bits built of flip-flops, and that read misses setup at WC
 by 228.5 ps at port 1 and by 162.1 ps at ports 2 and 3. It meets by 94.5 ps
 at port 0.
