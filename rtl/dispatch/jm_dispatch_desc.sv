@@ -35,7 +35,7 @@ module jm_dispatch_desc
   localparam int unsigned DEPTH = CFG.ids_per_port;
   localparam int unsigned LOCAL_BITS = $clog2(DEPTH);
   localparam int unsigned BANK_BITS = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam int unsigned COPIES = 2;
+  localparam int unsigned COPIES = (NS > 1) ? 2 : 1;
   localparam int unsigned PORTS = BANKS * COPIES;
   localparam int unsigned BUFFER_DEPTH = 4;
   localparam int unsigned BUFFER_BITS = $clog2(BUFFER_DEPTH);
@@ -151,7 +151,9 @@ module jm_dispatch_desc
   // Each bank holds the records of one port in two copies, written together,
   // and each copy gives one read port. Writes and reads are granted
   // round-robin among the slices, so a read loses only when three or more
-  // slices read one bank in the same cycle.
+  // slices read one bank in the same cycle. A single slice never gets a
+  // second read of a bank, so it has one copy only. Synthesis would
+  // otherwise drop the second copy's RAMs, whose read data nothing uses.
   logic    [BANKS-1:0][    NS-1:0]         write_grant;
   logic    [BANKS-1:0]                     bank_write;
   index_t  [BANKS-1:0]                     bank_write_index;
@@ -168,15 +170,12 @@ module jm_dispatch_desc
     entry_t                write_entry_q;
     logic   [      NS-1:0] first_request;
     logic   [      NS-1:0] first_grant;
-    logic   [      NS-1:0] second_request;
-    logic   [      NS-1:0] second_grant;
     logic   [  COPIES-1:0] read_enable;
     local_t [  COPIES-1:0] read_address;
     // The one-hot grants select, the indexes are not needed
     /* verilator lint_off UNUSEDSIGNAL */
     logic   [SLICE_IW-1:0] write_grant_index;
     logic   [SLICE_IW-1:0] first_grant_index;
-    logic   [SLICE_IW-1:0] second_grant_index;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Write arbitration
@@ -246,22 +245,32 @@ module jm_dispatch_desc
         .grant_index(first_grant_index)
     );
 
-    assign second_request = first_request & ~first_grant;
+    assign read_request[bank]  = first_request;
+    assign read_grant[bank][0] = first_grant;
 
-    jm_rr_arb #(
-        .N(NS)
-    ) u_second_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (second_request),
-        .advance    (1'b1),
-        .grant      (second_grant),
-        .grant_valid(read_enable[1]),
-        .grant_index(second_grant_index)
-    );
+    if (COPIES > 1) begin : g_second
+      logic [      NS-1:0] second_request;
+      logic [      NS-1:0] second_grant;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [SLICE_IW-1:0] second_grant_index;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-    assign read_request[bank] = first_request;
-    assign read_grant[bank]   = {second_grant, first_grant};
+      assign second_request = first_request & ~first_grant;
+
+      jm_rr_arb #(
+          .N(NS)
+      ) u_second_arb (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .request    (second_request),
+          .advance    (1'b1),
+          .grant      (second_grant),
+          .grant_valid(read_enable[1]),
+          .grant_index(second_grant_index)
+      );
+
+      assign read_grant[bank][1] = second_grant;
+    end
 
     for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
 

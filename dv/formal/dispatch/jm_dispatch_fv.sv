@@ -760,7 +760,12 @@ module jm_dispatch_fv
     pkt_t second_copy;
 
     assign first_copy = u_dispatch.u_desc.g_bank[BANK].g_copy[0].u_copy.g_flops.mem_q[LOCAL];
-    assign second_copy = u_dispatch.u_desc.g_bank[BANK].g_copy[1].u_copy.g_flops.mem_q[LOCAL];
+    // One slice has one copy of each bank
+    if (CFG.num_slices > 1) begin : g_second
+      assign second_copy = u_dispatch.u_desc.g_bank[BANK].g_copy[1].u_copy.g_flops.mem_q[LOCAL];
+    end else begin : g_single
+      assign second_copy = first_copy;
+    end
     assign record_kept[index] = !live[index] || queued || (id_at_index(
         first_copy.id, INDEX_BITS'(index)
     ) && id_at_index(
