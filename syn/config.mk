@@ -58,6 +58,13 @@ export NUM_CORES        ?= 4
 # 5 ps past the hold time
 export HOLD_SLACK_MARGIN ?= 5
 
+# The inputs of jm_dispatch need more hold buffers than the flow's repair
+# allows, so a second repair with a higher limit follows clock tree
+# synthesis for that unit alone
+ifeq ($(JM_TOP),jm_dispatch)
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/jm_hold_repair.tcl
+endif
+
 # The RAM wrappers tie every write mask pin of the register file macros
 # high. One tie cell per pin would put 64 tie cells at the pin edge of each
 # macro, so the tie net is left whole for repair to buffer.
