@@ -55,14 +55,29 @@ export NUM_CORES        ?= 4
 
 # Hold is repaired with estimated wires, and the routed wires of a register
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
-# 5 ps past the hold time
+# 5 ps past the hold time. In jm_verdict a path from the table write
+# register to that write data still missed by 5.1 ps after routing, so
+# repair aims 20 ps past the hold time there.
+HOLD_MARGIN_UNITS := jm_verdict
+ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
+export HOLD_SLACK_MARGIN ?= 20
+endif
 export HOLD_SLACK_MARGIN ?= 5
 
-# The inputs of jm_dispatch need more hold buffers than the flow's repair
-# allows, so a second repair with a higher limit follows clock tree
-# synthesis for that unit alone
-ifeq ($(JM_TOP),jm_dispatch)
-export POST_CTS_TCL = $(PROJECT_ROOT)/syn/jm_hold_repair.tcl
+# Hold buffers at register inputs that long paths share made these units
+# miss setup after routing, so repair keeps 100 ps of setup slack there
+SETUP_MARGIN_UNITS := jm_verdict jm_engine
+ifneq ($(filter $(DESIGN_NAME),$(SETUP_MARGIN_UNITS)),)
+export SETUP_SLACK_MARGIN ?= 100
+endif
+
+# The inputs of these units take more hold buffers than one repair adds, so
+# a second repair follows the clock tree with the unit's buffer limit (%)
+HOLD_REPAIR_LIMITS := jm_capdma:40 jm_dispatch:50
+HOLD_REPAIR_LIMIT  := $(patsubst $(DESIGN_NAME):%,%,$(filter $(DESIGN_NAME):%,$(HOLD_REPAIR_LIMITS)))
+ifneq ($(HOLD_REPAIR_LIMIT),)
+export POST_CTS_TCL        = $(PROJECT_ROOT)/syn/jm_hold_repair.tcl
+export HOLD_BUFFER_PERCENT = $(HOLD_REPAIR_LIMIT)
 endif
 
 # The RAM wrappers tie every write mask pin of the register file macros

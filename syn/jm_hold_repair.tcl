@@ -1,16 +1,16 @@
 # =============================================================================
-# jm_hold_repair.tcl : second hold repair with a higher buffer limit
+# jm_hold_repair.tcl : second hold repair after the clock tree
 # =============================================================================
 
-# Thousands of inputs reach a register or a RAM write pin through one or two
-# cells, and each needs up to 400 ps of hold delay behind a clock tree of
-# 150 to 550 ps. The flow's repair stops at its buffer limit of 20 % of the
-# instances with such endpoints left, although their setup slack is wide.
-# Repair runs again after the flow's own, with a limit of 50 %, and the
-# cells are legalized before global routing.
-set hold_buffer_percent 50
+# Every input of a unit that reaches a register needs several hold buffers,
+# because the registers see the clock long after the input's minimum delay.
+# The repair after the clock tree stops at its buffer limit of 20 % of the
+# instances, so this pass goes on with the limit of HOLD_BUFFER_PERCENT. It
+# keeps setup slack as the first pass does and is then legalized.
+repair_timing -hold \
+    -hold_margin $::env(HOLD_SLACK_MARGIN) \
+    -max_buffer_percent $::env(HOLD_BUFFER_PERCENT) \
+    -verbose
 
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) \
-  -max_buffer_percent $hold_buffer_percent -verbose
 detailed_placement
 check_placement -verbose
