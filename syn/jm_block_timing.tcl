@@ -56,6 +56,51 @@ proc path_lines {label path_ends {between 0}} {
   }
 }
 
+# Load pins of the synchronized reset, through the buffers and inverters
+# that repeat it
+proc reset_load_pins {cells} {
+  set loads {}
+  set seen [dict create]
+  set drivers [get_pins -of_objects [get_cells $cells] -filter "direction == output"]
+  while {[llength $drivers] > 0} {
+    set next {}
+    foreach driver $drivers {
+      foreach pin [get_fanout -from $driver -flat -pin_levels 1] {
+        set name [get_full_name $pin]
+        if {[dict exists $seen $name] || [get_property $pin is_port]
+            || [get_property $pin direction] ne "input"} {
+          continue
+        }
+        dict set seen $name 1
+        lappend loads $pin
+        set cell [get_cells -of_objects $pin]
+        if {[regexp {^(BUF|INV|HB)} [get_property $cell ref_name]]} {
+          lappend next {*}[get_pins -of_objects $cell -filter "direction == output"]
+        }
+      }
+    }
+    set drivers $next
+  }
+  return $loads
+}
+
+# Full report of the worst path from one group of cells to another, for
+# the cell patterns of BLOCK_TRACE ("from to"), if it is set
+proc trace_path {label} {
+  if {![info exists ::env(BLOCK_TRACE)] || $::env(BLOCK_TRACE) eq ""} {
+    return
+  }
+  lassign $::env(BLOCK_TRACE) from to
+  section "trace $label"
+  set from_cells [get_cells -quiet $from]
+  set to_cells [get_cells -quiet $to]
+  puts "trace from [llength $from_cells] cells to [llength $to_cells] cells"
+  if {[llength $from_cells] > 0 && [llength $to_cells] > 0} {
+    report_checks -path_delay max -from $from_cells -to $to_cells -fields {slew cap fanout} \
+      -digits 1
+  }
+}
+
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
@@ -93,11 +138,28 @@ section "reset into logic"
 path_lines reset [find_timing_paths -from [get_cells [setting BLOCK_RESET_CELLS]] -path_group clk \
                     -group_path_count [setting BLOCK_RESET_PATHS 2000] -endpoint_path_count 1]
 
+trace_path "with the reset slew"
+
 # -----------------------------------------------------------------------------
 # Whole block
 # -----------------------------------------------------------------------------
 
 read_sdc [setting BLOCK_RESET_SDC]
+
+# The ready of a register slice or FIFO is in_ready_q && rst_n, and the
+# timer gives a gate's output the worst slew of its inputs, also through an
+# input whose paths are false. The unbuffered reset net would then slow the
+# paths through every ready, so its load pins get an ideal transition.
+# OpenSTA reads set_ideal_network, set_ideal_net and set_ideal_transition
+# and leaves the slew as it is, and only set_assigned_transition sets it.
+set reset_loads [reset_load_pins [setting BLOCK_RESET_CELLS]]
+puts "reset load pins [llength $reset_loads]"
+if {[llength $reset_loads] == 0} {
+  error "block timing: no load pin on the synchronized reset"
+}
+set_assigned_transition 0 $reset_loads
+
+trace_path "with an ideal reset slew"
 
 section "worst endpoints"
 report_checks -path_delay max -group_path_count 20 -format end
