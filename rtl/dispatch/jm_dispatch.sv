@@ -367,9 +367,18 @@ module jm_dispatch
     end
   end
 
+  // Each engine's slot is a two-entry FIFO rather than a register slice.
+  // The engine's ready then moves only the read pointer and the level, and
+  // the wide entries load on the registered match alone, so the hold delay
+  // that the ready input needs stays on a few registers.
   for (genvar engine = 0; engine < NE; engine++) begin : g_engine
-    jm_reg_slice #(
-        .T(handoff_t)
+    /* verilator lint_off UNUSEDSIGNAL */  // the ready flag is used instead
+    logic [1:0] slot_level;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    jm_fifo #(
+        .T    (handoff_t),
+        .DEPTH(2)
     ) u_slot (
         .clk      (clk),
         .rst_n    (rst_n),
@@ -378,7 +387,8 @@ module jm_dispatch
         .in_data  (engine_packet[engine]),
         .out_valid(handoff_valid[engine]),
         .out_ready(handoff_ready[engine]),
-        .out_data (handoff[engine])
+        .out_data (handoff[engine]),
+        .level    (slot_level)
     );
   end
 
