@@ -371,7 +371,7 @@ P1 and P2, as the slice's own forwarding computes it. A packet in transit
 (ready queue, P1 and P2, the two-entry pick queue, the record read in
 flight, the three-entry record hold queue, context requests in flight, the
 staging RAM with its word in flight and output queue, and the engine's
-register slice) is found by its line. A lock with no owner is not excluded,
+two-entry slot) is found by its line. A lock with no owner is not excluded,
 because it would only stall the line. FIFO levels and pointers (the hold
 queue's wrap at three entries included), room in the hold queue for the
 record in flight, the shadow's count of context requests and the start-up
@@ -401,10 +401,11 @@ so its result holds on the condition that ``dispatch.order`` is proved.
 Every record in the slice's write queue and in a bank's write register
 carries the packet ID of its index, the write landing in a bank is the one
 the slice holds as landing, and the record of every live packet is queued,
-landing, or in both copies of its bank. The record read returns on the one
+landing, or in every copy of its bank (one copy at the proof size, which
+has one slice). The record read returns on the one
 copy port granted in the cycle before. From there the ID is followed
 through the hold queue, the requests in flight, the staging RAM with its
-word in flight and output queue, and the engine's register slice, and each
+word in flight and output queue, and the engine's two-entry slot, and each
 ID names the live packet at place zero of the entry's line. The engine slot
 takes the OR of the sources matched to it, so the match is shown to hold at
 most one source, and the scan order behind it to be the rotation from its

@@ -416,18 +416,23 @@ module jm_dispatch_fv
   assign event_line  = event_bits[EVENT_LINE_LOW+:LINE_W];
   assign event_slot  = event_bits[EVENT_LINE_LOW+LINE_W+:SLOT_BITS];
 
-  // Event pipeline, record read in flight and the engine's register slice
-  logic     slot_out_valid;
-  logic     slot_skid_valid;
-  logic     slot_in_ready;
-  handoff_t slot_out;
-  handoff_t slot_skid;
+  // Event pipeline, record read in flight and the engine's two-entry slot
+  logic     [1:0] slot_level;
+  logic           slot_read;
+  logic           slot_write;
+  logic           slot_in_ready;
+  logic     [1:0] slot_used;
+  handoff_t [1:0] slot_entry;
 
-  assign slot_out_valid = u_dispatch.g_engine[0].u_slot.out_valid_q;
-  assign slot_skid_valid = u_dispatch.g_engine[0].u_slot.skid_valid_q;
+  assign slot_level    = u_dispatch.g_engine[0].u_slot.g_flops.level_q;
+  assign slot_read     = u_dispatch.g_engine[0].u_slot.g_flops.read_pointer_q;
+  assign slot_write    = u_dispatch.g_engine[0].u_slot.g_flops.write_pointer_q;
   assign slot_in_ready = u_dispatch.g_engine[0].u_slot.in_ready_q;
-  assign slot_out = u_dispatch.g_engine[0].u_slot.out_data_q;
-  assign slot_skid = u_dispatch.g_engine[0].u_slot.skid_data_q;
+
+  for (genvar entry = 0; entry < 2; entry++) begin : g_slot_view
+    assign slot_entry[entry] = u_dispatch.g_engine[0].u_slot.g_flops.entry_q[entry];
+    assign slot_used[entry]  = 2'(1'(entry) ^ slot_read) < slot_level;
+  end
 
   assign place_used[SINGLE_BASE+0] = u_dispatch.g_slice[0].u_slice.p1_valid_q
       && u_dispatch.g_slice[0].u_slice.p1_ready;
@@ -436,10 +441,10 @@ module jm_dispatch_fv
   assign place_line[SINGLE_BASE+1] = u_dispatch.g_slice[0].u_slice.p2_ready_entry_q.line;
   assign place_used[SINGLE_BASE+2] = u_dispatch.g_slice[0].u_slice.u_stage.fresh_q;
   assign place_line[SINGLE_BASE+2] = u_dispatch.g_slice[0].u_slice.u_stage.fresh_line_q;
-  assign place_used[SINGLE_BASE+3] = slot_out_valid && slot_out.has_flow;
-  assign place_line[SINGLE_BASE+3] = slot_out.line;
-  assign place_used[SINGLE_BASE+4] = slot_skid_valid && slot_skid.has_flow;
-  assign place_line[SINGLE_BASE+4] = slot_skid.line;
+  assign place_used[SINGLE_BASE+3] = slot_used[0] && slot_entry[0].has_flow;
+  assign place_line[SINGLE_BASE+3] = slot_entry[0].line;
+  assign place_used[SINGLE_BASE+4] = slot_used[1] && slot_entry[1].has_flow;
+  assign place_line[SINGLE_BASE+4] = slot_entry[1].line;
 
   // Lock of each line after the events already taken
   logic [SLOTS-1:0] line_lock;
@@ -533,7 +538,8 @@ module jm_dispatch_fv
         (stage_in_ready == (stage_level != STAGE_DEPTH));
     queue_steps[3] = (32'(flight_level) + 32'(stage_level) <= STAGE_DEPTH)
         && (32'(u_shadow.flight_q) == 32'(flight_level));
-    queue_steps[4] = (!slot_skid_valid || slot_out_valid) && (slot_in_ready == !slot_skid_valid)
+    queue_steps[4] = (slot_level <= 2) && (slot_write == 1'(slot_read + slot_level))
+        && (slot_in_ready == (slot_level != 2))
         && (!u_dispatch.match_q[0][0] || (queue_count != '0))
         && ((u_dispatch.match_q[0] == '0) || slot_in_ready);
     queue_steps[5] = !event_valid ||
@@ -848,12 +854,12 @@ module jm_dispatch_fv
     end else if (place == SINGLE_BASE + 2) begin : g_fresh
       assign place_has_id[place] = 1'b1;
       assign place_id[place] = u_dispatch.desc_read_record[0].id;
-    end else if (place == SINGLE_BASE + 3) begin : g_out
+    end else if (place == SINGLE_BASE + 3) begin : g_slot_first
       assign place_has_id[place] = 1'b1;
-      assign place_id[place] = slot_out.packet.id;
-    end else if (place == SINGLE_BASE + 4) begin : g_skid
+      assign place_id[place] = slot_entry[0].packet.id;
+    end else if (place == SINGLE_BASE + 4) begin : g_slot_second
       assign place_has_id[place] = 1'b1;
-      assign place_id[place] = slot_skid.packet.id;
+      assign place_id[place] = slot_entry[1].packet.id;
     end else begin : g_index_only
       assign place_has_id[place] = 1'b0;
       assign place_id[place] = '0;
