@@ -167,9 +167,10 @@ Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
                       ``jm_verdict``
 Setup repair margin   100 ps for ``jm_verdict`` and ``jm_engine``
                       (``SETUP_SLACK_MARGIN``), none for the others
-Second hold repair    ``jm_capdma`` only, after the clock tree, with a
-                      buffer limit of 40 % (``HOLD_BUFFER_PERCENT``,
-                      ``syn/jm_hold_repair.tcl``)
+Second hold repair    after the clock tree, with a buffer limit of 40 %
+                      for ``jm_capdma`` and 50 % for ``jm_dispatch``
+                      (``HOLD_BUFFER_PERCENT``,
+                      ``syn/jm_hold_repair.tcl``), none for the others
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
 Threads               4 (``PNR_CORES``), 2 for the figures of section 4
@@ -204,9 +205,16 @@ instances. In the first layout of ``jm_capdma`` it stopped there with
 52,773 buffers while inputs still missed hold (section 5), so that unit
 gets a second hold repair with a limit of 40 % in the flow's hook after the
 clock tree, which is then legalized. It keeps setup slack as the first
-repair does. The setting is keyed on the design name in ``syn/config.mk``.
-With it the second layout of ``jm_capdma`` meets hold at both corners
-(section 5).
+repair does. With it the second layout of ``jm_capdma`` meets hold at both
+corners (section 5).
+
+Every input of ``jm_dispatch`` that reaches a register or a RAM write pin
+needs hold delay as well, and most of them pass only one or two cells on
+the way, such as the context response into the write data of the staging
+RAM. The flow's repair stopped at its limit before it had reached them all,
+although their setup slack is wide (section 5). That unit gets the same
+second repair with a limit of 50 %. Both limits are keyed on the design
+name in ``syn/config.mk`` (``HOLD_REPAIR_LIMITS``).
 
 The hold repair margin is 20 ps for ``jm_verdict`` (``HOLD_MARGIN_UNITS`` in
 ``syn/config.mk``). With 5 ps its layout missed hold at BC by 5.1 ps, from
@@ -468,7 +476,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 ``jm_parse``     full       -58.4      -2.1     727.0      -5.0    0         0  proved             33
 ``jm_capdma``    full        55.8      20.3     803.8       1.9    0         0  proved             58
 ``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
-``jm_dispatch``  layout     210.4    -309.4     547.9    -189.4    0         0  not proved          5
+``jm_dispatch``  layout     447.3      29.5     637.2       4.6    0         0  proved             26
 ``jm_pktbuf``    layout      43.0      54.2     423.7       7.5    0         0  proved             15
 ``jm_flowctx``   layout      29.1      30.3     494.2      -3.0    0         0  proved             18
 ===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
@@ -477,10 +485,11 @@ Seven units are laid out at full size and four at the layout size of
 section 3.3. ``jm_tcam`` (635,262 cells) and ``jm_flowctx`` (485,196 cells
 and 852 macros) are about three times the largest unit laid out at full size
 (``jm_capdma``, 172,431 cells), and their full-size layout was not tried.
-``jm_dispatch`` (237,546 cells and 408 macros) and ``jm_pktbuf`` (174,987
-cells and 576 macros) were put at the layout size before the full-size
-layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time, and were
-not laid out at full size afterwards (section 5).
+``jm_pktbuf`` (174,987 cells and 576 macros) was put at the layout size
+before the full-size layouts of ``jm_parse`` and ``jm_capdma`` had shown
+their run time, and was not laid out at full size afterwards.
+``jm_dispatch`` was laid out once at full size and missed hold at its
+inputs, so it stays at the layout size (below).
 
 ``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
 was set (0 ps), ``jm_csr``, ``jm_pktbuf`` and ``jm_verdict`` with a margin
@@ -497,12 +506,11 @@ corner, and about twice as much at the slow corner. Repair puts it at the
 register's D pin, which the long paths into that register share, and stops
 at its buffer limit of 20 % of the instances. Before hold repair 4,612
 endpoints of ``jm_verdict`` missed hold (worst -253 ps) in its layouts
-before the input stage change below, 10,133 of
+before the input stage change below, 8,407 of
 ``jm_dispatch`` and 12,162 of ``jm_capdma``, and repair reached the limit in
 each (52,773 buffers in ``jm_capdma``). The worst setup path of
-``jm_parse`` runs from an input through 52 of these buffers, and the worst
-hold path of ``jm_dispatch`` starts at an input where repair stopped. The
-failing paths are listed in section 6.
+``jm_parse`` runs from an input through 52 of these buffers. The failing
+paths are listed in section 6.
 
 With the setup margin, ``jm_engine`` meets setup and hold at both corners.
 Its layout without the margin missed setup at WC by 40.6 ps, from input
@@ -551,14 +559,62 @@ address slice (``u_host.u_aw``). The worst hold paths are at the register
 file macros of the copy engine, from a macro's read data at WC and into a
 macro's write data at BC.
 
+``jm_dispatch`` was laid out three times at the layout size. In the first
+layout the engine's ready input selected the load of the 1,000-bit hand-off
+register, and hold missed by 309.4 ps at its data pins. The hand-off slot
+is now a two-entry FIFO whose entries load on the registered match alone.
+The second layout met setup by 258.6 ps and missed hold by 179.9 ps (WC) and
+121.7 ps (BC), from input ``context_resp[226]`` through one input buffer
+into ``wdata_in[42]`` of a ``fakeregfile_32x46`` of the staging RAM, an
+endpoint that repair had not reached when it stopped at its limit. The third
+layout adds the second hold repair of section 3.3, which inserted 34,266
+buffers after the flow's 16,424, and global routing added 5,946. The layout
+meets setup and hold at both corners with an area of 21,467 um2 (53 %
+utilization), and the figures of the table are its own.
+
+The full-size layout of ``jm_dispatch`` was run once, with the RTL and
+settings of the third layout, through the layout step of ``make pnr`` with
+the unit left out of ``PNR_LAYOUT_UNITS`` on the command line. It ran on
+three threads (``PNR_CORES=3``) beside the full-size layout of another
+unit. Synthesis gave 244,624 cells with the
+two-entry hand-off slots, against 237,546 in section 4.1. The layout was
+stopped after 92 minutes in the second hold repair, when the hold miss
+below was clear and the repair had stopped gaining. The figures below are
+those that the flow reports after clock tree synthesis, at WC with wires
+estimated from placement. No BC figure, routing, DRC or equivalence was
+reached.
+
+* The core is 340,815 um2, 45 % used after repair at the clock tree. The
+  clock reaches the worst hold endpoint 731 ps after the clock edge.
+* Before hold repair 31,510 endpoints missed hold. The flow's repair
+  stopped at its buffer limit (78,840 buffers) with 21,108 endpoints left,
+  the worst at -587.2 ps from input ``lookup[501]`` through one AO32 gate
+  into ``u_desc.g_buffer[1].entry_q[3][186]``, the write queue of the
+  record store. The second repair added 9,865 buffers in 15 passes and
+  left -570.9 ps. Most of its passes were undone, because the rows near
+  those endpoints were full and the cells that made way cost setup.
+* Setup missed by 144.0 ps at 44 endpoints (total -787.5 ps), worst from
+  ``g_slice[3].u_slice.u_stage.u_stage.g_ram.in_flight_q`` to output
+  ``context_req_valid[3]``. Every path from a register or macro to a
+  register or macro met setup by 2.6 ps or more, the link RAM address
+  paths into 16 tiles included.
+
+The input ``lookup`` reaches the record store's write queue through one
+gate, so it needs about 600 ps of hold delay behind a clock tree of that
+depth. A register at that input with nothing before its D pin, as in
+``jm_verdict`` and ``jm_capdma``, would move the hold delay off the queue's
+data pins, and was not tried.
+
 The three long paths that drive RAM addresses across many tiles were laid
 out at the layout size only, where they are shorter. At the layout size the packet buffer's
 cell-list address drives 40 tiles of ``fakeram_512x8`` and meets setup at WC
 by 431 ps. The link RAM of a dispatch slice is 2,048 bits at the layout size
 and is built of flip-flops, so its path into 16 tiles does not arise there.
 The flow cache's read set drives the 23 tiles of its tag and state RAMs and
-meets setup at WC by 154 ps. Whether the three paths close at full size is
-not known (section 6).
+meets setup at WC by 154 ps. In the stopped full-size layout of
+``jm_dispatch`` the link RAM address paths met setup after the clock tree
+(above), but they were not routed. Whether the three paths close at full
+size is not known (section 6).
 
 The checks of the unit netlists are those of section 4.4, run on the
 full-size netlists of ``make synth`` by ``make synth-gatesim``. Their
@@ -594,7 +650,15 @@ No.   Issue                                        Best figure and reason
                                                    -518 ps, packet buffer to capture unit
                                                    (section 4.3). The last was read in the
                                                    capture unit's netlist and is taken as
-                                                   an artefact of the block timing
+                                                   an artefact of the block timing. The
+                                                   dispatch paths leave through
+                                                   ``in_ready_q && rst_n`` of a slice's
+                                                   ready stage. The block timing now gives
+                                                   every load pin of the synchronized
+                                                   reset an ideal transition, so the
+                                                   reset's slew no longer reaches them. It
+                                                   was not run again, and the figures are
+                                                   from the run before
 2     Paths from the synchronized reset through    -233,886 ps into ``u_parse`` (section
       the ready of the register slices and FIFOs   4.3), before the reset net is buffered
 3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
@@ -611,8 +675,8 @@ No.   Issue                                        Best figure and reason
 5     Block timing counts no buffers on wide       A path through such a net is slower than
       nets                                         after layout, so block slacks of paths
                                                    with a large fan-out are pessimistic.
-                                                   The reset net's slew can still reach
-                                                   the paths of items 1 and 4
+                                                   The reset net's load pins now get an
+                                                   ideal transition (item 1)
 6     Reset check of the block netlist fails       ``m_host_wlast`` unknown after reset
                                                    (section 4.4). Mended in ``jm_capdma``,
                                                    whose netlist passes. The block netlist
@@ -649,33 +713,51 @@ No.   Issue                                        Best figure and reason
                                                    ``.d_wdata_q[635]`` to ``wdata_in`` of a
                                                    ``fakeregfile_128x64`` of the data RAM
                                                    (macro hold time 50 ps). One layout
-13    ``jm_dispatch`` hold at both corners, at     -309.4 ps (WC) and -189.4 ps (BC), from
-      the layout size                              input ``handoff_ready[0]`` into
-                                                   ``g_engine[0].u_slot.out_data_q[430]``.
-                                                   Repair stopped at its buffer limit (15,532
-                                                   buffers for 10,133 endpoints). One layout
+13    ``jm_dispatch`` layout at the layout         Setup 447.3 ps and hold 29.5 ps at WC,
+      size, met in the third layout                setup 637.2 ps and hold 4.6 ps at BC
+                                                   (section 5). The first layout missed
+                                                   hold by 309.4 ps (WC) and 189.4 ps (BC)
+                                                   from input ``handoff_ready[0]`` into
+                                                   ``g_engine[0].u_slot.out_data_q[430]``,
+                                                   where repair stopped at its buffer limit
+                                                   (15,532 buffers for 10,133 endpoints).
+                                                   The hand-off slot is now a two-entry
+                                                   FIFO, and a second hold repair with a
+                                                   limit of 50 % follows the clock tree
+                                                   (section 3.3). Three layouts
 14    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
       items 10 and 13                              counted from the ideal clock edge, while
                                                    the registers see the clock 150 to 550 ps
                                                    later (section 5). The constraint was
                                                    not changed. The input stages were
-                                                   changed in ``jm_capdma`` and
-                                                   ``jm_verdict``, which now meet setup and
+                                                   changed in ``jm_capdma``, ``jm_verdict``
+                                                   and the hand-off slot of
+                                                   ``jm_dispatch``, which now meet setup and
                                                    hold (section 5)
-15    Equivalence of the routed ``jm_dispatch``    No answer from the check. At one engine
-      at the layout size                           synthesis drops the register files of the
-                                                   second descriptor copy, whose read data
-                                                   nothing uses, and the reference keeps them
-                                                   as boxes with no partner
+15    Equivalence of the routed ``jm_dispatch``    Proved in the third layout. With one
+      at the layout size, met                      slice the record store now builds one
+                                                   copy of each bank. Before, synthesis
+                                                   dropped the register files of the second
+                                                   copy, whose read data nothing used, the
+                                                   reference kept them as boxes with no
+                                                   partner, and the check gave no answer
 16    Reset check of ``jm_tcam``                   ``result_hit`` is unknown in reset. It is
                                                    a data field qualified by a valid and is
                                                    driven by a register with no reset
                                                    (``result_hit_q``), the same RTL at both
                                                    sizes
 17    ``jm_tcam``, ``jm_flowctx``,                 Laid out at the layout size only
-      ``jm_dispatch`` and ``jm_pktbuf`` not laid   (section 5), so the three long RAM
-      out at full size                             address paths were not laid out at full
-                                                   size. ``jm_dispatch`` and ``jm_pktbuf``
-                                                   are smaller than a layout of about two
-                                                   hours and should be tried at full size
+      ``jm_dispatch`` and ``jm_pktbuf`` not laid   (section 5), so the long RAM address
+      out at full size                             paths of ``jm_pktbuf`` and
+                                                   ``jm_flowctx`` were not laid out at full
+                                                   size. ``jm_pktbuf`` is smaller than a
+                                                   layout of about two hours and should be
+                                                   tried at full size. The full-size layout
+                                                   of ``jm_dispatch`` was stopped in hold
+                                                   repair after the clock tree, at WC with
+                                                   hold -570.9 ps from input ``lookup`` into
+                                                   the record store's write queue and setup
+                                                   -144.0 ps (section 5), by the placement
+                                                   estimate. Its link RAM address paths met
+                                                   setup there. One layout, not routed
 ====  ===========================================  ==========================================
