@@ -425,15 +425,17 @@ Unit             Reset check              Time (s)  Mem (MB)  Unit test         
 ``jm_tcam``      pass                          3.1       913  ``unit/tcam`` passes            73     1,206
 ``jm_window``    pass                          0.2        95  none
 ``jm_engine``    pass                          1.4       261  ``unit/engine`` passes          35       389
-``jm_dispatch``  pass                          1.3       426  ``unit/dispatch`` passes        25       523
+``jm_dispatch``  pass                          4.4       469  ``unit/dispatch`` passes       182       513
 ``jm_ingress``   pass                          0.4       228  none
 ``jm_capdma``    fails, ``m_host_wlast``       2.5       378  ``unit/capdma`` passes         312       755
 ``jm_flowctx``   pass                          3.5       770  not run
 ``jm_pktbuf``    pass                          2.4       412  ``unit/pktbuf`` passes         296       804
 ===============  =======================  ========  ========  ========================  ========  ========
 
-The packet buffer's testbench also instantiates ``jm_ingress``, which runs as
-RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
+The ``jm_dispatch`` row is from its netlist with the two-entry hand-off
+slots (244,624 cells), checked alone by the unit's step of
+``make synth-gatesim`` on a busier machine. The packet buffer's testbench
+also instantiates ``jm_ingress``, which runs as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
 ``jm_window`` is part of the engine netlist, on which ``unit/engine`` runs.
 
 Testbench code that reads signals inside a unit is compiled only when
