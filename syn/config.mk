@@ -72,11 +72,13 @@ ifneq ($(filter $(DESIGN_NAME),$(SETUP_MARGIN_UNITS)),)
 export SETUP_SLACK_MARGIN ?= 100
 endif
 
-# The capture unit's inputs take more hold buffers than one repair adds, so
-# a second repair with a higher buffer limit follows the clock tree
-ifeq ($(JM_TOP),jm_capdma)
+# The inputs of these units take more hold buffers than one repair adds, so
+# a second repair follows the clock tree with the unit's buffer limit (%)
+HOLD_REPAIR_LIMITS := jm_capdma:40 jm_dispatch:50
+HOLD_REPAIR_LIMIT  := $(patsubst $(DESIGN_NAME):%,%,$(filter $(DESIGN_NAME):%,$(HOLD_REPAIR_LIMITS)))
+ifneq ($(HOLD_REPAIR_LIMIT),)
 export POST_CTS_TCL        = $(PROJECT_ROOT)/syn/jm_hold_repair.tcl
-export HOLD_BUFFER_PERCENT = 40
+export HOLD_BUFFER_PERCENT = $(HOLD_REPAIR_LIMIT)
 endif
 
 # The RAM wrappers tie every write mask pin of the register file macros
