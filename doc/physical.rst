@@ -572,7 +572,11 @@ endpoint that repair had not reached when it stopped at its limit. The third
 layout adds the second hold repair of section 3.3, which inserted 34,266
 buffers after the flow's 16,424, and global routing added 5,946. The layout
 meets setup and hold at both corners with an area of 21,467 um2 (53 %
-utilization), and the figures of the table are its own.
+utilization), and the figures of the table are its own. It was run again
+by the unit's steps of ``make pnr`` after the second repair was shared with
+``jm_capdma`` (section 3.3), and gave the same slacks, buffer counts and
+DRC, with the routed netlist proved equal to the RTL, in 10 minutes of
+flow time.
 
 The full-size layout of ``jm_dispatch`` was run once, with the RTL and
 settings of the third layout, through the layout step of ``make pnr`` with
