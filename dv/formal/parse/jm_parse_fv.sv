@@ -19,7 +19,9 @@ module jm_parse_fv
     input logic               lookup_ready,
     input logic    [1:0]      bypass_ready,
     input logic    [1:0]      first_pick,
-    input logic    [1:0]      second_pick
+    input logic    [1:0]      second_pick,
+    input logic               watch_port,
+    input logic    [2:0]      watch_slot
 );
 
   localparam jm_cfg_t CFG = JM_CFG_PROOF;
@@ -75,14 +77,9 @@ module jm_parse_fv
   // Shadow
   // ===========================================================================
 
-  // Uninitialized registers that never change stand for any constant
+  // Watched packet slot
   logic       watch_port_q;
   logic [2:0] watch_slot_q;
-
-  always_ff @(posedge clk) begin
-    watch_port_q <= watch_port_q;
-    watch_slot_q <= watch_slot_q;
-  end
 
   logic [NP-1:0] arrival;
   logic [NP-1:0] arrival_well_formed;
@@ -134,6 +131,26 @@ module jm_parse_fv
     started_q <= 1'b1;
   end
 
+  // The watched slot is taken from free inputs in the first cycle and then
+  // held, so it stands for any constant. A register that only holds itself
+  // would be folded to a constant by the optimization of the proof script.
+  always_ff @(posedge clk) begin
+    if (!started_q) begin
+      watch_port_q <= watch_port;
+      watch_slot_q <= watch_slot;
+    end
+  end
+
+`ifdef ANY_START
+  // The bound task starts in any state that the proved invariants allow,
+  // with the watched packet not yet arrived, instead of from reset
+  always_comb begin
+    assume (rst_n);
+    if (!started_q) begin
+      assume (!watch_pending && (watch_wait == '0));
+    end
+  end
+`else
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
@@ -141,6 +158,7 @@ module jm_parse_fv
       assume (rst_n);
     end
   end
+`endif
 
   always_comb begin
     if (rst_n) begin
@@ -480,7 +498,7 @@ module jm_parse_fv
   // the same cycle on the higher port. The picks take every value, so the
   // pair stands for every two packets, and the later one must never be looked
   // up ahead of the first. Each is followed through the unit by its port and
-  // local ID. Only the order task reads this part.
+  // local ID. Only the stamps and order tasks read this part.
 `ifdef ORDER_INVARIANTS
   localparam int unsigned QUEUED = NP * IDS;
   localparam int unsigned KEY_W = 6;
@@ -640,11 +658,13 @@ module jm_parse_fv
   end
 
   // A queued packet's age lies between 1 and the queue capacity and falls
-  // along its queue. The packets of the other queue are at least as old up
-  // to its count and younger after it. Every push cycle since its own left
-  // a younger packet in one of the queues, so its age less one is at most
-  // the packets behind it plus the younger ones of the other queue.
-  logic [QUEUED-1:0] age_ok;
+  // along its queue, so the wrapped compare of the slice pick is exact. The
+  // packets of the other queue are at least as old up to its count and
+  // younger after it. Every push cycle since its own left a younger packet
+  // in one of the queues, so its age less one is at most the packets behind
+  // it plus the younger ones of the other queue.
+  logic [QUEUED-1:0] age_ordered;
+  logic [QUEUED-1:0] age_counted;
 
   for (genvar first = 0; first < QUEUED; first++) begin : g_age
     localparam int unsigned PORT = first / IDS;
@@ -660,24 +680,45 @@ module jm_parse_fv
         + KEY_W'(queue_level[OTHER]) - KEY_W'(older);
 
     always_comb begin
-      age_ok[first] = !queued_valid[first] || ((queued_age[first] != '0)
-          && (32'(queued_age[first]) <= QUEUED) && (older <= queue_level[OTHER])
-          && (KEY_W'(queued_age[first]) <= younger + 1'b1));
+      age_ordered[first] = (queued_age[first] != '0) && (32'(queued_age[first]) <= QUEUED);
+      age_counted[first] = (older <= queue_level[OTHER])
+          && (KEY_W'(queued_age[first]) <= younger + 1'b1);
       for (int unsigned slot = 0; slot < IDS; slot++) begin
         logic [ID_W-1:0] own_offset;
         logic [ID_W-1:0] other_offset;
         own_offset   = ID_W'(slot) - queue_read[PORT];
         other_offset = ID_W'(slot) - queue_read[OTHER];
-        if (queued_valid[first] && queued_valid[PORT*IDS+slot]
+        if (queued_valid[PORT*IDS+slot]
             && ((own_offset < offset) != (queued_age[PORT*IDS+slot] > queued_age[first]))) begin
-          age_ok[first] = 1'b0;
+          age_ordered[first] = 1'b0;
         end
-        if (queued_valid[first] && queued_valid[OTHER*IDS+slot]
+        if (queued_valid[OTHER*IDS+slot]
             && ((OLDER_W'(other_offset) < older)
                 != (queued_age[OTHER*IDS+slot] >= queued_age[first]))) begin
-          age_ok[first] = 1'b0;
+          age_counted[first] = 1'b0;
         end
       end
+      age_ordered[first] |= !queued_valid[first];
+      age_counted[first] |= !queued_valid[first];
+    end
+  end
+
+  // The stamps task checks the ages of one watched queue slot, a register
+  // that is never written, so it stands for every slot. The ages of every
+  // slot are assumed on the cycle before only. The OR with the start flag
+  // keeps the proof script from moving that assumption onto the present
+  // cycle, which would make it assume what it proves.
+  logic [$clog2(QUEUED)-1:0] age_watch_q;
+  logic                      ages_held_q;
+
+  always_ff @(posedge clk) begin
+    age_watch_q <= age_watch_q;
+    ages_held_q <= !rst_n || ((&age_ordered) && (&age_counted));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      stamp_ages_before : assume (ages_held_q || !started_q);
     end
   end
 
@@ -761,17 +802,19 @@ module jm_parse_fv
     end
   end
 
-  logic [PLACES-1:0] pair_ok;
+  // Each waiting packet is in one place only, so the keys can be merged
+  key_t first_key;
+  key_t second_key;
+  logic pair_ok;
 
-  for (genvar first = 0; first < PLACES; first++) begin : g_pair
-    always_comb begin
-      pair_ok[first] = 1'b1;
-      for (int unsigned second = 0; second < PLACES; second++) begin
-        if (first_at[first] && second_at[second] && (place_key[first] >= place_key[second])) begin
-          pair_ok[first] = 1'b0;
-        end
-      end
+  always_comb begin
+    first_key  = '0;
+    second_key = '0;
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      first_key |= first_at[place] ? place_key[place] : '0;
+      second_key |= second_at[place] ? place_key[place] : '0;
     end
+    pair_ok = (first_at == '0) || (second_at == '0) || (first_key < second_key);
   end
 
   // The watched packets are waiting packets of the shadow. While both are
@@ -788,9 +831,10 @@ module jm_parse_fv
 
   always_comb begin
     if (rst_n) begin
-      stamps_consistent : assert (&age_ok);
+      stamp_ages_ordered : assert (&age_ordered);
+      stamp_ages_of_watched_slot : assert (age_ordered[age_watch_q] && age_counted[age_watch_q]);
       watched_pair_waiting : assert (pair_tracked);
-      watched_pair_in_order : assert (&pair_ok);
+      watched_pair_in_order : assert (pair_ok);
       first_bypassed_after_second_lookup : assert (!second_looked_up_q || (first_at == '0));
     end
   end
@@ -800,6 +844,288 @@ module jm_parse_fv
       lookup_of_pair_in_arrival_order : assert (!second_looked_up_q);
     end
   end
+
+  // The first of a pair is looked up while the second waits for its lookup
+  always_comb begin
+    if (rst_n) begin
+      pair_looked_up : cover (first_live_q && first_looked_up && (second_at != '0));
+    end
+  end
+
+  // ===========================================================================
+  // Remaining wait of the watched packet
+  // ===========================================================================
+
+  // The wait tasks limit the counted cycles that the watched packet has left
+  // by its place and the packets ahead of it, and show that the limit falls
+  // in every counted cycle and never rises. Toward the lookup output, every
+  // older packet not yet read from the table costs two cycles: its read, and
+  // one round-robin turn that the bypass queue of its port can take first.
+  // Toward a bypass output, every older packet of the port costs three: its
+  // read, a turn of the slice, and a cycle without room in the output queue.
+  // Output queue entries and table reads ahead cost one cycle each.
+`ifdef WAIT_INVARIANTS
+  typedef logic [6:0] wait_t;
+
+  logic [ID_W-1:0] watch_id;
+
+  assign watch_id = shadow_id[watch_port_q][watch_slot_q];
+
+  logic [PLACES-1:0] watch_at;
+  key_t              watch_key;
+
+  always_comb begin
+    watch_key = '0;
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      watch_at[place] = watch_pending && place_valid[place]
+          && (place_port[place] == watch_port_q) && (place_id[place] == watch_id);
+      watch_key |= watch_at[place] ? place_key[place] : '0;
+    end
+  end
+
+  // Older packets toward the lookup output, not yet read, one bit per ID
+  logic [NP-1:0][IDS-1:0] lookup_ahead;
+  wait_t                  lookup_ahead_count;
+
+  always_comb begin
+    lookup_ahead = '0;
+    for (int unsigned place = QUEUE_PLACE; place < PLACES; place++) begin
+      if (place_valid[place] && (place_key[place] < watch_key)) begin
+        lookup_ahead[place_port[place]][place_id[place]] = 1'b1;
+      end
+    end
+    lookup_ahead[watch_port_q][watch_id] = 1'b0;
+    lookup_ahead_count = '0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      for (int unsigned id = 0; id < IDS; id++) begin
+        lookup_ahead_count += wait_t'(lookup_ahead[port][id]);
+      end
+    end
+  end
+
+  // Slice output queue and table reads toward it
+  wait_t         slice_backlog;
+  wait_t         slice_read_backlog;
+  logic          slice_full;
+  logic [NP-1:0] arbiter_pointer;
+  logic          front_turn_lost;
+
+  for (genvar port = 0; port < NP; port++) begin : g_arbiter
+    assign arbiter_pointer[port] = u_parse.g_port[port].u_read_arb.pointer_q;
+  end
+
+  assign slice_backlog = wait_t'(slice_out_level);
+  assign slice_read_backlog = slice_backlog + wait_t'(u_parse.slice_pending_q[0]);
+  assign slice_full = (32'(slice_out_level) + 32'(u_parse.slice_issue_q[0])
+      + 32'(u_parse.slice_pending_q[0])) == OUT_DEPTH;
+  assign front_turn_lost = arbiter_pointer[u_parse.slice_pick[0][1]];
+
+  // Wait toward the lookup output, by place
+  wait_t lookup_wait;
+
+  always_comb begin
+    lookup_wait = '0;
+    for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+      if (watch_at[entry]) begin
+        lookup_wait = wait_t'(place_key[entry]) + 1'b1;
+      end
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (watch_at[OUT_DEPTH+port]) begin
+        lookup_wait = slice_backlog + 2'd2;
+      end
+      if (watch_at[OUT_DEPTH+NP+port]) begin
+        lookup_wait = slice_read_backlog + 2'd3;
+      end
+    end
+    for (int unsigned entry = 0; entry < QUEUED; entry++) begin
+      if (watch_at[QUEUE_PLACE+entry]) begin
+        lookup_wait = 2 * lookup_ahead_count + wait_t'(front_turn_lost) + wait_t'(slice_full)
+            + 3'd7;
+      end
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        if (watch_at[QUEUE_PLACE+QUEUED+port*STAGES+stage]) begin
+          lookup_wait = 2 * lookup_ahead_count + wait_t'(15 - stage);
+        end
+      end
+    end
+  end
+
+  // Wait toward the bypass output of each port, by place
+  wait_t [NP-1:0] bypass_wait;
+  logic  [NP-1:0] watch_in_bypass_queue;
+  logic  [NP-1:0] watch_in_stage;
+
+  for (genvar port = 0; port < NP; port++) begin : g_bypass_wait
+    logic [STAGES-1:0] stage_bypass;
+    logic [STAGES-1:0] watch_stage;
+    logic [   IDS-1:0] ahead;
+    wait_t             ahead_count;
+    wait_t             backlog;
+    wait_t             in_flight;
+    wait_t             port_wait;
+
+    always_comb begin
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        stage_bypass[stage] = g_invariant_port[port].stage_valid[stage]
+            && ((stage < 3) || !g_invariant_port[port].stage_packet[stage].parse.flow_valid);
+        watch_stage[stage] = watch_pending && (watch_port_q == 1'(port)) && stage_bypass[stage]
+            && (g_invariant_port[port].stage_packet[stage].id[ID_W-1:0] == watch_id);
+      end
+    end
+
+    // Older packets of the port toward its bypass, not yet read, for a
+    // watched packet in a parser stage
+    always_comb begin
+      ahead = '0;
+      for (int unsigned entry = 0; entry < IDS; entry++) begin
+        if (entry < 32'(g_invariant_port[port].bypass_level)) begin
+          ahead[g_invariant_port[port].bypass_entry[ID_W'(g_invariant_port[port].bypass_read
+              + ID_W'(entry))]] = 1'b1;
+        end
+      end
+      for (int unsigned stage = 0; stage < STAGES; stage++) begin
+        for (int unsigned later = 0; later < stage; later++) begin
+          if (watch_stage[later] && stage_bypass[stage]) begin
+            ahead[g_invariant_port[port].stage_packet[stage].id[ID_W-1:0]] = 1'b1;
+          end
+        end
+      end
+      ahead[watch_id] = 1'b0;
+      ahead_count = '0;
+      for (int unsigned id = 0; id < IDS; id++) begin
+        ahead_count += wait_t'(ahead[id]);
+      end
+    end
+
+    assign backlog = wait_t'(g_invariant_port[port].out_level);
+    assign in_flight = backlog
+        + wait_t'(g_invariant_port[port].address_valid && g_invariant_port[port].address_bypass)
+        + wait_t'(g_invariant_port[port].read_valid && g_invariant_port[port].read_bypass);
+
+    always_comb begin
+      port_wait = '0;
+      if (watch_pending && (watch_port_q == 1'(port))) begin
+        for (int unsigned entry = 0; entry < OUT_DEPTH; entry++) begin
+          if ((entry < 32'(g_invariant_port[port].out_level))
+              && (g_invariant_port[port].out_entry[2'(g_invariant_port[port].out_read
+              + 2'(entry))].id[ID_W-1:0] == watch_id)) begin
+            port_wait = wait_t'(entry + 1);
+          end
+        end
+        if (g_invariant_port[port].read_valid && g_invariant_port[port].read_bypass
+            && (g_invariant_port[port].read_packet.id[ID_W-1:0] == watch_id)) begin
+          port_wait = backlog + 2'd2;
+        end
+        if (g_invariant_port[port].address_valid && g_invariant_port[port].address_bypass
+            && (g_invariant_port[port].address == watch_id)) begin
+          port_wait = backlog
+              + wait_t'(g_invariant_port[port].read_valid && g_invariant_port[port].read_bypass)
+              + 2'd3;
+        end
+        for (int unsigned entry = 0; entry < IDS; entry++) begin
+          if ((entry < 32'(g_invariant_port[port].bypass_level))
+              && (g_invariant_port[port].bypass_entry[ID_W'(g_invariant_port[port].bypass_read
+              + ID_W'(entry))] == watch_id)) begin
+            port_wait = in_flight + 3 * wait_t'(entry + 1)
+                + wait_t'(arbiter_pointer[port] == 1'b0) + 1'b1;
+          end
+        end
+        for (int unsigned stage = 0; stage < STAGES; stage++) begin
+          if (watch_stage[stage]) begin
+            port_wait = in_flight + 3 * ahead_count + wait_t'(11 - stage);
+          end
+        end
+      end
+    end
+
+    assign bypass_wait[port] = port_wait;
+    assign watch_in_stage[port] = watch_stage != '0;
+
+    always_comb begin
+      watch_in_bypass_queue[port] = 1'b0;
+      for (int unsigned entry = 0; entry < IDS; entry++) begin
+        if (watch_pending && (watch_port_q == 1'(port))
+            && (entry < 32'(g_invariant_port[port].bypass_level))
+            && (g_invariant_port[port].bypass_entry[ID_W'(g_invariant_port[port].bypass_read
+            + ID_W'(entry))] == watch_id)) begin
+          watch_in_bypass_queue[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  wait_t remaining_wait;
+
+  always_comb begin
+    remaining_wait = lookup_wait;
+    for (int unsigned port = 0; port < NP; port++) begin
+      if (bypass_wait[port] > remaining_wait) begin
+        remaining_wait = bypass_wait[port];
+      end
+    end
+  end
+
+  // Kind of place the watched packet is in: 0 none, or past the table read,
+  // 1 oldest in the slice queues, 2 parser stage, 3 bypass queue, 4 and 5
+  // behind an older packet in the slice queues while the oldest is on port 0
+  // and port 1
+  logic [2:0] wait_place;
+
+  always_comb begin
+    wait_place = 3'd0;
+    if (watch_at[QUEUE_PLACE+:QUEUED] != '0) begin
+      if (lookup_ahead_count == '0) begin
+        wait_place = 3'd1;
+      end else begin
+        wait_place = u_parse.slice_pick[0][1] ? 3'd5 : 3'd4;
+      end
+    end
+    if ((watch_at[QUEUE_PLACE+QUEUED+:NP*STAGES] != '0) || (watch_in_stage != '0)) begin
+      wait_place = 3'd2;
+    end
+    if (watch_in_bypass_queue != '0) begin
+      wait_place = 3'd3;
+    end
+  end
+
+  logic wait_bounded;
+
+  assign wait_bounded = (wait_t'(watch_wait) + remaining_wait) <= wait_t'(BOUND);
+
+`ifdef WAIT_PLACES
+  // Each wait task checks the steps out of some kinds of place, given as a
+  // mask, and assumes the bound for every kind in the cycle before, as the
+  // stamps task does for its slots
+  logic [7:0] checked_places;
+  logic [2:0] wait_place_q;
+  logic       wait_held_q;
+
+  assign checked_places = 8'(`WAIT_PLACES);
+
+  always_ff @(posedge clk) begin
+    wait_place_q <= wait_place;
+    wait_held_q  <= !rst_n || wait_bounded;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      wait_bounded_before : assume (wait_held_q || !started_q);
+      if (checked_places[wait_place_q]) begin
+        wait_within_remaining_bound : assert (wait_bounded);
+      end
+    end
+  end
+`else
+  always_comb begin
+    if (rst_n) begin
+      wait_within_remaining_bound : assert (wait_bounded);
+    end
+  end
+`endif
+`endif
 `endif
 
   // ===========================================================================
