@@ -488,7 +488,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 ``jm_window``    full       307.7      52.5     915.5      16.7    0         0  proved              3
 ``jm_engine``    full        70.5      25.1     728.9      11.8    0         0  proved             32
 ``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
-``jm_parse``     full       214.0      22.6     765.5      -2.2    0         0  not finished      133
+``jm_parse``     full       214.0      22.6     765.5      -2.2    0         0  proved            133
 ``jm_capdma``    full        55.8      20.3     803.8       1.9    0         0  proved             58
 ``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
 ``jm_dispatch``  layout     447.3      29.5     637.2       4.6    0         0  proved             26
