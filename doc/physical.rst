@@ -425,7 +425,7 @@ Unit             Reset check              Time (s)  Mem (MB)  Unit test         
 ===============  =======================  ========  ========  ========================  ========  ========
 ``jm_csr``       pass                          0.6       174  ``unit/csr`` passes            1.6       200
 ``jm_verdict``   pass                          0.3       169  ``unit/verdict`` passes        3.7       219
-``jm_parse``     pass                          0.9       322  ``unit/parse`` passes           54       460
+``jm_parse``     pass                          2.6       351  ``unit/parse`` passes          158       481
 ``jm_tcam``      pass                          7.3       946  ``unit/tcam`` passes           717     1,463
 ``jm_window``    pass                          0.2        95  none
 ``jm_engine``    pass                          1.4       261  ``unit/engine`` passes          35       389
@@ -436,11 +436,12 @@ Unit             Reset check              Time (s)  Mem (MB)  Unit test         
 ``jm_pktbuf``    pass                          2.4       412  ``unit/pktbuf`` passes         296       804
 ===============  =======================  ========  ========  ========================  ========  ========
 
-The ``jm_tcam`` row is from a later netlist, in which the search hit
-registers of each port (``encode_hit_q`` and ``result_hit_q``) are reset to
-0. The earlier netlist had left ``result_hit`` unknown in reset (section 6).
-That run shared the machine with several layouts, which accounts for its
-longer times.
+The ``jm_tcam`` and ``jm_parse`` rows are from later netlists. In the
+first the search hit registers of each port (``encode_hit_q`` and
+``result_hit_q``) are reset to 0, where the earlier netlist had left
+``result_hit`` unknown in reset (section 6). In the second the parser's
+frame end times are registered at the input (section 5). Both runs shared
+the machine with several layouts, which accounts for their longer times.
 
 The ``jm_dispatch`` row is from its netlist with the two-entry hand-off
 slots (244,624 cells), checked alone by the unit's step of
@@ -490,7 +491,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 ``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
 ``jm_parse``     full       214.0      22.6     765.5      -2.2    0         0  proved            133
 ``jm_capdma``    full        55.8      20.3     803.8       1.9    0         0  proved             58
-``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
+``jm_tcam``      layout     863.0      54.2   1,067.6      12.5    0         0  proved              3
 ``jm_dispatch``  layout     447.3      29.5     637.2       4.6    0         0  proved             26
 ``jm_pktbuf``    layout      43.0      54.2     423.7       7.5    0         0  proved             15
 ``jm_flowctx``   layout      29.1      30.3     494.2      -3.0    0         0  proved             18
@@ -506,9 +507,9 @@ layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time. Each was
 laid out once at full size afterwards and missed, ``jm_pktbuf`` setup and
 ``jm_dispatch`` hold at its inputs, so both stay at the layout size (below).
 
-``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
-was set (0 ps), ``jm_csr``, ``jm_pktbuf``, ``jm_verdict`` and ``jm_parse``
-with a margin of 20 ps, and the others with the 5 ps of section 3.3.
+``jm_window`` was laid out before the hold repair margin was set (0 ps),
+``jm_csr``, ``jm_pktbuf``, ``jm_verdict`` and ``jm_parse`` with a margin of
+20 ps, and the others with the 5 ps of section 3.3.
 ``jm_verdict``, ``jm_engine`` and ``jm_parse`` were also laid out with the
 setup repair margin of 100 ps. The
 router left no violation in any unit. ``jm_verdict`` had 4,997 before the
@@ -549,6 +550,11 @@ queue head register to ``in_ready_q``. The path that misses at BC runs from
 ``g_port[0].u_parser.s6_desc_q[510]`` through one inverter and 30.4 ps of
 routed wire to ``wdata_in[62]`` of a ``fakeregfile_128x64`` of the port's
 table (``g_port[0].u_table``), whose hold time is 50 ps.
+
+The ``jm_tcam`` row is from its layout with the search hit registers
+reset (section 4.4). It meets every check, as the layout before that change
+did, and holds 142,786 instances, 6,130 repair buffers and 1,799 repair
+inverters among them.
 
 The ``jm_flowctx`` row is from the RTL before its memory writer took a
 write-back only when no job is active, a cycle after the last burst ends,
