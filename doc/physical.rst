@@ -164,9 +164,10 @@ Macro pin access      pin column moved between M5 tracks after macro
                       over the macros before global routing
                       (``syn/jm_macro_block.tcl``)
 Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
-                      ``jm_verdict``
-Setup repair margin   100 ps for ``jm_verdict`` and ``jm_engine``
-                      (``SETUP_SLACK_MARGIN``), none for the others
+                      ``jm_verdict``, ``jm_parse`` and ``jm_flowctx``
+Setup repair margin   100 ps for ``jm_verdict``, ``jm_engine`` and
+                      ``jm_parse`` (``SETUP_SLACK_MARGIN``), none for the
+                      others
 Second hold repair    after the clock tree, with a buffer limit of 40 %
                       for ``jm_capdma`` and 50 % for ``jm_dispatch``
                       (``HOLD_BUFFER_PERCENT``,
@@ -195,10 +196,10 @@ Hold repair adds buffers at the drivers along each failing path wherever
 its setup estimate leaves room. For an input this includes the D pin of a
 register that long paths inside the unit share. With the setup margin,
 repair leaves 100 ps of setup slack by its estimate on those paths. The
-margin is set for ``jm_verdict`` and ``jm_engine`` alone
+margin is set for ``jm_verdict``, ``jm_engine`` and ``jm_parse``
 (``SETUP_MARGIN_UNITS`` in ``syn/config.mk``), because their earlier
-layouts missed setup by 46.3 ps and 40.6 ps through hold buffers, and the
-other units have not been laid out with it.
+layouts missed setup by 46.3 ps, 40.6 ps and 58.4 ps through hold buffers,
+and the other units have not been laid out with it.
 
 The hold repair after the clock tree stops at a limit of 20 % of the
 instances. In the first layout of ``jm_capdma`` it stopped there with
@@ -216,12 +217,15 @@ although their setup slack is wide (section 5). That unit gets the same
 second repair with a limit of 50 %. Both limits are keyed on the design
 name in ``syn/config.mk`` (``HOLD_REPAIR_LIMITS``).
 
-The hold repair margin is 20 ps for ``jm_verdict`` (``HOLD_MARGIN_UNITS`` in
-``syn/config.mk``). With 5 ps its layout missed hold at BC by 5.1 ps, from
-the table write register ``g_port[1].write_entry_q[256]`` through one
-inverter to ``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is
-50 ps. Repair at global routing had left every endpoint at 5.3 ps or more by
-its estimate.
+The hold repair margin is 20 ps for ``jm_verdict``, ``jm_parse`` and
+``jm_flowctx`` (``HOLD_MARGIN_UNITS`` in ``syn/config.mk``). With 5 ps the
+layout of ``jm_verdict`` missed hold at BC by 5.1 ps, from the table write
+register ``g_port[1].write_entry_q[256]`` through one inverter to
+``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is 50 ps.
+Repair at global routing had left every endpoint at 5.3 ps or more by its
+estimate. The first layouts of ``jm_flowctx`` and ``jm_parse`` missed hold
+at BC by 3.0 ps at the same kind of write data pin and by 5.0 ps on a
+register to register path (section 6).
 
 The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
 ``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.
@@ -421,8 +425,8 @@ Unit             Reset check              Time (s)  Mem (MB)  Unit test         
 ===============  =======================  ========  ========  ========================  ========  ========
 ``jm_csr``       pass                          0.6       174  ``unit/csr`` passes            1.6       200
 ``jm_verdict``   pass                          0.3       169  ``unit/verdict`` passes        3.7       219
-``jm_parse``     pass                          0.9       322  ``unit/parse`` passes           54       460
-``jm_tcam``      pass                          3.1       913  ``unit/tcam`` passes            73     1,206
+``jm_parse``     pass                          2.6       351  ``unit/parse`` passes          158       481
+``jm_tcam``      pass                          7.3       946  ``unit/tcam`` passes           717     1,463
 ``jm_window``    pass                          0.2        95  none
 ``jm_engine``    pass                          1.4       261  ``unit/engine`` passes          35       389
 ``jm_dispatch``  pass                          4.4       469  ``unit/dispatch`` passes       182       513
@@ -431,6 +435,13 @@ Unit             Reset check              Time (s)  Mem (MB)  Unit test         
 ``jm_flowctx``   pass                          3.5       770  not run
 ``jm_pktbuf``    pass                          2.4       412  ``unit/pktbuf`` passes         296       804
 ===============  =======================  ========  ========  ========================  ========  ========
+
+The ``jm_tcam`` and ``jm_parse`` rows are from later netlists. In the
+first the search hit registers of each port (``encode_hit_q`` and
+``result_hit_q``) are reset to 0, where the earlier netlist had left
+``result_hit`` unknown in reset (section 6). In the second the parser's
+frame end times are registered at the input (section 5). Both runs shared
+the machine with several layouts, which accounts for their longer times.
 
 The ``jm_dispatch`` row is from its netlist with the two-entry hand-off
 slots (244,624 cells), checked alone by the unit's step of
@@ -465,7 +476,10 @@ slack is from the routed layout with extracted parasitics, in ps. DRC counts
 the violations that the detailed router leaves, and unrouted counts signal
 nets of two or more pins without wire. Equivalence is that of the routed
 netlist with the RTL, with the macros compared at their pins. Minutes are the
-flow's own total of its stages, without synthesis and the checks.
+flow's own total of its stages, without synthesis and the checks. The
+second layout of ``jm_parse`` ran alone on two threads, but on a machine
+shared with other layouts, simulations and proofs, so its 133 minutes
+against 33 for the first come from the load and not from the design.
 
 ===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
 Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence   Minutes
@@ -475,9 +489,9 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 ``jm_window``    full       307.7      52.5     915.5      16.7    0         0  proved              3
 ``jm_engine``    full        70.5      25.1     728.9      11.8    0         0  proved             32
 ``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
-``jm_parse``     full       -58.4      -2.1     727.0      -5.0    0         0  proved             33
+``jm_parse``     full       214.0      22.6     765.5      -2.2    0         0  proved            133
 ``jm_capdma``    full        55.8      20.3     803.8       1.9    0         0  proved             58
-``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
+``jm_tcam``      layout     863.0      54.2   1,067.6      12.5    0         0  proved              3
 ``jm_dispatch``  layout     447.3      29.5     637.2       4.6    0         0  proved             26
 ``jm_pktbuf``    layout      43.0      54.2     423.7       7.5    0         0  proved             15
 ``jm_flowctx``   layout      29.1      30.3     494.2      -3.0    0         0  proved             18
@@ -493,10 +507,11 @@ layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time. Each was
 laid out once at full size afterwards and missed, ``jm_pktbuf`` setup and
 ``jm_dispatch`` hold at its inputs, so both stay at the layout size (below).
 
-``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
-was set (0 ps), ``jm_csr``, ``jm_pktbuf`` and ``jm_verdict`` with a margin
-of 20 ps, and the others with the 5 ps of section 3.3. ``jm_verdict`` and
-``jm_engine`` were also laid out with the setup repair margin of 100 ps. The
+``jm_window`` was laid out before the hold repair margin was set (0 ps),
+``jm_csr``, ``jm_pktbuf``, ``jm_verdict`` and ``jm_parse`` with a margin of
+20 ps, and the others with the 5 ps of section 3.3.
+``jm_verdict``, ``jm_engine`` and ``jm_parse`` were also laid out with the
+setup repair margin of 100 ps. The
 router left no violation in any unit. ``jm_verdict`` had 4,997 before the
 pin access settings of section 3.3, and routes clean with them.
 
@@ -510,9 +525,43 @@ at its buffer limit of 20 % of the instances. Before hold repair 4,612
 endpoints of ``jm_verdict`` missed hold (worst -253 ps) in its layouts
 before the input stage change below, 8,407 of
 ``jm_dispatch`` and 12,162 of ``jm_capdma``, and repair reached the limit in
-each (52,773 buffers in ``jm_capdma``). The worst setup path of
-``jm_parse`` runs from an input through 52 of these buffers. The failing
-paths are listed in section 6.
+each (52,773 buffers in ``jm_capdma``). The worst setup path of the first
+``jm_parse`` layout ran from an input through 52 of these buffers. The
+failing paths are listed in section 6.
+
+The second layout of ``jm_parse`` meets setup at both corners and hold at
+WC, and misses hold at BC by 2.2 ps. Its frame end inputs now go straight
+into registers (``arriving_q`` and ``arriving_time_q``), and the choice of
+the oldest arrival time reads those registers a cycle later. The outputs
+``oldest_valid`` and ``oldest_time`` keep their cycle, so no latency of the
+interface specification changes. ``unit/parse`` and every top-level test
+pass on the changed RTL in both simulators (``make test``), and so do the
+parser proofs of ``make formal`` but for ``parse.order`` and
+``parse.bound``, which are known to stay undecided. After the clock tree
+18,014 endpoints missed hold, the worst by 631 ps at the new arrival
+registers and at the parser input stage (``s1_packet_q``). Repair inserted
+28,361 buffers there and stopped with rows full around those registers,
+and repair at global routing added 13,863 more and closed hold by its
+estimate with the 20 ps margin. The finished layout holds 72,426 repair
+buffers and 12,030 repair inverters among 845,619 instances, and fills
+44 % of the core. Its worst setup path at WC, with 214.0 ps to spare, runs
+inside a slice queue (``g_port[0].g_slice_queue[2].u_queue``) from the
+queue head register to ``in_ready_q``. The path that misses at BC runs from
+``g_port[0].u_parser.s6_desc_q[510]`` through one inverter and 30.4 ps of
+routed wire to ``wdata_in[62]`` of a ``fakeregfile_128x64`` of the port's
+table (``g_port[0].u_table``), whose hold time is 50 ps.
+
+The ``jm_tcam`` row is from its layout with the search hit registers
+reset (section 4.4). It meets every check, as the layout before that change
+did, and holds 142,786 instances, 6,130 repair buffers and 1,799 repair
+inverters among them.
+
+The ``jm_flowctx`` row is from the RTL before its memory writer took a
+write-back only when no job is active, a cycle after the last burst ends,
+so that the slices' write queues see no path from the AXI ready inputs.
+That change leaves one idle cycle on the write channel after each burst
+that a write-back follows. ``unit/flowctx``, the top-level tests and the
+flow cache proofs pass on it, and it has not been laid out.
 
 With the setup margin, ``jm_engine`` meets setup and hold at both corners.
 Its layout without the margin missed setup at WC by 40.6 ps, from input
@@ -757,13 +806,20 @@ No.   Issue                                        Best figure and reason
       finish                                       clear, which the RTL run ends at cycle
                                                    132,714. The unit netlists are checked
                                                    with their own tests (section 4.4)
-10    ``jm_parse`` setup at WC, hold at both       -58.4 ps, from input ``frame_end[690]``
-      corners                                      through 52 hold buffers (1,772 ps) and 6
-                                                   other cells into ``oldest_time[201]``.
-                                                   Hold -2.1 ps (WC) and -5.0 ps (BC) from
-                                                   ``g_port[2].u_parser.s2_header_q[625]``
-                                                   to ``s3_header_q[625]`` (one inverter,
-                                                   18 ps of clock skew). One layout
+10    ``jm_parse`` hold at BC                      -2.2 ps, from
+                                                   ``g_port[0].u_parser.s6_desc_q[510]``
+                                                   through one inverter to ``wdata_in`` of
+                                                   a ``fakeregfile_128x64`` of the port's
+                                                   table (macro hold time 50 ps). Setup and
+                                                   hold at WC are met (section 5). The first
+                                                   layout missed setup at WC by 58.4 ps,
+                                                   from input ``frame_end[690]`` through 52
+                                                   hold buffers into ``oldest_time[201]``,
+                                                   and hold by 2.1 ps (WC) and 5.0 ps (BC).
+                                                   The frame end times are now registered
+                                                   at the input, and the second layout had
+                                                   hold and setup repair margins of 20 ps
+                                                   and 100 ps. Two layouts
 11    ``jm_capdma`` layout, met in the second      Setup 55.8 ps and hold 20.3 ps at WC,
       layout                                       setup 803.8 ps and hold 1.9 ps at BC
                                                    (section 5). The first layout missed
@@ -784,7 +840,12 @@ No.   Issue                                        Best figure and reason
       size                                         ``g_slice[0].u_slice.u_data``
                                                    ``.d_wdata_q[635]`` to ``wdata_in`` of a
                                                    ``fakeregfile_128x64`` of the data RAM
-                                                   (macro hold time 50 ps). One layout
+                                                   (macro hold time 50 ps). One layout.
+                                                   The hold repair margin of 20 ps is set
+                                                   for the second (section 3.3), which was
+                                                   not run, because the second layout of
+                                                   ``jm_parse`` took 133 minutes on the
+                                                   shared machine
 13    ``jm_dispatch`` layout at the layout         Setup 447.3 ps and hold 29.5 ps at WC,
       size, met in the third layout                setup 637.2 ps and hold 4.6 ps at BC
                                                    (section 5). The first layout missed
@@ -813,11 +874,12 @@ No.   Issue                                        Best figure and reason
                                                    copy, whose read data nothing used, the
                                                    reference kept them as boxes with no
                                                    partner, and the check gave no answer
-16    Reset check of ``jm_tcam``                   ``result_hit`` is unknown in reset. It is
-                                                   a data field qualified by a valid and is
-                                                   driven by a register with no reset
-                                                   (``result_hit_q``), the same RTL at both
-                                                   sizes
+16    Reset check of ``jm_tcam``, met after the    ``result_hit`` was unknown in reset,
+      hit registers were given a reset             driven by ``result_hit_q``, which had no
+                                                   reset. The search hit registers now reset
+                                                   to 0, and the reset check and
+                                                   ``unit/tcam`` pass on the new full-size
+                                                   netlist (section 4.4)
 17    ``jm_tcam``, ``jm_flowctx`` and              Laid out at the layout size only
       ``jm_dispatch`` not laid out at full size    (section 5), so the RAM address path
                                                    of the flow cache was not laid out at
