@@ -859,14 +859,15 @@ No.   Issue                                        Best figure and reason
                                                    limit of 50 % follows the clock tree
                                                    (section 3.3). Three layouts
 14    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
-      items 10 and 13                              counted from the ideal clock edge, while
-                                                   the registers see the clock 150 to 550 ps
-                                                   later (section 5). The constraint was
-                                                   not changed. The input stages were
-                                                   changed in ``jm_capdma``, ``jm_verdict``
-                                                   and the hand-off slot of
-                                                   ``jm_dispatch``, which now meet setup and
-                                                   hold (section 5)
+      items 17 and 18 and of the first misses      counted from the ideal clock edge, while
+      of items 11 and 13                           the registers see the clock 150 to 550 ps
+                                                   later (section 5), and over 1,000 ps
+                                                   later in the full-size ``jm_pktbuf``.
+                                                   The constraint was not changed. The
+                                                   input stages were changed in
+                                                   ``jm_capdma``, ``jm_verdict`` and the
+                                                   hand-off slot of ``jm_dispatch``, which
+                                                   now meet setup and hold (section 5)
 15    Equivalence of the routed ``jm_dispatch``    Proved in the third layout. With one
       at the layout size, met                      slice the record store now builds one
                                                    copy of each bank. Before, synthesis
