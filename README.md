@@ -194,11 +194,14 @@ are the requirements' figures.
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | missed: worst -1,161 ps (`jm_dispatch` to an engine), -556 ps (`jm_dispatch` to the flow cache), -518 ps (`jm_pktbuf` to `jm_capdma`), with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
-| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all routed with no DRC; five units meet setup and hold at both corners, six miss (worst -458.5 ps setup, -309.4 ps hold); ten proved equal, one without an answer (`doc/physical.rst`, section 5) | `make pnr` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, and proved equal to the RTL; nine meet setup and hold at both corners, `jm_parse` misses hold at BC by 2.2 ps (two layouts) and `jm_flowctx` at the layout size by 3.0 ps (one layout); four units at the layout size, and the full-size layouts of `jm_pktbuf` (-764.9 ps setup at WC after global routing) and `jm_dispatch` (-570.9 ps hold at WC after the clock tree) missed and were stopped before routing (`doc/physical.rst`, sections 5 and 6) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
 `jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
-from one configuration and one SDC. The whole block is synthesized unit by
+from one configuration and one SDC. `jm_tcam` and `jm_flowctx` are about
+three times the largest unit laid out at full size and were not tried at
+full size. `jm_dispatch` and `jm_pktbuf` were each laid out once at full
+size, missed, and stay at the layout size. The whole block is synthesized unit by
 unit and joined into one netlist for timing (`doc/physical.rst`).
 
 ## Known issues
@@ -250,15 +253,21 @@ other known issues are:
   from the ready paths, but changes the first cycle after reset that section
   11.1 of the interface specification states.
 - Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): every unit
-  routes with no DRC violation and no unrouted net, seven at full size and
-  `jm_tcam`, `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced
-  layout size. `jm_csr`, `jm_window`, `jm_ingress`, `jm_pktbuf` and
-  `jm_tcam` meet setup and hold at both corners. `jm_verdict`, `jm_engine`,
-  `jm_parse`, `jm_capdma`, `jm_dispatch` and `jm_flowctx` miss setup or hold,
-  most through hold repair at inputs whose minimum delay is counted from the
-  ideal clock edge. The routed `jm_dispatch` at the layout size has no
-  equivalence answer. The three long RAM address paths were laid out at the
-  layout size only. Each unit had one or two layouts.
+  routes with no DRC violation and no unrouted net and is proved equal to
+  its RTL, seven at full size and `jm_tcam`, `jm_dispatch`, `jm_flowctx`
+  and `jm_pktbuf` at the reduced layout size. Nine meet setup and hold at
+  both corners. `jm_parse` misses hold at BC by 2.2 ps after two layouts,
+  at the write data of a register file macro, and `jm_flowctx` by 3.0 ps
+  after one layout, at the same kind of pin. The layout of `jm_flowctx`, and
+  its equivalence proof, are of its RTL before the last change to its
+  write-back issue, which was not laid out. The full-size
+  layout of `jm_pktbuf` missed setup by 764.9 ps at WC after global routing,
+  with a clock tree of over 1 ns on a die of 1.41 mm a side, and that of
+  `jm_dispatch` missed hold by 570.9 ps at WC after the clock tree, at the
+  `lookup` input. Both were stopped before detailed routing. The packet
+  buffer's cell-list address met at its full 64 tiles after global routing
+  (24.7 ps), and the dispatch link RAM addresses met after the clock tree.
+  The flow cache's stage C set was laid out at the layout size only.
 - Gate level: the reset check of the block netlist and of `jm_capdma` fails
   on `m_host_wlast`, a data field with no reset while `wvalid` is low, and
   `top/smoke` on the block netlist did not finish within an hour in the
