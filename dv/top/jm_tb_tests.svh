@@ -820,6 +820,54 @@ class jm_tests;
     env.flush_and_check_table();
   endtask
 
+  // Every fill is held while five new flows of one cache set of slice 1 fill
+  // the set, so the fifth stalls the slice, and port 0 queues many more
+  // packets of the four flows that hold lines behind it. Flow F of slice 2
+  // then sends a packet on port 0 and a later one on port 1. F's packets must
+  // still run in arrival order, which the per-flow count of the counter
+  // program shows.
+  task slice_stall_order();
+    localparam int QUEUED = 120;
+    jm_program   prog;
+    bytes_t      stalled[5];
+    bytes_t      flow_f;
+    logic [15:0] stall_address = CSR_COUNTER_BASE + 16'h100 + 16'(32 * 1 + 4 * SLICE_STALL);
+    logic [31:0] stalls_before;
+    logic [31:0] stalls_after;
+    bring_up();
+    load_program_named("counter", prog);
+    configure_all_rings();
+    env.configure_block(0);
+    go();
+
+    foreach (stalled[i]) stalled[i] = frame_in_set(500 + i, 10'h2A5, 40, i);
+    flow_f = frame_in_set(600, 10'h0F2, 40);
+    env.csr.read_ok(stall_address, stalls_before);
+
+    // Slice 1 stalls on a full set and port 0 queues behind it
+    env.memory.r_valid_percent = 0;
+    foreach (stalled[i]) void'(env.send(0, stalled[i], -1, 1));
+    for (int n = 0; n < QUEUED; n++) void'(env.send(0, stalled[n % 4], -1, 0));
+
+    // F on port 0, then on port 1 once port 0 is idle
+    void'(env.send(0, flow_f, -1, 0));
+    env.wait_ports_idle();
+    void'(env.send(1, flow_f, -1, 0));
+    env.wait_ports_idle();
+    repeat (200) @(env.ctrl.monitor);
+    env.csr.read_ok(stall_address, stalls_after);
+    jm_report::info($sformatf("slice_stall_order: slice 1 stalled for %0d cycles with fills held",
+                              stalls_after - stalls_before));
+    jm_report::check(stalls_after > stalls_before,
+                     $sformatf("slice_stall_order: slice 1 stall counter %0d before, %0d with fills held", stalls_before,
+                               stalls_after));
+
+    env.memory.r_valid_percent = 100;
+    env.wait_drained();
+    env.set_enable(0);
+    env.flush_and_check_table();
+  endtask
+
   task configure_all_rings(int event_ring = 0);
     for (int r = 0; r < 16; r++) env.configure_ring(r);
   endtask
@@ -1895,6 +1943,7 @@ class jm_tests;
       "ring_disable_reconfig": ring_disable_reconfig();
       "fill_reorder": fill_reorder();
       "insert_order": insert_order();
+      "slice_stall_order": slice_stall_order();
       "aging": aging();
       "far_seek": far_seek();
       "bidir_conversations": bidir_conversations();
