@@ -16,8 +16,11 @@ the table refer to it.
 
 The last column names the test or run that covers each case, and its result
 on the design as it stands. Top-level tests are named ``top/<name>`` as in
-``make test``, unit tests by the unit they exercise. A failing test stays in
-the suite and is listed with its reason among the known issues.
+``make test``, unit tests by the unit they exercise. A test result is that of
+``make test`` with seed 1, and "passes" means that the test passes in
+Verilator and in the simulator. Proof results are those of ``make formal`` as
+given in *Jember-DPI formal proofs*, section 6. A failing test stays in the
+suite and is listed with its reason among the known issues.
 
 2 First review
 ==============
@@ -68,7 +71,9 @@ The table below holds the findings of the first review.
        arrival included.
      - Unit test of ``jm_flowctx`` (next packet of a flow at offsets -4 to +4
        around its predecessor's retirement, passes), ``make formal``
-       (dispatch lock and order, bounded to depth 16).
+       (``dispatch.lock`` proved, ``dispatch.bmc`` without a failure to
+       depth 16, and ``dispatch.order`` undecided at the time limit, a listed
+       known issue).
    * - R4
      - A packet that ends inside a called layer saves only its state and
        channel. The next packet starts in that layer with an empty stack,
@@ -102,7 +107,7 @@ The table below holds the findings of the first review.
        in 12 cycles. Other seeks read the packet buffer, and their latency is
        measured and stated (section 12.1).
      - Unit test of ``jm_engine`` (12 cycles in the first cell or prefetch,
-       23 cycles after a far seek), ``top/search_loop`` (passes),
+       24 cycles after a far seek, passes), ``top/search_loop`` (passes),
        ``top/far_seek`` (passes).
    * - R7
      - Admission checked ring room only. A keep-all program at 64-byte line
@@ -206,7 +211,7 @@ adopted.
        under the fill rule (section 7.4, rules M1 and M2).
      - ``make model`` (message model with scanner and flush, passes), unit
        test of ``jm_flowctx`` (scanner ageing of a cached line under
-       rule 2, passes).
+       rule M2, passes).
    * - S5
      - A full set stalls a slice and fills port 0's queue for that slice.
        Port 0's parser then holds the next packet of flow F, bound for
@@ -217,8 +222,10 @@ adopted.
        a parser never stalls and each slice sees its packets in arrival order
        under any stall (section 10).
      - Unit test of ``jm_parse`` (slice order under back-pressure, passes),
-       ``top/parse_probe`` (passes), ``make formal`` (order bounded to
-       depth 16).
+       ``top/slice_stall_order`` (a flow's packets on ports 0 and 1 while
+       port 0 queues behind a slice stalled on a full set, passes),
+       ``make formal`` (``parse.bmc`` without a failure to depth 16, and
+       ``parse.order`` undecided at the time limit, a listed known issue).
    * - S6
      - An entry update cleared the valid bit while engines kept searching. A
        search meant for the entry hit a lower-priority catch-all, or missed,
