@@ -15,8 +15,9 @@ FORMAL_WALL_LIMIT ?= 3600
 FORMAL_JOBS       ?= $(JOBS)
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2 boolector bitwuzla
 # The longest proofs come first, so that they start first under -j
-FORMAL_PROOFS  := dispatch.order parse.order parse.bound verdict.bound \
-                  parse.known parse.cover parse.bmc \
+FORMAL_PROOFS  := dispatch.order parse.bound parse.waitqueue0 parse.waitqueue1 \
+                  verdict.bound parse.order parse.waitstage \
+                  parse.known parse.cover parse.bmc parse.stamps parse.waitout \
                   verdict.known verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.cover \
@@ -101,7 +102,8 @@ $(FORMAL_BUILD)/results/sim/%.result: FORCE
 	  2> $(FORMAL_BUILD)/sim/$*.time; \
 	code=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$code -eq 124 ]; then echo "FAIL timed out after $(FORMAL_WALL_LIMIT) s" > $@; \
-	elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then echo "FAIL over $(FORMAL_TIMEOUT) s of processor time" > $@; \
+	elif [ $$code -eq 152 ]; then echo "FAIL over $(FORMAL_TIMEOUT) s of processor time" > $@; \
+	elif [ $$code -eq 137 ]; then echo "FAIL killed, by a time limit or from outside" > $@; \
 	elif grep -q '^FAIL' $$log; then grep -m1 '^FAIL' $$log > $@; \
 	elif [ $$code -ne 0 ]; then echo "FAIL exit code $$code, see $$log" > $@; \
 	elif grep -qx '[[:space:]]*PASS[[:space:]]*' $$log; then echo "PASS $$seconds s" > $@; \
