@@ -224,8 +224,8 @@ adopted.
      - Unit test of ``jm_parse`` (slice order under back-pressure, passes),
        ``top/slice_stall_order`` (a flow's packets on ports 0 and 1 while
        port 0 queues behind a slice stalled on a full set, passes),
-       ``make formal`` (``parse.bmc`` without a failure to depth 16, and
-       ``parse.order`` undecided at the time limit, a listed known issue).
+       ``make formal`` (``parse.order`` proved unbounded, and ``parse.bmc``
+       without a failure to depth 16).
    * - S6
      - An entry update cleared the valid bit while engines kept searching. A
        search meant for the entry hit a lower-priority catch-all, or missed,

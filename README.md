@@ -159,7 +159,7 @@ equivalent runs its equivalence proof as well.
 Tests, proofs, mutants and cover points listed in `dv/known_issues.txt` are
 run and reported but do not fail their target.
 
-Other targets, outside CI: `make model` (Murphi models of the flow cache protocol), `make synth`
+Other targets, outside CI: `make model` (Murphi models of the flow cache protocol, checked by the model checker Rumur, Debian package `rumur`), `make synth`
 and `make pnr` (synthesis and layout). The tools that run each step and their
 versions are listed in `tools/README.rst`.
 
