@@ -644,6 +644,7 @@ module jm_dispatch_fv
   logic [       SLOTS-1:0][INDEX_BITS:0] queued;
   logic [       SLOTS-1:0][INDEX_BITS:0] in_transit;
   logic [         IDS-1:0]               live;
+  logic [       SLOTS-1:0]               first_taken;
 
   always_comb begin
     for (int unsigned index = 0; index < IDS; index++) begin
@@ -662,6 +663,20 @@ module jm_dispatch_fv
             && live[line_tail[slot]]
             && (u_shadow.line_q[line_tail[slot]] == SLOT_BITS'(slot))
             && ((INDEX_BITS + 1)'(u_shadow.place_q[line_tail[slot]]) == queued[slot] - 1'b1);
+      end
+
+      // The packet in transit past the pick queue no longer carries its
+      // index, so its place is kept by the live packet at place zero. Without
+      // it the line's count could pass the live packets and wrap a new place.
+      first_taken[slot] = 1'b0;
+      for (int unsigned index = 0; index < IDS; index++) begin
+        if (live[index] && (u_shadow.line_q[index] == SLOT_BITS'(slot))
+            && (u_shadow.place_q[index] == '0)) begin
+          first_taken[slot] = 1'b1;
+        end
+      end
+      if (in_transit[slot] != '0) begin
+        list_consistent[slot] &= first_taken[slot];
       end
     end
 
