@@ -597,6 +597,67 @@ module jm_dispatch_fv
     end
   end
 
+  // Lines with a packet in transit and that packet's index, taken when P1
+  // makes the packet ready and cleared by its hand-off. The list invariants
+  // read these instead of searching every place, and the lock task ties the
+  // flags to the places.
+  logic   [SLOTS-1:0] transit_q;
+  logic   [SLOTS-1:0] transit;
+  logic   [SLOTS-1:0] transit_tracked;
+  index_t [SLOTS-1:0] transit_index_q;
+  index_t [SLOTS-1:0] transit_index;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      transit[slot] = transit_q[slot];
+      transit_index[slot] = transit_index_q[slot];
+      if (place_used[SINGLE_BASE+0] && (slot_of(
+              place_line[SINGLE_BASE+0]
+          ) == SLOT_BITS'(slot))) begin
+        transit[slot] = 1'b1;
+        transit_index[slot] = u_dispatch.g_slice[0].u_slice.p1_ready_entry.index;
+      end
+      transit_tracked[slot] = (transit[slot] == (slot_places[slot] != '0));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transit_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        transit_q[slot] <= transit[slot] &&
+            !(handoff_fire && (slot_of(handoff.line) == SLOT_BITS'(slot)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    transit_index_q <= transit_index;
+  end
+
+  // What the list invariants need of the locks, in terms of the transit
+  // flags. The lock task proves it, and the order task assumes it in place
+  // of the per-place invariants, which keeps the queues and the engine slot
+  // out of that step.
+  logic transit_owned;
+
+  always_comb begin
+    transit_owned = !init_busy || (transit == '0);
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (transit[slot] && !(line_lock[slot] && !u_shadow.held_q[slot])) begin
+        transit_owned = 1'b0;
+      end
+      if (u_shadow.held_q[slot] && !line_lock[slot]) begin
+        transit_owned = 1'b0;
+      end
+    end
+    if (handoff_valid && handoff.has_flow
+        && !(transit[slot_of(handoff.line)] && line_of_slice(handoff.line))) begin
+      transit_owned = 1'b0;
+    end
+  end
+
   // Packets made ready carry their index up to the pick queue
   localparam int unsigned READY_PLACES = IDS + 2 + PICK_DEPTH;
 
@@ -640,22 +701,44 @@ module jm_dispatch_fv
   logic [       SLOTS-1:0]               list_consistent;
   logic [         IDS-1:0]               link_consistent;
   logic [         IDS-1:0]               place_distinct;
-  logic [READY_PLACES-1:0]               ready_of_first_packet;
+  logic [READY_PLACES-1:0]               ready_index_kept;
+  logic [READY_PLACES-1:0]               ready_in_transit;
+  logic                                  made_ready_first;
   logic [       SLOTS-1:0][INDEX_BITS:0] queued;
   logic [       SLOTS-1:0][INDEX_BITS:0] in_transit;
+  logic [       SLOTS-1:0][INDEX_BITS:0] live_on_line;
+  logic [         IDS-1:0][INDEX_BITS:0] partial_count;
   logic [         IDS-1:0]               live;
-  logic [       SLOTS-1:0]               first_taken;
 
   always_comb begin
     for (int unsigned index = 0; index < IDS; index++) begin
       live[index] = u_shadow.waiting_q[index] && !u_shadow.failed_q[index];
     end
 
+    // The count of live packets bounds a line's count below the number of
+    // packet indexes, which the distinct places alone give only by counting
+    // them, a step the solver does not find. The count is summed as a
+    // balanced tree, because a chain of adders keeps a hand-off's removal
+    // of one packet out of the solver's reach.
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      for (int unsigned index = 0; index < IDS; index++) begin
+        partial_count[index] = (INDEX_BITS + 1)'(live[index]
+            && (u_shadow.line_q[index] == SLOT_BITS'(slot)));
+      end
+      for (int unsigned width = 1; width < IDS; width *= 2) begin
+        for (int unsigned index = 0; index + width < IDS; index += 2 * width) begin
+          partial_count[index] += partial_count[index+width];
+        end
+      end
+      live_on_line[slot] = partial_count[0];
+    end
+
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       queued[slot] = u_shadow.queued_q[slot];
-      in_transit[slot] = (INDEX_BITS + 1)'(slot_places[slot] != '0);
+      in_transit[slot] = (INDEX_BITS + 1)'(transit[slot]);
       list_consistent[slot] = (queued[slot] >= in_transit[slot])
-          && (line_waiting[slot] == (queued[slot] > in_transit[slot]));
+          && (line_waiting[slot] == (queued[slot] > in_transit[slot]))
+          && (live_on_line[slot] == queued[slot]);
       if (line_waiting[slot]) begin
         list_consistent[slot] &= live[line_head[slot]]
             && (u_shadow.line_q[line_head[slot]] == SLOT_BITS'(slot))
@@ -665,18 +748,13 @@ module jm_dispatch_fv
             && ((INDEX_BITS + 1)'(u_shadow.place_q[line_tail[slot]]) == queued[slot] - 1'b1);
       end
 
-      // The packet in transit past the pick queue no longer carries its
-      // index, so its place is kept by the live packet at place zero. Without
-      // it the line's count could pass the live packets and wrap a new place.
-      first_taken[slot] = 1'b0;
-      for (int unsigned index = 0; index < IDS; index++) begin
-        if (live[index] && (u_shadow.line_q[index] == SLOT_BITS'(slot))
-            && (u_shadow.place_q[index] == '0)) begin
-          first_taken[slot] = 1'b1;
-        end
-      end
-      if (in_transit[slot] != '0) begin
-        list_consistent[slot] &= first_taken[slot];
+      // Past the pick queue the packet in transit no longer carries its
+      // index, so the index kept at P1 must stay live at place zero. Without
+      // this the line's count could pass its live packets and wrap a place.
+      if (transit[slot]) begin
+        list_consistent[slot] &= live[transit_index[slot]]
+            && (u_shadow.line_q[transit_index[slot]] == SLOT_BITS'(slot))
+            && (u_shadow.place_q[transit_index[slot]] == '0);
       end
     end
 
@@ -686,6 +764,15 @@ module jm_dispatch_fv
       if (live[index]) begin
         place_distinct[index] = ((INDEX_BITS + 1)'(u_shadow.place_q[index])
             < queued[u_shadow.line_q[index]]);
+
+        // Place zero is held by the packet in transit or else by the head.
+        // Distinct places give this too, but only through a search over
+        // every other index, which a hand-off's count would otherwise need.
+        if (u_shadow.place_q[index] == '0) begin
+          place_distinct[index] &= transit[u_shadow.line_q[index]]
+              ? (transit_index[u_shadow.line_q[index]] == INDEX_BITS'(index))
+              : (line_head[u_shadow.line_q[index]] == INDEX_BITS'(index));
+        end
         for (int unsigned other = 0; other < IDS; other++) begin
           if ((other != index) && live[other]
               && (u_shadow.line_q[other] == u_shadow.line_q[index])
@@ -703,11 +790,18 @@ module jm_dispatch_fv
       end
     end
 
+    // Every index on its way to the pick is the one kept for its line,
+    // which the list invariants hold at place zero
     for (int unsigned entry = 0; entry < READY_PLACES; entry++) begin
-      ready_of_first_packet[entry] = !ready_used[entry] || (live[ready_index[entry]]
-          && (u_shadow.line_q[ready_index[entry]] == slot_of(ready_line[entry])) &&
-          (u_shadow.place_q[ready_index[entry]] == '0));
+      ready_index_kept[entry] = !ready_used[entry] ||
+          (ready_index[entry] == transit_index[slot_of(ready_line[entry])]);
+      ready_in_transit[entry] = !ready_used[entry] ||
+          (transit[slot_of(ready_line[entry])] && line_of_slice(ready_line[entry]));
     end
+
+    made_ready_first = live[ready_index[IDS+1]] &&
+        (u_shadow.line_q[ready_index[IDS+1]] == slot_of(ready_line[IDS+1])) &&
+        (u_shadow.place_q[ready_index[IDS+1]] == '0);
   end
 
   // ===========================================================================
@@ -890,20 +984,22 @@ module jm_dispatch_fv
     end
   end
 
-  // The order task checks the lists of one line and the link and place of
-  // one packet index, each loaded from a free input in the first cycle and
-  // then held, so that they stand for every line and index. The
-  // lists of every line are assumed on the cycle before only. The OR with
-  // the start flag keeps the proof script from moving that assumption onto
-  // the present cycle, which would make it assume what it proves.
+  // The order task checks the list of one line, and the lock task the link
+  // and place of one packet index, each loaded from a free input in the
+  // first cycle and then held, so that they stand for every line and index.
+  // The lists of every line are assumed on the cycle before only. The OR
+  // with the start flag keeps the proof script from moving that assumption
+  // onto the present cycle, which would make it assume what it proves.
   logic   [SLOT_BITS-1:0] watched_q;
   index_t                 watched_index_q;
   logic                   watched_lists;
+  logic                   watched_link;
+  logic                   watched_place;
   logic                   lists_held;
   logic                   lists_held_q;
 
   assign lists_held = init_busy || ((&list_consistent) && (&link_consistent)
-      && (&place_distinct) && (&ready_of_first_packet));
+      && (&place_distinct) && (&ready_index_kept));
 
   always_ff @(posedge clk) begin
     lists_held_q <= !rst_n || lists_held;
@@ -923,11 +1019,12 @@ module jm_dispatch_fv
   end
 
   always_comb begin
-    watched_lists = list_consistent[watched_q] && link_consistent[watched_index_q]
-        && place_distinct[watched_index_q];
+    watched_link  = link_consistent[watched_index_q];
+    watched_place = place_distinct[watched_index_q];
+    watched_lists = list_consistent[watched_q];
     for (int unsigned entry = 0; entry < READY_PLACES; entry++) begin
       if (ready_used[entry] && (slot_of(ready_line[entry]) == watched_q)) begin
-        watched_lists &= ready_of_first_packet[entry];
+        watched_lists &= ready_index_kept[entry];
       end
     end
   end
@@ -943,13 +1040,17 @@ module jm_dispatch_fv
       one_owner_per_line : assert (&single_owner);
       owned_lines_locked : assert (&owned_line_locked);
       held_lines_locked : assert (&held_line_locked);
+      lines_in_transit_tracked : assert (&transit_tracked);
+      lines_in_transit_owned : assert (transit_owned && (&ready_in_transit));
       no_fill_error_in_flight : assert (drain_clear);
       if (!init_busy) begin
         lists_of_watched_line : assert (watched_lists);
+        link_of_watched_packet : assert (watched_link);
+        place_of_watched_packet : assert (watched_place);
         lists_match_arrivals : assert (&list_consistent);
         links_match_arrivals : assert (&link_consistent);
         places_distinct : assert (&place_distinct);
-        ready_packets_first_on_line : assert (&ready_of_first_packet);
+        ready_indexes_kept : assert (&ready_index_kept);
       end
       records_stored : assert (store_consistent);
       records_of_live_packets : assert (&record_kept);
@@ -974,7 +1075,7 @@ module jm_dispatch_fv
       // The index the slice makes ready on a line is the line's oldest
       // waiting packet
       if (ready_used[IDS+1]) begin
-        made_ready_in_arrival_order : assert (ready_of_first_packet[IDS+1]);
+        made_ready_in_arrival_order : assert (made_ready_first);
       end
     end
   end
