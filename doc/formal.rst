@@ -275,13 +275,14 @@ shadow's depth is not an assumption.
 ----------------
 
 The verdict proofs are one-step inductions. Their invariants place every
-open verdict of the shadow in exactly one place of ``jm_verdict`` (an input
-register or skid entry, the table write stage, a valid table slot, a table
-read in flight, an outcome queue or a lane register), holding the verdict's
-ID and keep bit. Verdicts that have been read keep sequence order. Open
-verdicts of a port hold distinct IDs, every register slice keeps its skid
-entry behind its output entry, and every FIFO keeps its write pointer at
-the read pointer plus its level. The invariants take one port per lane, as
+open verdict of the shadow in exactly one place of ``jm_verdict`` (an entry
+of an input stage, the table write stage, a valid table slot, a table read
+in flight, an outcome queue or a lane register), holding the verdict's ID
+and keep bit. Verdicts that have been read keep sequence order. Open
+verdicts of a port hold distinct IDs, every input stage holds at most two
+entries with its second hold entry behind its first, and every FIFO (the
+outcome queues and the lane registers) keeps its write pointer at the read
+pointer plus its level. The invariants take one port per lane, as
 at the proof size. ``verdict.known`` proves them with the exactly-once
 properties.
 
@@ -370,7 +371,7 @@ P1 and P2, as the slice's own forwarding computes it. A packet in transit
 (ready queue, P1 and P2, the two-entry pick queue, the record read in
 flight, the three-entry record hold queue, context requests in flight, the
 staging RAM with its word in flight and output queue, and the engine's
-register slice) is found by its line. A lock with no owner is not excluded,
+two-entry slot) is found by its line. A lock with no owner is not excluded,
 because it would only stall the line. FIFO levels and pointers (the hold
 queue's wrap at three entries included), room in the hold queue for the
 record in flight, the shadow's count of context requests and the start-up
@@ -400,10 +401,11 @@ so its result holds on the condition that ``dispatch.order`` is proved.
 Every record in the slice's write queue and in a bank's write register
 carries the packet ID of its index, the write landing in a bank is the one
 the slice holds as landing, and the record of every live packet is queued,
-landing, or in both copies of its bank. The record read returns on the one
+landing, or in every copy of its bank (one copy at the proof size, which
+has one slice). The record read returns on the one
 copy port granted in the cycle before. From there the ID is followed
 through the hold queue, the requests in flight, the staging RAM with its
-word in flight and output queue, and the engine's register slice, and each
+word in flight and output queue, and the engine's two-entry slot, and each
 ID names the live packet at place zero of the entry's line. The engine slot
 takes the OR of the sources matched to it, so the match is shown to hold at
 most one source, and the scan order behind it to be the rotation from its

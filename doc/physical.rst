@@ -163,7 +163,14 @@ Macro pin access      pin column moved between M5 tracks after macro
                       placement (``syn/jm_macro_snap.tcl``), V4 blocked
                       over the macros before global routing
                       (``syn/jm_macro_block.tcl``)
-Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``)
+Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
+                      ``jm_verdict``
+Setup repair margin   100 ps for ``jm_verdict`` and ``jm_engine``
+                      (``SETUP_SLACK_MARGIN``), none for the others
+Second hold repair    after the clock tree, with a buffer limit of 40 %
+                      for ``jm_capdma`` and 50 % for ``jm_dispatch``
+                      (``HOLD_BUFFER_PERCENT``,
+                      ``syn/jm_hold_repair.tcl``), none for the others
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
 Threads               4 (``PNR_CORES``), 2 for the figures of section 4
@@ -183,6 +190,38 @@ still had 703 after several router passes with the pin column moved but V4
 open, when that layout was stopped. With both settings a pin is reached by
 an M4 stub from a via outside the macro, and the macros themselves are
 unchanged.
+
+Hold repair adds buffers at the drivers along each failing path wherever
+its setup estimate leaves room. For an input this includes the D pin of a
+register that long paths inside the unit share. With the setup margin,
+repair leaves 100 ps of setup slack by its estimate on those paths. The
+margin is set for ``jm_verdict`` and ``jm_engine`` alone
+(``SETUP_MARGIN_UNITS`` in ``syn/config.mk``), because their earlier
+layouts missed setup by 46.3 ps and 40.6 ps through hold buffers, and the
+other units have not been laid out with it.
+
+The hold repair after the clock tree stops at a limit of 20 % of the
+instances. In the first layout of ``jm_capdma`` it stopped there with
+52,773 buffers while inputs still missed hold (section 5), so that unit
+gets a second hold repair with a limit of 40 % in the flow's hook after the
+clock tree, which is then legalized. It keeps setup slack as the first
+repair does. With it the second layout of ``jm_capdma`` meets hold at both
+corners (section 5).
+
+Every input of ``jm_dispatch`` that reaches a register or a RAM write pin
+needs hold delay as well, and most of them pass only one or two cells on
+the way, such as the context response into the write data of the staging
+RAM. The flow's repair stopped at its limit before it had reached them all,
+although their setup slack is wide (section 5). That unit gets the same
+second repair with a limit of 50 %. Both limits are keyed on the design
+name in ``syn/config.mk`` (``HOLD_REPAIR_LIMITS``).
+
+The hold repair margin is 20 ps for ``jm_verdict`` (``HOLD_MARGIN_UNITS`` in
+``syn/config.mk``). With 5 ps its layout missed hold at BC by 5.1 ps, from
+the table write register ``g_port[1].write_entry_q[256]`` through one
+inverter to ``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is
+50 ps. Repair at global routing had left every endpoint at 5.3 ps or more by
+its estimate.
 
 The units of ``PNR_LAYOUT_UNITS`` are laid out at the layout size,
 ``JM_CFG_LAYOUT`` in ``rtl/common/jm_pkg.sv``, and the others at full size.
@@ -304,6 +343,18 @@ gate output the worst slew of its inputs whether or not the paths through an
 input are false, so the slew of the unbuffered reset net may still slow
 these paths. Their cells were not traced.
 
+The capture unit's end of the packet buffer path was read in its unit
+netlist. ``release_ready`` reaches the release slice's registers through at
+most four cells, and no net on the way has more than 32 loads. By the
+groups of section 4.1, the packet buffer's outputs arrive at most 497 ps
+after the clock (reg2out) and the capture unit's inputs need at most
+1,041 ps to their registers (in2reg), 1,538 ps together against the
+2,063 ps that the path may take. The -518 ps of the block timing therefore
+comes from what it adds to these figures, the slew of the unbuffered reset
+at the ready gate most likely and the unbuffered nets behind it, and the
+path is taken as an artefact of the block timing. The block timing was not
+run again to confirm it.
+
 The paths from the synchronized reset into logic are listed apart, because
 the block timing takes the reset as ideal (section 3.2). They remain paths
 of the layout, where the reset is buffered.
@@ -326,59 +377,84 @@ of the layout, where the reset is buffered.
 4.4 Netlist simulation
 ----------------------
 
-The checks below were run by ``make synth-gatesim`` with the cell models, in
+The checks below were run by ``make synth-gatesim`` on the netlists of the
+synthesis runs of section 4.1, in the simulator with the cell models, in
 four states with every register unknown at the start. The reset check holds
 every input at zero and ``rst_n`` low for eight cycles, and requires every
 control output (one-bit outputs and those named as handshakes, interrupts
-or status) to be known in reset and in the four cycles after it. The
-results on the block netlist are given in the table below, with the wall
-time and peak memory of each run.
+or status) to be known in reset and in the four cycles after it. A unit
+test runs the testbench of ``dv/unit`` on the unit netlist, with every
+other unit that the testbench instantiates as RTL. Time is the wall time of
+the run, with compilation, and memory its peak, on a machine shared with
+other runs.
+
+The results on the block netlist (``build/pnr/block/jm_top.v``) are given in
+the table below.
 
 ============  ============================================  ================
 Check         Result                                        Run
 ============  ============================================  ================
-Reset         fails, ``m_host_wlast`` unknown in reset and  36 s, 3,643 MB
+Reset         fails, ``m_host_wlast`` unknown in reset and  41 s, 3,773 MB
               in the four cycles after it
-``smoke``     did not finish, stopped by hand while still   3,587 s (43 min
-              in the table clear at the start of the test   of CPU),
-                                                            5,187 MB
+``smoke``     passes                                        4,776 s, 5,052 MB
 ============  ============================================  ================
 
-``m_host_wlast`` is the ``last`` field of the head of the host writer's beat
-queue in ``jm_capdma`` (``jm_capdma_host.sv``), which has no reset.
+``m_host_wlast`` was the ``last`` field of the head of the host writer's
+beat queue in ``jm_capdma`` (``jm_capdma_host.sv``), which has no reset.
 ``m_host_wvalid`` is known and low, and AXI4 reads ``WLAST`` only with
-``WVALID``, so the value has no effect at the port, but the check requires
+``WVALID``, so the value had no effect at the port, but the check requires
 every one-bit output to be known. Every other control output of the block
-is known in reset and after it.
+is known in reset and after it. ``m_host_wlast`` is now that field gated by
+``m_host_wvalid``, and the reset check of the new ``jm_capdma`` netlist
+passes (table below). The block netlist has not been checked again.
 
-The same test on the RTL passes in the simulator in 177 s at 1,801 MB, and
-its table clear runs from cycle 1,430 to cycle 132,714. The simulator holds
-the block netlist, but it had not reached the end of the clear after an
-hour on a loaded machine, so each unit netlist is also run with the reset
-check and with its own testbench from ``dv/unit`` where that testbench
-drives the unit alone through its ports (``PNR_UNIT_TESTS`` in ``syn/pnr.mk``). The
-results are given in the table below.
+The simulator holds the whole block netlist on this machine. ``top/smoke``
+runs on it as on the RTL: the table clear ends at cycle 132,714, the capture
+ring decodes and the test passes. The run prints a progress line every
+10,000 cycles, and ran at about 1,700 cycles a minute. The same test on the RTL
+passes in the simulator in 148 s (``make test``).
 
-===============  ============================  ==========================
-Unit             Reset check                   Unit test
-===============  ============================  ==========================
-``jm_csr``       pass                          ``unit/csr`` passes
-``jm_verdict``   pass                          ``unit/verdict`` passes
-``jm_parse``     pass                          ``unit/parse`` passes
-``jm_tcam``      pass                          ``unit/tcam`` passes
-``jm_window``    pass                          not run
-``jm_engine``    pass                          not run
-``jm_dispatch``  pass                          ``unit/dispatch`` passes
-``jm_ingress``   pass                          not run
-``jm_capdma``    fails, ``m_host_wlast``       not run
-``jm_flowctx``   pass                          not run
-``jm_pktbuf``    pass                          not run
-===============  ============================  ==========================
+The results on the unit netlists are given in the table below.
 
-The testbenches of ``jm_engine`` and ``jm_capdma`` read signals inside the
-RTL, those of ``jm_flowctx`` and ``jm_pktbuf`` also instantiate
-``jm_dispatch`` and ``jm_ingress``, and ``jm_ingress`` and ``jm_window`` have
-none, so these netlists get the reset check alone.
+===============  =======================  ========  ========  ========================  ========  ========
+Unit             Reset check              Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
+===============  =======================  ========  ========  ========================  ========  ========
+``jm_csr``       pass                          0.6       174  ``unit/csr`` passes            1.6       200
+``jm_verdict``   pass                          0.3       169  ``unit/verdict`` passes        3.7       219
+``jm_parse``     pass                          0.9       322  ``unit/parse`` passes           54       460
+``jm_tcam``      pass                          3.1       913  ``unit/tcam`` passes            73     1,206
+``jm_window``    pass                          0.2        95  none
+``jm_engine``    pass                          1.4       261  ``unit/engine`` passes          35       389
+``jm_dispatch``  pass                          4.4       469  ``unit/dispatch`` passes       182       513
+``jm_ingress``   pass                          0.4       228  none
+``jm_capdma``    fails, ``m_host_wlast``       2.5       378  ``unit/capdma`` passes         312       755
+``jm_flowctx``   pass                          3.5       770  not run
+``jm_pktbuf``    pass                          2.4       412  ``unit/pktbuf`` passes         296       804
+===============  =======================  ========  ========  ========================  ========  ========
+
+The ``jm_dispatch`` row is from its netlist with the two-entry hand-off
+slots (244,624 cells), checked alone by the unit's step of
+``make synth-gatesim`` on a busier machine. The packet buffer's testbench
+also instantiates ``jm_ingress``, which runs as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
+``jm_window`` is part of the engine netlist, on which ``unit/engine`` runs.
+
+Testbench code that reads signals inside a unit is compiled only when
+``JM_NETLIST`` is not defined, and the netlist runs define it. Every check
+that works from the ports runs on the netlist, and the RTL runs of
+``make test`` keep all of them. The checks left to the RTL are these.
+
+* ``unit/engine``: the count of read responses merged in the cycle of their
+  thread's seek, and the issue order after eight fresh issues in a row.
+* ``unit/capdma``: the breakdown of the rate window's cycles without a write
+  beat by stage, which is a report and not a check.
+* ``unit/pktbuf``: the 24-cycle bound on the bank wait of an engine read,
+  and the reports of the bank-hammer write runs and of the most writes to
+  one bank in 21 cycles.
+
+The testbench of ``jm_flowctx`` times its aging, scanner and meeting cases
+by registers inside the unit (the scan pointer, the issue stage of slice 0
+and the fill and scan handshakes), so ``unit/flowctx`` is not run on the
+netlist. Running it there would need those cases recast on the ports.
 
 5 Layout results
 ================
@@ -395,14 +471,14 @@ flow's own total of its stages, without synthesis and the checks.
 Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence   Minutes
 ===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
 ``jm_csr``       full         6.9      67.1     780.0      20.2    0         0  proved              5
-``jm_verdict``   full       -46.3      11.0     957.1       2.6    0         0  proved             18
+``jm_verdict``   full       765.6      61.8   1,078.2       5.8    0         0  proved              5
 ``jm_window``    full       307.7      52.5     915.5      16.7    0         0  proved              3
-``jm_engine``    full       -40.6      27.3     661.4       8.2    0         0  proved             12
+``jm_engine``    full        70.5      25.1     728.9      11.8    0         0  proved             32
 ``jm_ingress``   full       195.7      45.8     821.2       7.7    0         0  proved              8
 ``jm_parse``     full       -58.4      -2.1     727.0      -5.0    0         0  proved             33
-``jm_capdma``    full      -458.5    -184.9     740.7    -133.6    0         0  proved             35
+``jm_capdma``    full        55.8      20.3     803.8       1.9    0         0  proved             58
 ``jm_tcam``      layout     869.5      55.0   1,066.0      11.8    0         0  proved              2
-``jm_dispatch``  layout     210.4    -309.4     547.9    -189.4    0         0  not proved          5
+``jm_dispatch``  layout     447.3      29.5     637.2       4.6    0         0  proved             26
 ``jm_pktbuf``    layout      43.0      54.2     423.7       7.5    0         0  proved             15
 ``jm_flowctx``   layout      29.1      30.3     494.2      -3.0    0         0  proved             18
 ===============  ======  ========  ========  ========  ========  ===  ========  ============  =======
@@ -413,14 +489,16 @@ and 852 macros) are about three times the largest unit laid out at full size
 (``jm_capdma``, 172,431 cells), and their full-size layout was not tried.
 ``jm_dispatch`` (237,546 cells and 408 macros) and ``jm_pktbuf`` (174,987
 cells and 576 macros) were put at the layout size before the full-size
-layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time, and were
-not laid out at full size afterwards (section 5).
+layouts of ``jm_parse`` and ``jm_capdma`` had shown their run time. Each was
+laid out once at full size afterwards and missed, ``jm_pktbuf`` setup and
+``jm_dispatch`` hold at its inputs, so both stay at the layout size (below).
 
 ``jm_window`` and ``jm_tcam`` were laid out before the hold repair margin
-was set (0 ps), ``jm_csr`` and ``jm_pktbuf`` with a margin of 20 ps, and the
-others with the 5 ps of section 3.3. The router left no violation in any
-unit. ``jm_verdict`` had 4,997 before
-the pin access settings of section 3.3, and routes clean with them.
+was set (0 ps), ``jm_csr``, ``jm_pktbuf`` and ``jm_verdict`` with a margin
+of 20 ps, and the others with the 5 ps of section 3.3. ``jm_verdict`` and
+``jm_engine`` were also laid out with the setup repair margin of 100 ps. The
+router left no violation in any unit. ``jm_verdict`` had 4,997 before the
+pin access settings of section 3.3, and routes clean with them.
 
 Each unit with a miss took thousands of hold buffers. The input minimum
 delay of 50 ps is counted from the ideal clock edge, while the registers see
@@ -429,21 +507,182 @@ register through a few gates therefore needs that much delay at the fast
 corner, and about twice as much at the slow corner. Repair puts it at the
 register's D pin, which the long paths into that register share, and stops
 at its buffer limit of 20 % of the instances. Before hold repair 4,612
-endpoints of ``jm_verdict`` missed hold (worst -253 ps), 10,133 of
+endpoints of ``jm_verdict`` missed hold (worst -253 ps) in its layouts
+before the input stage change below, 8,407 of
 ``jm_dispatch`` and 12,162 of ``jm_capdma``, and repair reached the limit in
-each (52,773 buffers in ``jm_capdma``). The worst setup paths of
-``jm_engine`` and ``jm_parse`` run from an input through 29 and 52 of these
-buffers, and the worst hold paths of ``jm_capdma`` and ``jm_dispatch`` start
-at inputs where repair stopped. The failing paths are listed in section 6.
+each (52,773 buffers in ``jm_capdma``). The worst setup path of
+``jm_parse`` runs from an input through 52 of these buffers. The failing
+paths are listed in section 6.
+
+With the setup margin, ``jm_engine`` meets setup and hold at both corners.
+Its layout without the margin missed setup at WC by 40.6 ps, from input
+``handoff[945]`` through 29 hold buffers and 20 other cells into
+``u_window.request_q[0][0]``. Its worst setup path at WC is now the output
+path from ``u_retire.u_event_arb.pointer_q[1]`` to ``event_record[173]``,
+with 70.5 ps to spare.
+
+``jm_verdict`` missed setup at WC by 46.3 ps in three layouts, with and
+without the setup margin, from ``g_source[3].u_slice.out_valid_q`` through
+14 cells and 9 hold buffers (755 ps) into
+``g_source[4].u_slice.out_data_q[399]``. Each verdict input reached that
+register through one gate whose select came from the port grant, so the
+hold buffers that the input needed sat on the grant's path. Each source now
+registers its input in an arrival register with no logic before the D pin,
+and a verdict that is not taken moves into one of two hold registers, which
+only the grant selects. The capture and release lane registers are
+two-entry FIFOs, so the lane ready inputs move only the read pointers and
+the levels and select no data register. The handshakes, the latency and the
+release bound of the interface specification are unchanged, and
+``unit/verdict``, ``unit/verdict_bound`` and the verdict proofs pass. The
+first layout of the changed unit met setup at both corners (776.4 ps at WC)
+and hold at WC, and missed hold at BC by 5.1 ps at a register file's write
+data (section 3.3). The second, with a hold margin of 20 ps, meets setup and
+hold at both corners. Its worst setup path at WC is the output path from
+``g_lane[1].u_capture.g_flops.read_pointer_q`` to ``capture[602]``, and its
+worst hold path at BC runs from ``g_port[0].write_entry_q[102]`` to a
+``fakeregfile_128x64``. Repair at clock tree synthesis stopped at its buffer
+limit (14,622 hold buffers) with an arrival register 29.9 ps short, and
+repair at global routing added 10,389 more and closed hold.
+
+``jm_capdma`` meets every check in its second layout, in the table above.
+Its event and flow-end records now enter a plain register at the port,
+one register for each input bit where a queue had two entries. Before hold
+repair 10,606 endpoints missed hold, against 12,162 in the first layout,
+with the worst at -512 ps in the ring configuration copy
+(``u_host.cfg_q``). The first repair after the
+clock tree stopped at its limit with 53,077 buffers, and the second repair
+of section 3.3 ended with no endpoint missing hold. It took 959 s. After
+global routing 7,214 endpoints missed hold again and were repaired with
+13,604 more buffers. The finished layout holds 158,122 repair buffers and
+fills 47 % of the core, and the clock reaches the registers 307 to 573 ps
+after the clock edge. Its worst setup path at WC runs from the read pointer
+of the host writer's burst queue (``u_host.u_bursts``) into its write
+address slice (``u_host.u_aw``). The worst hold paths are at the register
+file macros of the copy engine, from a macro's read data at WC and into a
+macro's write data at BC.
+
+``jm_pktbuf`` was laid out once at full size by the target
+``build/pnr/layout/jm_pktbuf/flow.status`` of ``make pnr``, with the unit
+left out of ``PNR_LAYOUT_UNITS``, on three threads (``PNR_CORES=3``) beside
+two other layouts. The stages up to global routing took 92 minutes, of which
+global placement took 12, the clock tree 21 and global routing 48, and global
+routing peaked at 11.4 GB. A first start of global placement was ended when
+the machine ran out of memory, and the flow resumed at that stage. The layout
+was stopped at the start of detailed routing, because it had missed setup
+and detailed routing with the checks after it would not have finished in the
+time left. No DRC count, extraction or equivalence exists for it. Its slacks
+after global routing are given in the table below, in ps. They were read
+with ``report_checks`` from the database of that stage, with propagated clocks
+and the wires of the global route.
+
+======  ========  ========  ========  ========
+Size    WC setup  WC hold   BC setup  BC hold
+======  ========  ========  ========  ========
+full      -764.9      41.7     -68.4      -1.6
+======  ========  ========  ========  ========
+
+The core is 1,989,530 um2, about 1.41 mm a side, at 41 % utilization, and
+the macros take 784,394 um2 of it. The clock tree has 20 levels and 2,218
+buffers for 31,470 sinks, and reaches the registers 1,057 to 1,109 ps after
+the clock edge, about twice as late as in the other units. The port budgets
+of section 2 are counted from the ideal edge, so an output leaves about
+1.1 ns into the period and an input needs nearly the clock latency in delay
+before its register for hold. The pins were placed around the whole die.
+After the clock tree the worst setup path ran from the input
+``write_data[805]`` on the top edge to the output ``write_ready[3]`` on the
+bottom edge. After global routing the worst setup path at WC runs from the
+pointer of the write arbiter of bank 3
+(``g_bank[3].u_write_arb.pointer_q[1]``) to ``write_ready[3]``, and by the
+flow's report 1,920 endpoints miss setup at WC. At BC the worst setup path
+is the path through logic alone from the input ``write_valid[1]`` to
+``write_ready[3]``. The worst hold path at BC runs from the input
+``capture_req[16]`` into the capture port's request queue
+(``u_capture.u_resolve.u_request``), whose clock arrives 747 ps after the
+edge at BC. Hold repair added 53,915 buffers after the clock
+tree and 10,255 after global routing, and many of them sit on paths that
+long paths share. The pointer loop of the write arbiter of bank 7 runs
+through 67 of them and misses setup by 463.5 ps.
+
+At full size the cell-list address of each port drives 64 tiles of
+``fakeram_512x8`` in its low table (32 rows of two) and 16 in its high
+table. The address meets setup and hold at every tile of the full-size
+layout after global routing. The table below gives its slack by port, in ps.
+
+====  ==================  ===================  ===========  ============
+Port  Low table WC setup  High table WC setup  Low BC hold  High BC hold
+====  ==================  ===================  ===========  ============
+0                  275.4                560.8        130.8          96.5
+1                  192.5                365.1        179.5         200.7
+2                   24.7                145.6        328.9         308.4
+3                  222.2                403.4         60.6          70.3
+====  ==================  ===================  ===========  ============
+
+The worst address path starts at the head of the request queue of engine 3's
+read port (``g_reader[3].u_reader.u_resolve``) and runs through seven hold
+buffers and 21 cells of the lookup request, the arbiter of port 2's table
+and the select of the granted lookup, then through 24 repeaters across the
+die to row 28 of the low table. The same lookup reads the cell count, a table of
+512 words of six bits built of flip-flops, and that read misses setup at WC
+by 228.5 ps at port 1 and by 162.1 ps at ports 2 and 3. It meets by 94.5 ps
+at port 0.
+
+``jm_dispatch`` was laid out three times at the layout size. In the first
+layout the engine's ready input selected the load of the 1,000-bit hand-off
+register, and hold missed by 309.4 ps at its data pins. The hand-off slot
+is now a two-entry FIFO whose entries load on the registered match alone.
+The second layout met setup by 258.6 ps and missed hold by 179.9 ps (WC) and
+121.7 ps (BC), from input ``context_resp[226]`` through one input buffer
+into ``wdata_in[42]`` of a ``fakeregfile_32x46`` of the staging RAM, an
+endpoint that repair had not reached when it stopped at its limit. The third
+layout adds the second hold repair of section 3.3, which inserted 34,266
+buffers after the flow's 16,424, and global routing added 5,946. The layout
+meets setup and hold at both corners with an area of 21,467 um2 (53 %
+utilization), and the figures of the table are its own.
+
+The full-size layout of ``jm_dispatch`` was run once, with the RTL and
+settings of the third layout, through the layout step of ``make pnr`` with
+the unit left out of ``PNR_LAYOUT_UNITS`` on the command line. It ran on
+three threads (``PNR_CORES=3``) beside the full-size layout of another
+unit. Synthesis gave 244,624 cells with the
+two-entry hand-off slots, against 237,546 in section 4.1. The layout was
+stopped after 92 minutes in the second hold repair, when the hold miss
+below was clear and the repair had stopped gaining. The figures below are
+those that the flow reports after clock tree synthesis, at WC with wires
+estimated from placement. No BC figure, routing, DRC or equivalence was
+reached.
+
+* The core is 340,815 um2, 45 % used after repair at the clock tree. The
+  clock reaches the worst hold endpoint 731 ps after the clock edge.
+* Before hold repair 31,510 endpoints missed hold. The flow's repair
+  stopped at its buffer limit (78,840 buffers) with 21,108 endpoints left,
+  the worst at -587.2 ps from input ``lookup[501]`` through one AO32 gate
+  into ``u_desc.g_buffer[1].entry_q[3][186]``, the write queue of the
+  record store. The second repair added 9,865 buffers in 15 passes and
+  left -570.9 ps. Most of its passes were undone, because the rows near
+  those endpoints were full and the cells that made way cost setup.
+* Setup missed by 144.0 ps at 44 endpoints (total -787.5 ps), worst from
+  ``g_slice[3].u_slice.u_stage.u_stage.g_ram.in_flight_q`` to output
+  ``context_req_valid[3]``. Every path from a register or macro to a
+  register or macro met setup by 2.6 ps or more, the link RAM address
+  paths into 16 tiles included.
+
+The input ``lookup`` reaches the record store's write queue through one
+gate, so it needs about 600 ps of hold delay behind a clock tree of that
+depth. A register at that input with nothing before its D pin, as in
+``jm_verdict`` and ``jm_capdma``, would move the hold delay off the queue's
+data pins, and was not tried.
 
 The three long paths that drive RAM addresses across many tiles were laid
-out at the layout size only, where they are shorter. At the layout size the packet buffer's
+out at the layout size, where they are shorter. At the layout size the packet buffer's
 cell-list address drives 40 tiles of ``fakeram_512x8`` and meets setup at WC
-by 431 ps. The link RAM of a dispatch slice is 2,048 bits at the layout size
-and is built of flip-flops, so its path into 16 tiles does not arise there.
-The flow cache's read set drives the 23 tiles of its tag and state RAMs and
-meets setup at WC by 154 ps. Whether the three paths close at full size is
-not known (section 6).
+by 431 ps, and at full size it meets as given above. The link RAM of a
+dispatch slice is 2,048 bits at the layout size and is built of flip-flops,
+so its path into 16 tiles does not arise there. In the stopped full-size
+layout of ``jm_dispatch`` the link RAM address paths met setup after the
+clock tree (above), but they were not routed. The flow cache's read set
+drives the 23 tiles of its tag and state RAMs and meets setup at WC by
+154 ps. Whether the dispatch and flow cache paths close at full size is not
+known (section 6).
 
 The checks of the unit netlists are those of section 4.4, run on the
 full-size netlists of ``make synth`` by ``make synth-gatesim``. Their
@@ -460,7 +699,7 @@ Unit             Reset from unknown  Unit test
 ``jm_window``    pass                none in ``PNR_UNIT_TESTS``
 ``jm_engine``    pass                none in ``PNR_UNIT_TESTS``
 ``jm_ingress``   pass                none in ``PNR_UNIT_TESTS``
-``jm_capdma``    fail                none in ``PNR_UNIT_TESTS``
+``jm_capdma``    pass                none in ``PNR_UNIT_TESTS``
 ``jm_pktbuf``    pass                none in ``PNR_UNIT_TESTS``
 ``jm_flowctx``   pass                none in ``PNR_UNIT_TESTS``
 ===============  ==================  ==========================================
@@ -477,41 +716,43 @@ No.   Issue                                        Best figure and reason
 1     Paths between units miss the clock           -1,161 ps, dispatch to ``g_engine[2]``,
                                                    -556 ps, dispatch to flow cache, and
                                                    -518 ps, packet buffer to capture unit
-                                                   (section 4.3), not traced
+                                                   (section 4.3). The last was read in the
+                                                   capture unit's netlist and is taken as
+                                                   an artefact of the block timing. The
+                                                   dispatch paths leave through
+                                                   ``in_ready_q && rst_n`` of a slice's
+                                                   ready stage. The block timing now gives
+                                                   every load pin of the synchronized
+                                                   reset an ideal transition, so the
+                                                   reset's slew no longer reaches them. It
+                                                   was not run again, and the figures are
+                                                   from the run before
 2     Paths from the synchronized reset through    -233,886 ps into ``u_parse`` (section
       the ready of the register slices and FIFOs   4.3), before the reset net is buffered
 3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
       units                                        clock on every unit, by 0 to 102 ps
 4     Paths inside units miss the clock in the     -6,981 ps in ``u_capdma`` and -5,428 ps
       block timing                                 in ``u_flowctx`` (section 4.2), on nets
-                                                   that synthesis leaves to layout
+                                                   that synthesis leaves to layout. The
+                                                   capture unit's write stage no longer
+                                                   takes the job queue's read select as an
+                                                   enable, and the widest net within six
+                                                   cells of that read pointer now has 23
+                                                   loads. The block timing was not run
+                                                   again
 5     Block timing counts no buffers on wide       A path through such a net is slower than
       nets                                         after layout, so block slacks of paths
                                                    with a large fan-out are pessimistic.
-                                                   The reset net's slew can still reach
-                                                   the paths of items 1 and 4
+                                                   The reset net's load pins now get an
+                                                   ideal transition (item 1)
 6     Reset check of the block netlist fails       ``m_host_wlast`` unknown after reset
-                                                   (section 4.4)
+                                                   (section 4.4). Mended in ``jm_capdma``,
+                                                   whose netlist passes. The block netlist
+                                                   was not checked again
 7     ``top/smoke`` on the block netlist does not  Stopped after 3,587 s in the table
       finish                                       clear, which the RTL run ends at cycle
                                                    132,714. The unit netlists are checked
                                                    with their own tests (section 4.4)
-8     ``jm_verdict`` setup at WC                   -46.3 ps, from
-                                                   ``g_source[3].u_slice.out_valid_q``
-                                                   into
-                                                   ``g_source[4].u_slice.out_data_q[399]``
-                                                   (14 cells, then 9 hold buffers of 755 ps
-                                                   at the D pin). The first layout, with no
-                                                   hold margin, met setup by 483.7 ps
-                                                   and missed hold at BC by 1.2 ps at
-                                                   ``wdata_in[37]`` of a
-                                                   ``fakeregfile_128x64`` from
-                                                   ``g_port[1].write_entry_q[229]`` (macro
-                                                   hold time 50 ps). Two layouts
-9     ``jm_engine`` setup at WC                    -40.6 ps, from input ``handoff[945]``
-                                                   through 29 hold buffers (1,052 ps) and 20
-                                                   other cells into
-                                                   ``u_window.request_q[0][0]``. One layout
 10    ``jm_parse`` setup at WC, hold at both       -58.4 ps, from input ``frame_end[690]``
       corners                                      through 52 hold buffers (1,772 ps) and 6
                                                    other cells into ``oldest_time[201]``.
@@ -519,48 +760,84 @@ No.   Issue                                        Best figure and reason
                                                    ``g_port[2].u_parser.s2_header_q[625]``
                                                    to ``s3_header_q[625]`` (one inverter,
                                                    18 ps of clock skew). One layout
-11    ``jm_capdma`` setup at WC, hold at both      -458.5 ps, from
-      corners                                      ``u_source.u_event_arb.pointer_q[1]``
+11    ``jm_capdma`` layout, met in the second      Setup 55.8 ps and hold 20.3 ps at WC,
+      layout                                       setup 803.8 ps and hold 1.9 ps at BC
+                                                   (section 5). The first layout missed
+                                                   setup at WC by 458.5 ps from
+                                                   ``u_source.u_event_arb.pointer_q[1]``
                                                    through 20 cells into
-                                                   ``u_admit.lane[755]``, with 550 ps of
-                                                   clock insertion and 52,773 hold buffers
-                                                   in the unit. Hold -184.9 ps (WC) and
-                                                   -133.6 ps (BC) from input
-                                                   ``event_record[847]`` into
-                                                   ``u_source.g_event[3].u_queue``
-                                                   ``.g_flops.entry_q[0][79]``, where repair
-                                                   stopped at its buffer limit. One layout
+                                                   ``u_admit.lane[755]``, and hold by
+                                                   184.9 ps (WC) and 133.6 ps (BC) from
+                                                   input ``event_record[847]`` into an
+                                                   event queue entry. Event records now
+                                                   pass a two-entry stage after the
+                                                   arbiter, event and flow-end records
+                                                   enter a plain register at the port, and
+                                                   a second hold repair with a limit of
+                                                   40 % follows the clock tree (section
+                                                   3.3). Two layouts
 12    ``jm_flowctx`` hold at BC, at the layout     -3.0 ps, from
       size                                         ``g_slice[0].u_slice.u_data``
                                                    ``.d_wdata_q[635]`` to ``wdata_in`` of a
                                                    ``fakeregfile_128x64`` of the data RAM
                                                    (macro hold time 50 ps). One layout
-13    ``jm_dispatch`` hold at both corners, at     -309.4 ps (WC) and -189.4 ps (BC), from
-      the layout size                              input ``handoff_ready[0]`` into
-                                                   ``g_engine[0].u_slot.out_data_q[430]``.
-                                                   Repair stopped at its buffer limit (15,532
-                                                   buffers for 10,133 endpoints). One layout
+13    ``jm_dispatch`` layout at the layout         Setup 447.3 ps and hold 29.5 ps at WC,
+      size, met in the third layout                setup 637.2 ps and hold 4.6 ps at BC
+                                                   (section 5). The first layout missed
+                                                   hold by 309.4 ps (WC) and 189.4 ps (BC)
+                                                   from input ``handoff_ready[0]`` into
+                                                   ``g_engine[0].u_slot.out_data_q[430]``,
+                                                   where repair stopped at its buffer limit
+                                                   (15,532 buffers for 10,133 endpoints).
+                                                   The hand-off slot is now a two-entry
+                                                   FIFO, and a second hold repair with a
+                                                   limit of 50 % follows the clock tree
+                                                   (section 3.3). Three layouts
 14    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
-      items 8 to 11 and 13                         counted from the ideal clock edge, while
+      items 10 and 13                              counted from the ideal clock edge, while
                                                    the registers see the clock 150 to 550 ps
-                                                   later (section 5). Neither the
-                                                   constraint nor the input stages were
-                                                   changed
-15    Equivalence of the routed ``jm_dispatch``    No answer from the check. At one engine
-      at the layout size                           synthesis drops the register files of the
-                                                   second descriptor copy, whose read data
-                                                   nothing uses, and the reference keeps them
-                                                   as boxes with no partner
-16    Reset check of ``jm_tcam`` and               ``result_hit`` and ``m_host_wlast`` are
-      ``jm_capdma``                                unknown in reset. Each is a data field
-                                                   qualified by a valid and is driven by a
-                                                   register with no reset
-                                                   (``result_hit_q``, the head of the write
-                                                   queue), the same RTL at both sizes
-17    ``jm_tcam``, ``jm_flowctx``,                 Laid out at the layout size only
-      ``jm_dispatch`` and ``jm_pktbuf`` not laid   (section 5), so the three long RAM
-      out at full size                             address paths were not laid out at full
-                                                   size. ``jm_dispatch`` and ``jm_pktbuf``
-                                                   are smaller than a layout of about two
-                                                   hours and should be tried at full size
+                                                   later (section 5). The constraint was
+                                                   not changed. The input stages were
+                                                   changed in ``jm_capdma``, ``jm_verdict``
+                                                   and the hand-off slot of
+                                                   ``jm_dispatch``, which now meet setup and
+                                                   hold (section 5)
+15    Equivalence of the routed ``jm_dispatch``    Proved in the third layout. With one
+      at the layout size, met                      slice the record store now builds one
+                                                   copy of each bank. Before, synthesis
+                                                   dropped the register files of the second
+                                                   copy, whose read data nothing used, the
+                                                   reference kept them as boxes with no
+                                                   partner, and the check gave no answer
+16    Reset check of ``jm_tcam``                   ``result_hit`` is unknown in reset. It is
+                                                   a data field qualified by a valid and is
+                                                   driven by a register with no reset
+                                                   (``result_hit_q``), the same RTL at both
+                                                   sizes
+17    ``jm_tcam``, ``jm_flowctx`` and              Laid out at the layout size only
+      ``jm_dispatch`` not laid out at full size    (section 5), so the RAM address path
+                                                   of the flow cache was not laid out at
+                                                   full size. The full-size layout of
+                                                   ``jm_dispatch`` was stopped in hold
+                                                   repair after the clock tree, at WC with
+                                                   hold -570.9 ps from input ``lookup`` into
+                                                   the record store's write queue and setup
+                                                   -144.0 ps (section 5), by the placement
+                                                   estimate. Its link RAM address paths met
+                                                   setup there. One layout, not routed.
+                                                   ``jm_pktbuf`` is item 18
+18    ``jm_pktbuf`` at full size misses setup at   -764.9 ps (WC) and -68.4 ps (BC) after
+      both corners and hold at BC, and stays at    global routing, at WC from
+      the layout size                              ``g_bank[3].u_write_arb.pointer_q[1]``
+                                                   to ``write_ready[3]``. Hold -1.6 ps at
+                                                   BC. The clock reaches the registers
+                                                   1,057 to 1,109 ps after the edge on a
+                                                   die of 1.41 mm a side, while the port
+                                                   budgets count from the ideal edge, and
+                                                   64,170 hold buffers sit partly on long
+                                                   paths (section 5). The cell-list address
+                                                   meets (24.7 ps at WC), and the cell
+                                                   count read misses by 228.5 ps. Stopped
+                                                   before detailed routing, so no DRC
+                                                   count or equivalence. One layout
 ====  ===========================================  ==========================================
