@@ -995,9 +995,10 @@ module jm_dispatch_fv
     end
   end
 
-  // The order task checks the list of one line, and the lock task the link
-  // and place of one packet index, each loaded from a free input in the
-  // first cycle and then held, so that they stand for every line and index.
+  // The order task checks the list of one line and the place of one packet
+  // index, and the hand-off task the link of that index, each loaded from a
+  // free input in the first cycle and then held, so that they stand for
+  // every line and index.
   // The lists of every line are assumed on the cycle before only. The OR
   // with the start flag keeps the proof script from moving that assumption
   // onto the present cycle, which would make it assume what it proves.
