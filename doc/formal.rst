@@ -76,9 +76,9 @@ undecided, and section 9 says what that leaves unproved.
        undecided (section 9). ``dispatch.handoff`` proves that each
        hand-off carries the ID of the oldest packet waiting on its line,
        read back from the shared packet record store, on the condition
-       that the list invariants of ``dispatch.order`` hold. The dispatch
-       proofs take packets of both ports and no fill errors (section
-       3.2).
+       that the list and place invariants of ``dispatch.order`` hold. The
+       dispatch proofs take packets of both ports and no fill errors
+       (section 3.2).
    * - At most one fill is outstanding per flow
      - ``flowctx.rules``
      - ``jm_flowctx`` never issues a bucket read while an earlier read of
@@ -360,9 +360,15 @@ the whole unit.
 ------------
 
 The dispatch proofs are one-step inductions on invariants of the slice,
-split over three tasks, each of which takes the invariants of the tasks
-before it as assumptions: ``dispatch.lock``, ``dispatch.order``, then
-``dispatch.handoff``.
+split over three tasks: ``dispatch.lock``, ``dispatch.order``, then
+``dispatch.handoff``. Each task takes the invariants proved by the tasks
+before it as assumptions. The waiting-list invariants are split between
+``dispatch.order`` and ``dispatch.handoff``, because together they do not
+fit in the time limit of one task. Each of the two assumes the lists of
+every line in the cycle before only, and proves its own part in the
+present cycle, so that together they would make one induction in which
+neither assumes what it proves. ``dispatch.order`` is undecided at its
+time limit (section 9), so the induction is not complete.
 
 ``dispatch.lock`` proves that a line has at most one packet between the
 ready queue and the engine, or one holding thread, and neither without its
@@ -377,40 +383,63 @@ queue's wrap at three entries included), room in the hold queue for the
 record in flight, the shadow's count of context requests and the start-up
 walk complete this set.
 
-``dispatch.order`` proves the waiting lists. The shadow gives every waiting
-packet its place, the number of older packets waiting on its line, so
-arrival order is compared without a stamp that wraps. Places of one line
-are distinct and below the line's count in the shadow. The waiting list of
-a line starts at the place after its packet in transit, each link steps to
-the next place, and the tail holds the last place. Every packet in the
-ready queue, P1, P2 or the pick queue is at place zero, so the index that
-the slice makes ready is the line's oldest waiting packet
-(``made_ready_in_arrival_order``). The task checks the list of one watched
-line and the link and place of one watched packet index, each loaded from a
-free input in the first cycle and held after that, and assumes the lists of
-every line in the cycle before. That assumption is
-taken from a register that holds the lists' state from the cycle before,
-ORed with the start flag, so the proof script cannot move it onto the
-present cycle. The watched line and index take every value, so the step
-shows the lists of every line, and the same task shows that no fill error is in
-flight. The task is undecided at its time limit (section 9).
+The harness flags each line that has a packet in transit and keeps that
+packet's index. The flag is set when P1 makes the packet ready and cleared
+by its hand-off. ``dispatch.lock`` proves that exactly the lines with a
+packet in transit are flagged (``lines_in_transit_tracked``), and what the
+lists need of the locks (``lines_in_transit_owned``): a flagged line is
+locked and not held, a held line is locked, and every packet in the ready
+queue, P1, P2, the pick queue or at the hand-off output is on a flagged
+line of the slice. The task also shows that no fill error is in flight.
 
-``dispatch.handoff`` proves the record store and the hand-off IDs, taking
-the lock invariants and the list invariants of every line as assumptions,
-so its result holds on the condition that ``dispatch.order`` is proved.
-Every record in the slice's write queue and in a bank's write register
-carries the packet ID of its index, the write landing in a bank is the one
-the slice holds as landing, and the record of every live packet is queued,
+``dispatch.order`` proves the list of each line. The shadow gives every
+waiting packet its place, the number of older packets waiting on its line,
+so arrival order is compared without a stamp that wraps. A line's count in
+the shadow equals the number of its live packets, so it never passes the 16
+packet indexes and a new place never wraps. The harness sums that number as
+a balanced tree, because the step does not end through a chain of adders.
+The waiting list of a line starts at the place after its packet in transit
+and the tail holds the last place. The index kept for a line in transit is
+live at place zero, and every index in the ready queue, P1, P2 or the pick
+queue is the one kept for its line. The index that the slice makes ready is
+therefore the line's oldest waiting packet
+(``made_ready_in_arrival_order``). Places of one line are distinct and
+below the line's count, and place zero is held by the packet in transit or
+else by the list head. Distinct places imply the last rule, but it is
+stated on its own so that a hand-off's count removes one known packet.
+
+The task checks the list of one watched line (``lists_of_watched_line``)
+and the place of one watched packet index (``place_of_watched_packet``),
+each loaded from a free input in the first cycle and held after that, so
+that they stand for every line and index. From ``dispatch.lock`` it takes
+only the summary above, the FIFO levels and the start-up walk, so the
+staging path and the engine slot add nothing to its step. The lists of
+every line are assumed in the cycle before, from a register that holds
+their state, ORed with the start flag, so the proof script cannot move that
+assumption onto the present cycle. The list of the watched line ends
+alone within the limit, and so does the place of the watched index when
+added to the step of ``dispatch.handoff``, but the two together do not end
+within 600 s of processor time, in either task.
+
+``dispatch.handoff`` proves the links of the lists, the record store and
+the hand-off IDs. It takes the lock invariants, and the lists and places of
+every line in the present cycle, as assumptions. Each link of a waiting
+packet steps to the packet at the next place of its line. This is checked
+for one watched packet index (``link_of_watched_packet``), loaded like the
+watched line, from the lists of every line in the cycle before. Every
+record in the slice's write queue and in a bank's write register carries
+the packet ID of its index, the write landing in a bank is the one the
+slice holds as landing, and the record of every live packet is queued,
 landing, or in every copy of its bank (one copy at the proof size, which
-has one slice). The record read returns on the one
-copy port granted in the cycle before. From there the ID is followed
-through the hold queue, the requests in flight, the staging RAM with its
-word in flight and output queue, and the engine's two-entry slot, and each
-ID names the live packet at place zero of the entry's line. The engine slot
-takes the OR of the sources matched to it, so the match is shown to hold at
-most one source, and the scan order behind it to be the rotation from its
-first source. The task asserts the hand-off properties
-(``handoff_of_waiting_packet_only``, ``handoff_in_arrival_order``).
+has one slice). The record read returns on the one copy port granted in
+the cycle before. From there the ID is followed through the hold queue, the
+requests in flight, the staging RAM with its word in flight and output
+queue, and the engine's two-entry slot, and each ID names the live packet
+at place zero of the entry's line. The engine slot takes the OR of the
+sources matched to it, so the match is shown to hold at most one source,
+and the scan order behind it to be the rotation from its first source. The
+task asserts the hand-off properties (``handoff_of_waiting_packet_only``,
+``handoff_in_arrival_order``).
 
 4.7 Parser
 ----------
@@ -789,10 +818,13 @@ and are listed in ``dv/known_issues.txt``, each with its reason.
   proof. ``parse.bmc`` checks it to depth 16, ``tb_parse_sva`` checks it in
   simulation, and every top-level test runs the unit's own assertion
   ``lookups_in_arrival_order``.
-- ``dispatch.order``: the one-step induction of the waiting-list invariants
-  does not end. The order in which ``jm_dispatch`` makes packets ready, and
-  the hand-off IDs and order that ``dispatch.handoff`` proves on the
-  condition of those invariants, therefore have no unbounded proof.
+- ``dispatch.order``: the one-step induction of the list of the watched
+  line together with the place of the watched packet index does not end.
+  Each ends alone (section 4.6), and the link of the watched index is
+  proved by ``dispatch.handoff``, but no task has room for the place as
+  well. The order in which ``jm_dispatch`` makes packets ready, and the
+  hand-off IDs and order that ``dispatch.handoff`` proves on the condition
+  of those invariants, therefore have no complete unbounded proof.
   ``dispatch.bmc`` checks them to depth 16, and ``jm_dispatch_sva`` checks
   them in the unit testbench and in every top-level test.
 - ``parse.bound``: no invariant bounds the watched packet's remaining wait.
