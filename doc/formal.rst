@@ -587,7 +587,11 @@ The run reported 24 passed (18 proofs and 6 testbenches) and 3 failed, all
 three listed in ``dv/known_issues.txt``. The two cell pool rows were measured
 later, by their own targets
 (``make build/formal/results/proof/cells.unique.result`` and the same for
-``cells.starve``), after the last change of the pool.
+``cells.starve``), after the last change of the pool. The five dispatch rows
+were measured in the same way
+(``make build/formal/results/proof/dispatch.lock.result`` and the same for
+the other dispatch tasks), after the hand-off slot became a two-entry FIFO
+and the waiting lists were split between the order and hand-off tasks.
 
 .. list-table::
    :header-rows: 1
@@ -647,7 +651,7 @@ later, by their own targets
      - ``smtbmc bitwuzla``
      - 1
      - Proved
-     - 248
+     - 160
    * - ``dispatch.order``
      - ``smtbmc bitwuzla``
      - 1
@@ -657,17 +661,17 @@ later, by their own targets
      - ``smtbmc bitwuzla``
      - 1
      - Proved on the invariants of ``dispatch.order``
-     - 314
+     - 352
    * - ``dispatch.bmc``
      - ``abc bmc3``
      - 16
      - No failure to depth 16
-     - 167
+     - 182
    * - ``dispatch.cover``
      - ``smtbmc yices``
      - 30
      - Every cover reached
-     - 150
+     - 219
    * - ``flowctx.rules``
      - ``smtbmc bitwuzla``
      - 1
