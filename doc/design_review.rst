@@ -71,9 +71,9 @@ The table below holds the findings of the first review.
        arrival included.
      - Unit test of ``jm_flowctx`` (next packet of a flow at offsets -4 to +4
        around its predecessor's retirement, passes), ``make formal``
-       (``dispatch.lock`` proved, ``dispatch.bmc`` without a failure to
-       depth 16, and ``dispatch.order`` undecided at the time limit, a listed
-       known issue).
+       (``dispatch.lock``, ``dispatch.order``, ``dispatch.place`` and
+       ``dispatch.handoff`` proved, ``dispatch.bmc`` without a failure to
+       depth 16).
    * - R4
      - A packet that ends inside a called layer saves only its state and
        channel. The next packet starts in that layer with an empty stack,

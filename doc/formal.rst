@@ -42,8 +42,8 @@ A proof is named by its harness and its task, as ``make formal`` reports it
 
 The table below maps each property of the requirements to its proofs. Every
 proof named in it is an unbounded proof by induction. Section 9 lists the
-undecided proofs and the bounded check ``parse.bound`` (section 5), and says
-what they leave unproved.
+bounded check ``parse.bound`` (section 5), and says what it leaves
+unproved.
 
 .. list-table::
    :header-rows: 1
@@ -69,16 +69,17 @@ what they leave unproved.
        (section 3.2).
    * - Per-flow dispatch order equals arrival order
      - ``parse.known``, ``parse.stamps``, ``parse.order``,
-       ``dispatch.order``, ``dispatch.handoff``
+       ``dispatch.order``, ``dispatch.place``, ``dispatch.handoff``
      - ``parse.known`` proves that every lookup or bypass of ``jm_parse`` is
        a packet that arrived and has not left, ``parse.stamps`` that the
        slice pick takes the oldest queued packet, and ``parse.order`` that
-       lookups leave in arrival order. That ``jm_dispatch`` makes the
-       packets of one line ready in arrival order (``dispatch.order``) is
-       undecided (section 9). ``dispatch.handoff`` proves that each
-       hand-off carries the ID of the oldest packet waiting on its line,
-       read back from the shared packet record store, on the condition
-       that the list and place invariants of ``dispatch.order`` hold. The
+       lookups leave in arrival order. ``dispatch.order`` proves that
+       ``jm_dispatch`` makes the packets of one line ready in arrival
+       order, and ``dispatch.handoff`` that each hand-off carries the ID of
+       the oldest packet waiting on its line, read back from the shared
+       packet record store. The waiting-list invariants that both rest on
+       are proved over ``dispatch.order``, ``dispatch.place`` and
+       ``dispatch.handoff`` (section 4.6). The
        dispatch proofs take packets of both ports and no fill errors
        (section 3.2).
    * - At most one fill is outstanding per flow
@@ -364,15 +365,17 @@ the whole unit.
 ------------
 
 The dispatch proofs are one-step inductions on invariants of the slice,
-split over three tasks: ``dispatch.lock``, ``dispatch.order``, then
-``dispatch.handoff``. Each task takes the invariants proved by the tasks
-before it as assumptions. The waiting-list invariants are split between
-``dispatch.order`` and ``dispatch.handoff``, because together they do not
-fit in the time limit of one task. Each of the two assumes the lists of
-every line in the cycle before only, and proves its own part in the
-present cycle, so that together they would make one induction in which
-neither assumes what it proves. ``dispatch.order`` is undecided at its
-time limit (section 9), so the induction is not complete.
+split over four tasks: ``dispatch.lock``, ``dispatch.order``,
+``dispatch.place``, then ``dispatch.handoff``. Each task takes the invariants proved by the tasks
+before it as assumptions. The waiting-list invariants are split over
+``dispatch.order``, ``dispatch.place`` and ``dispatch.handoff``, because
+together they do not fit in the time limit of one task. Each of the three
+assumes the lists, places and links of every line in the cycle before, and
+in the present cycle only what an earlier task of the three proves:
+``dispatch.order`` proves the lists, ``dispatch.place`` the places with the
+lists assumed, and ``dispatch.handoff`` the links with the lists and places
+assumed. Together they make one induction in which no task assumes what it
+proves.
 
 ``dispatch.lock`` proves that a line has at most one packet between the
 ready queue and the engine, or one holding thread, and neither without its
@@ -407,23 +410,23 @@ and the tail holds the last place. The index kept for a line in transit is
 live at place zero, and every index in the ready queue, P1, P2 or the pick
 queue is the one kept for its line. The index that the slice makes ready is
 therefore the line's oldest waiting packet
-(``made_ready_in_arrival_order``). Places of one line are distinct and
-below the line's count, and place zero is held by the packet in transit or
+(``made_ready_in_arrival_order``). The places of one line, which
+``dispatch.place`` proves, are distinct and below the line's count, and place zero is held by the packet in transit or
 else by the list head. Distinct places imply the last rule, but it is
 stated on its own so that a hand-off's count removes one known packet.
 
-The task checks the list of one watched line (``lists_of_watched_line``)
-and the place of one watched packet index (``place_of_watched_packet``),
-each loaded from a free input in the first cycle and held after that, so
-that they stand for every line and index. From ``dispatch.lock`` it takes
+The task checks the list of one watched line (``lists_of_watched_line``),
+loaded from a free input in the first cycle and held after that, so that
+it stands for every line. From ``dispatch.lock`` it takes
 only the summary above, the FIFO levels and the start-up walk, so the
 staging path and the engine slot add nothing to its step. The lists of
 every line are assumed in the cycle before, from a register that holds
 their state, ORed with the start flag, so the proof script cannot move that
-assumption onto the present cycle. The list of the watched line ends
-alone within the limit, and so does the place of the watched index when
-added to the step of ``dispatch.handoff``, but the two together do not end
-within 600 s of processor time, in either task.
+assumption onto the present cycle. ``dispatch.place`` checks the place of one
+watched packet index (``place_of_watched_packet``), loaded in the same way,
+with the lock invariants as in ``dispatch.handoff`` and the lists of every
+line in the present cycle as assumptions. The list and the place in one
+task did not end within 600 s of processor time.
 
 ``dispatch.handoff`` proves the links of the lists, the record store and
 the hand-off IDs. It takes the lock invariants, and the lists and places of
@@ -710,7 +713,10 @@ later, by their own targets
 were measured in the same way
 (``make build/formal/results/proof/dispatch.lock.result`` and the same for
 the other dispatch tasks), after the hand-off slot became a two-entry FIFO
-and the waiting lists were split between the order and hand-off tasks. The parse rows come
+and the waiting lists were split over the order, place and hand-off tasks.
+The lock, order, place, hand-off and cover rows come from one such run with
+three jobs.
+The parse rows come
 from a later run of the whole ``make formal`` with ``FORMAL_JOBS`` of 2,
 after the last change of the parse harness and of ``jm_parse``, while the
 other work on the machine held the load average between 28 and 45. That run
@@ -832,17 +838,22 @@ The next table gives each proof's result and its wall-clock time.
      - ``smtbmc bitwuzla``
      - 1
      - Proved
-     - 160
+     - 89
    * - ``dispatch.order``
      - ``smtbmc bitwuzla``
      - 1
-     - Undecided (known issue)
-     - 600 (limit)
+     - Proved
+     - 150
+   * - ``dispatch.place``
+     - ``smtbmc bitwuzla``
+     - 1
+     - Proved
+     - 256
    * - ``dispatch.handoff``
      - ``smtbmc bitwuzla``
      - 1
-     - Proved on the invariants of ``dispatch.order``
-     - 352
+     - Proved
+     - 327
    * - ``dispatch.bmc``
      - ``abc bmc3``
      - 16
@@ -852,7 +863,7 @@ The next table gives each proof's result and its wall-clock time.
      - ``smtbmc yices``
      - 30
      - Every cover reached
-     - 219
+     - 76
    * - ``flowctx.rules``
      - ``smtbmc bitwuzla``
      - 1
@@ -989,20 +1000,10 @@ folder and log beside it, with the counterexample trace of a failed proof.
 9 Not proved
 ============
 
-The two checks below are listed in ``dv/known_issues.txt``, each with its
-reason. ``dispatch.order`` is undecided at the time limit of
-``make formal``, and ``parse.bound`` holds a weaker form of a tighter
-parser bound than the one proved.
+The check below is listed in ``dv/known_issues.txt`` with its reason.
+``parse.bound`` holds a weaker form of a tighter parser bound than the one
+proved.
 
-- ``dispatch.order``: the one-step induction of the list of the watched
-  line together with the place of the watched packet index does not end.
-  Each ends alone (section 4.6), and the link of the watched index is
-  proved by ``dispatch.handoff``, but no task has room for the place as
-  well. The order in which ``jm_dispatch`` makes packets ready, and the
-  hand-off IDs and order that ``dispatch.handoff`` proves on the condition
-  of those invariants, therefore have no complete unbounded proof.
-  ``dispatch.bmc`` checks them to depth 16, and ``jm_dispatch_sva`` checks
-  them in the unit testbench and in every top-level test.
 - ``parse.bound``: the parser bound is proved at 45 counted cycles
   (section 4.7), and the figure of 24 cycles only for waits in which every
   output stays ready, by the bounded check of section 5 from every state

@@ -15,7 +15,7 @@ FORMAL_WALL_LIMIT ?= 3600
 FORMAL_JOBS       ?= $(JOBS)
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2 boolector bitwuzla
 # The longest proofs come first, so that they start first under -j
-FORMAL_PROOFS  := dispatch.order parse.bound parse.waitqueue0 parse.waitqueue1 \
+FORMAL_PROOFS  := dispatch.place dispatch.order parse.bound parse.waitqueue0 parse.waitqueue1 \
                   verdict.bound parse.order parse.waitstage \
                   parse.known parse.cover parse.bmc parse.stamps parse.waitout \
                   verdict.known verdict.cover \

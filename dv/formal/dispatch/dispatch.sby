@@ -1,6 +1,7 @@
 [tasks]
 lock
 order
+place
 handoff
 cover
 bmc
@@ -10,6 +11,8 @@ lock: mode prove
 lock: depth 1
 order: mode prove
 order: depth 1
+place: mode prove
+place: depth 1
 handoff: mode prove
 handoff: depth 1
 cover: mode cover
@@ -20,6 +23,7 @@ bmc: depth 16
 [engines]
 lock: smtbmc bitwuzla
 order: smtbmc bitwuzla
+place: smtbmc bitwuzla
 handoff: smtbmc bitwuzla
 cover: smtbmc yices
 bmc: abc bmc3
@@ -52,9 +56,11 @@ read_slang -D FORMAL \
 prep -top jm_dispatch_fv
 flatten
 lock: chformal -remove c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only c:records_stored c:records_of_live_packets c:staged_packets_first_on_line c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:ready_indexes_kept c:made_ready_in_arrival_order c:lists_of_watched_line c:link_of_watched_packet c:place_of_watched_packet c:lists_of_every_line_before
-order: chformal -remove c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:ready_indexes_kept c:records_stored c:records_of_live_packets c:staged_packets_first_on_line c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only c:link_of_watched_packet c:packets_of_slice_lines c:staged_packets_with_flow c:one_owner_per_line c:owned_lines_locked c:held_lines_locked c:lines_in_transit_tracked c:no_flow_held_twice
+order: chformal -remove c:place_of_watched_packet c:lists_match_arrivals c:links_match_arrivals c:places_distinct c:ready_indexes_kept c:records_stored c:records_of_live_packets c:staged_packets_first_on_line c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only c:link_of_watched_packet c:packets_of_slice_lines c:staged_packets_with_flow c:one_owner_per_line c:owned_lines_locked c:held_lines_locked c:lines_in_transit_tracked c:no_flow_held_twice
 order: chformal -assert2assume c:queues_in_step c:start_up_walk_clear c:lines_in_transit_owned c:no_fill_error_in_flight
 handoff: chformal -remove c:lists_of_watched_line c:made_ready_in_arrival_order c:place_of_watched_packet c:links_match_arrivals
+place: chformal -remove c:lists_of_watched_line c:made_ready_in_arrival_order c:link_of_watched_packet c:links_match_arrivals c:places_distinct c:handoff_of_waiting_packet_only c:handoff_in_arrival_order c:error_of_waiting_packet_only c:records_stored c:records_of_live_packets c:staged_packets_first_on_line
+place: chformal -assert2assume c:queues_in_step c:packets_of_slice_lines c:staged_packets_with_flow c:start_up_walk_clear c:one_owner_per_line c:owned_lines_locked c:held_lines_locked c:lines_in_transit_tracked c:lines_in_transit_owned c:no_flow_held_twice c:lists_match_arrivals c:ready_indexes_kept c:no_fill_error_in_flight
 handoff: chformal -assert2assume c:queues_in_step c:packets_of_slice_lines c:staged_packets_with_flow c:start_up_walk_clear c:one_owner_per_line c:owned_lines_locked c:held_lines_locked c:lines_in_transit_tracked c:lines_in_transit_owned c:no_flow_held_twice c:lists_match_arrivals c:places_distinct c:ready_indexes_kept c:no_fill_error_in_flight
 cover: chformal -remove -assert
 cover: chformal -remove c:lists_of_every_line_before

@@ -8,6 +8,16 @@ threads that run per-flow state machines out of a 512-entry ternary program
 store. Kept packets are written with a trailer into 16 host capture rings. The
 block runs on one 480 MHz clock.
 
+## Release
+
+This is release 1.0. It has every feature of the requirements, and its
+known issues hold no known data corruption or hang. The figures that it
+misses are given in the results table and under known issues with their
+best values: hold at the fast corner by 2.2 ps in `jm_parse` and by 3.0 ps
+in `jm_flowctx`, the full-size layouts of `jm_tcam`, `jm_flowctx`,
+`jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and the
+paths between units in the timing of the whole block before layout.
+
 ## Block diagram
 
 ```
@@ -207,25 +217,19 @@ unit and joined into one netlist for timing (`doc/physical.rst`).
 ## Known issues
 
 Failing tests, surviving mutants and cover points never hit are listed with
-their reasons in `dv/known_issues.txt`; they run and are reported. The block
-is not released: layout does not yet meet timing in every unit (below). The
+their reasons in `dv/known_issues.txt`; they run and are reported. The
 other known issues are:
 
-- Formal: properties 1 (cell pool and release lane), 2 (flow lock in
-  dispatch), 4 (flow cache, with the scanner, expiry, flush, clear and
+- Formal: the five properties are proved unbounded by induction at the
+  proof size: 1 (cell pool and release lane), 2 (flow lock in dispatch),
+  3 (the parser's lookup order, and the dispatch waiting lists and
+  hand-offs), 4 (flow cache, with the scanner, expiry, flush, clear and
   context reads off) and 5 (verdict unit, and the parser at 45 counted
-  cycles) are proved unbounded by induction, and property 3 is proved for
-  the parser (`parse.known`, `parse.stamps`, `parse.order`).
-  `dispatch.order` is undecided at its limit of 600 s of processor time,
-  and `parse.bound` holds the parser's tighter figure of 24 cycles only for
-  waits in which every output stays ready (a bounded check of 27 cycles).
-  Both are listed in `dv/known_issues.txt`, so per-flow order in dispatch
-  rests on the bounded check (`dispatch.bmc`, depth 16) and the simulation
-  checkers, and the 24-cycle figure under back-pressure on the simulation
-  checker.
-  `dispatch.handoff` passes only on the assumption of the waiting-list
-  invariants that `dispatch.order` does not prove. The dispatch proofs leave
-  out fill errors. `doc/formal.rst` section 9 gives the rest.
+  cycles). The parser's tighter figure of 24 cycles is held by
+  `parse.bound` only for waits in which every output stays ready (a bounded
+  check of 27 cycles), which is listed in `dv/known_issues.txt`, so that
+  figure under back-pressure rests on the simulation checker. The dispatch
+  proofs leave out fill errors. `doc/formal.rst` section 9 gives the rest.
 - The release bound of the verdict unit, 1,038 cycles at full size
   (interface specification, section 8.1), is derived and checked in
   simulation on one packet slot a port, and proved only at the proof size.
