@@ -235,28 +235,29 @@ tool's slack with an estimate of the layout (wires by placement, clock tree
 and port buffers). The group columns take ideal clocks, wires by fan-out
 and the port budgets of section 2, and count the wide nets left to layout
 as buffered. An empty group has no path. Time is the wall time of the run,
-and memory its peak.
+and memory its peak, on a machine shared with other runs.
 
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 Unit             Cells    Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
-``jm_csr``        48,480     11,854       8,296       0         8       1       21    1,124                17          439
-``jm_verdict``    48,522     13,362      29,572      80        32     607      -19    1,275                15          426
-``jm_parse``     157,724     45,005     114,363     376        11     277       -1      695                89        1,223
-``jm_tcam``      635,262    119,825     102,475      32       102     826      215      837               284        2,689
-``jm_window``     18,798      3,665       4,805       8        11     -42      -38      971                16          210
-``jm_engine``    111,297     25,797      20,568      19         6      68      -28      231     779        50          708
-``jm_dispatch``  237,546     65,324     132,541     408         1     340   -1,385      560     145       126        1,488
-``jm_ingress``    93,864     25,930      38,370     108         4     266      -95      361                69          630
-``jm_capdma``    172,431     42,877     100,091     296         0     397     -167      641               180        1,323
-``jm_flowctx``   485,196    127,808     254,857     852        67  -1,043   -2,182      340     578       361        2,835
-``jm_pktbuf``    174,987     30,894     784,262     576        44     723   -1,601      941     124       201        1,436
+``jm_csr``        48,480     11,854       8,296       0         8       1       21    1,124                16          448
+``jm_verdict``    52,732     14,860      30,211      80        51   1,100      257      902                16          459
+``jm_parse``     157,724     45,005     114,363     376        11     277       -1      695                79        1,230
+``jm_tcam``      635,262    119,825     102,475      32       102     826      215      837               292        2,661
+``jm_window``     18,798      3,665       4,805       8        11     -42      -38      971                18          192
+``jm_engine``    111,297     25,797      20,568      19         6      68      -28      231     779        68          704
+``jm_dispatch``  237,554     65,324     132,536     408        10     332   -1,169      563      69       114        1,486
+``jm_ingress``    99,535     26,871      39,129     108         7     360     -183      380                47          672
+``jm_capdma``    172,680     44,937     100,571     296         2     384     -278      544               131        1,376
+``jm_flowctx``   485,196    127,808     254,857     852        67  -1,043   -2,182      340     578       270        2,843
+``jm_pktbuf``    174,987     30,894     784,262     576        44     723   -1,601      941     124       135        1,433
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 
 Every unit meets the clock by the estimate, which is the figure that layout
 follows. The reg2reg paths that miss lie inside their units, and the block
-timing of section 4.2 times them again without buffers on wide nets. Those of ``jm_pktbuf`` and ``jm_dispatch`` start at a RAM
-address register that drives the address pins of 64 and 16 RAM tiles.
+timing of section 4.2 times them again without buffers on wide nets. Those
+of ``jm_pktbuf`` and ``jm_dispatch`` end in one gate that drives the address
+pins of 64 and 16 RAM tiles.
 
 4.2 Block
 ---------
