@@ -252,6 +252,16 @@ $(PNR_BUILD)/layout/%/signoff.log: $(PNR_BUILD)/layout/%/flow.status syn/jm_sign
 # Netlist simulation
 # -----------------------------------------------------------------------------
 
+# Verdict of a netlist run, whose only limit is the wall time of timeout.
+# Exit 137 is then a kill from outside, most often the kernel's out-of-memory
+# killer, which the test verdict would report as processor time.
+# $(call gate_judge,SECONDS)
+define gate_judge
+if [ $$code -eq 124 ]; then echo "FAIL: timed out after $(1) s"; \
+elif [ $$code -eq 137 ]; then echo "FAIL: killed by signal 9 (out of memory or stopped)"; \
+else $(judge); fi
+endef
+
 # The testbenches pass CFG to the unit, so the netlist copy takes it too
 CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
                  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
@@ -282,7 +292,7 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	awk -v top=$* -f syn/reset_harness.awk $$dir/netlist.v > $$dir/tb_reset.sv; \
 	$(RUN_TIMED) -o $$dir/reset_usage.txt timeout $(TEST_TIMEOUT) \
 	  $(GATE_SIM) -f $$dir/netlist.f $$dir/tb_reset.sv --top tb_reset > $$dir/reset.log 2>&1; \
-	code=$$?; log=$$dir/reset.log; reset=$$($(judge)); \
+	code=$$?; log=$$dir/reset.log; reset=$$($(call gate_judge,$(TEST_TIMEOUT))); \
 	test=$(call unit_test,$*); \
 	if [ -z "$$test" ]; then unit="none: not in PNR_UNIT_TESTS"; \
 	elif [ ! -f dv/unit/$$test/tb.f ]; then unit="$$test FAIL: dv/unit/$$test/tb.f missing"; \
@@ -291,7 +301,7 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	       $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/unit.f; \
 	     $(RUN_TIMED) -o $$dir/unit_usage.txt timeout $(TEST_TIMEOUT) \
 	       $(GATE_SIM) -f $$dir/unit.f --top tb_$$test +OUTDIR=$$dir > $$dir/unit.log 2>&1; \
-	     code=$$?; log=$$dir/unit.log; unit="$$test $$($(judge))"; fi; \
+	     code=$$?; log=$$dir/unit.log; unit="$$test $$($(call gate_judge,$(TEST_TIMEOUT)))"; fi; \
 	{ echo "reset $$reset"; echo "unit $$unit"; } > $@
 
 # -----------------------------------------------------------------------------
@@ -323,7 +333,7 @@ $(BLOCK_SIM_DIR)/reset.status: $(BLOCK_SIM_DIR)/netlist.f syn/reset_harness.awk
 	awk -v top=jm_top -f syn/reset_harness.awk $${dir}netlist.v > $${dir}tb_reset.sv; \
 	$(RUN_TIMED) -o $${dir}reset_usage.txt timeout $(BLOCK_TIMEOUT) \
 	  $(GATE_SIM) -f $<  $${dir}tb_reset.sv --top tb_reset > $${dir}reset.log 2>&1; \
-	code=$$?; log=$${dir}reset.log; { $(judge); } > $@
+	code=$$?; log=$${dir}reset.log; { $(call gate_judge,$(BLOCK_TIMEOUT)); } > $@
 
 $(BLOCK_SIM_DIR)/%.status: $(BLOCK_SIM_DIR)/netlist.f
 	@echo "synth: top/$* on the block netlist"; dir=$(dir $@); \
@@ -332,7 +342,7 @@ $(BLOCK_SIM_DIR)/%.status: $(BLOCK_SIM_DIR)/netlist.f
 	$(RUN_TIMED) -o $${dir}$*/usage.txt timeout $(BLOCK_TIMEOUT) \
 	  $(GATE_SIM) -f $< -f $${dir}tb.f --top tb_top +TEST=$* +SEED=$(SEED) +OUTDIR=$${dir}$* \
 	  > $${dir}$*/run.log 2>&1; \
-	code=$$?; log=$${dir}$*/run.log; { $(judge); } > $@
+	code=$$?; log=$${dir}$*/run.log; { $(call gate_judge,$(BLOCK_TIMEOUT)); } > $@
 
 # Reset check and top-level tests on the joined netlist, one at a time,
 # then the reset check and the unit test of each unit netlist. A top-level
