@@ -248,16 +248,16 @@ and memory its peak, on a machine shared with other runs.
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 Unit             Cells    Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
-``jm_csr``        48,480     11,854       8,296       0         8       1       21    1,124                16          448
-``jm_verdict``    52,732     14,860      30,211      80        51   1,100      257      902                16          459
-``jm_parse``     157,724     45,005     114,363     376        11     277       -1      695                79        1,230
-``jm_tcam``      635,262    119,825     102,475      32       102     826      215      837               292        2,661
-``jm_window``     18,798      3,665       4,805       8        11     -42      -38      971                18          192
+``jm_csr``        48,480     11,854       8,296       0         8       1       21    1,124                13          434
+``jm_verdict``    52,732     14,860      30,211      80        51   1,100      257      902                14          454
+``jm_parse``     158,121     45,009     114,371     376        10     566       59      435                62        1,229
+``jm_tcam``      634,366    119,825     102,250      32        84     546      215      632               433        2,560
+``jm_window``     18,798      3,665       4,805       8        11     -42      -38      971                 9          194
 ``jm_engine``    111,297     25,797      20,568      19         6      68      -28      231     779        68          704
-``jm_dispatch``  237,554     65,324     132,536     408        10     332   -1,169      563      69       114        1,486
+``jm_dispatch``  244,624     65,332     132,809     408        10     332   -1,233      574     149        87        1,492
 ``jm_ingress``    99,535     26,871      39,129     108         7     360     -183      380                47          672
 ``jm_capdma``    172,680     44,937     100,571     296         2     384     -278      544               131        1,376
-``jm_flowctx``   485,196    127,808     254,857     852        67  -1,043   -2,182      340     578       270        2,843
+``jm_flowctx``   485,937    127,808     254,888     852        68  -1,092   -1,946      213     530       323        2,755
 ``jm_pktbuf``    174,987     30,894     784,262     576        44     723   -1,601      941     124       135        1,433
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 
@@ -270,45 +270,61 @@ pins of 64 and 16 RAM tiles.
 4.2 Block
 ---------
 
-The table below was measured by ``make synth``. The cells, registers, area
-and macros are those of the block netlist, in which each engine counts
-once a place. The synthesis time of the units is the sum of their wall
-times, and its memory the largest of any one run.
+The table below gives the block netlist of section 4.1, in which each
+engine counts once a place. The figures were summed from the logs of the
+steps of ``make synth`` in the way of its block summary
+(``synth-block-summary``), which fails as a whole while the block timing has
+not run. The synthesis time of the units is the sum of their wall times,
+and its memory the largest of any one run.
 
 ====================================  ================
 Quantity                              Value
 ====================================  ================
-Cells                                 2,499,222
-Registers                             586,069
-Area                                  1,647,100 um2
+Cells                                 2,516,672
+Registers                             590,580
+Area                                  1,649,060 um2
 Macros                                2,804
-Synthesis of the units                1,407 s, 2,835 MB
-Synthesis of the top level            5 s, 277 MB
+Synthesis of the units                1,323 s, 2,755 MB
+Synthesis of the top level            3 s, 277 MB
+====================================  ================
+
+The block timing (``build/pnr/block/timing.status`` of ``make synth``)
+takes about 14.5 GB. It was not run on this netlist, because the machine
+was shared with several layouts and simulations and never had 16 GB free
+while the netlist existed. The figures in the table below are those of an
+earlier block netlist, timed with the reset exception of section 3.2 but
+without the ideal transition at the reset's load pins that
+``syn/jm_block_timing.tcl`` now sets. The RTL of ``jm_verdict``,
+``jm_capdma``, ``jm_ingress``, ``jm_parse``, ``jm_flowctx``, ``jm_tcam``
+and ``jm_dispatch`` has changed since that netlist.
+
+====================================  ================
+Quantity                              Value
+====================================  ================
 Block timing, six threads             378 s, 14,485 MB
 Worst setup slack                     -6,981 ps
 Total negative setup slack            -83,340,032 ps
 Worst hold slack                      30 ps
 ====================================  ================
 
-The block timing was run by the target ``build/pnr/block/timing.status`` of
-``make synth`` on the block netlist of the synthesis runs above, with the
-reset exception of section 3.2. The ten worst paths lie inside
-``u_capdma``. They start at the read pointer of the host writer's job queue
-(``u_host.u_wjobs``), and one ``AO32x1`` on them drives 198 loads and takes
-6,191 ps. The next ones, at -5,428 ps, run in ``u_flowctx`` from a read
-address register of a slice's data RAM to the address pins of its
-``fakeregfile_128x64`` tiles. Both are nets that synthesis leaves to layout
-(section 3.2).
+In that netlist the ten worst paths lay inside ``u_capdma``. They started
+at the read pointer of the host writer's job queue (``u_host.u_wjobs``),
+and one ``AO32x1`` on them drove 198 loads and took 6,191 ps. The next
+ones, at -5,428 ps, ran in ``u_flowctx`` from a read address register of a
+slice's data RAM to the address pins of its ``fakeregfile_128x64`` tiles.
+Both are nets that synthesis leaves to layout (section 3.2).
 
 4.3 Paths between units
 -----------------------
 
 The table below was measured by ``make synth``
-(``build/pnr/block/summary.txt``). It lists, for each pair of units with a
-path below 200 ps of slack, the worst path, its logic levels and the
-number of endpoints whose worst path comes from the source and misses the
-clock. The engines are ``g_engine[0]`` to ``g_engine[3]``, and a port of the
-block is given as the source. Slack is in ps.
+(``build/pnr/block/summary.txt``) on the earlier block netlist of section
+4.2, and the paths have not been timed in the current one. It lists, for
+each pair of units with a path below 200 ps of slack, the worst path, its
+logic levels and the number of endpoints whose worst path comes from the
+source and misses the clock. The engines are ``g_engine[0]`` to
+``g_engine[3]``, and a port of the block is given as the source. Slack is in
+ps.
 
 ==================  ==================  ======  ======  =================
 From                To                  Slack   Levels  Endpoints missing
@@ -342,7 +358,9 @@ Every pair that misses but the port path starts at an ``in_ready_q``
 register, whose ready output is ``in_ready_q && rst_n``. The timer gives a
 gate output the worst slew of its inputs whether or not the paths through an
 input are false, so the slew of the unbuffered reset net may still slow
-these paths. Their cells were not traced.
+these paths. Their cells were not traced. The block timing script now gives
+the reset's load pins an ideal transition, which takes that slew off these
+paths, and has not been run since.
 
 The capture unit's end of the packet buffer path was read in its unit
 netlist. ``release_ready`` reaches the release slice's registers through at
@@ -378,9 +396,9 @@ of the layout, where the reset is buffered.
 4.4 Netlist simulation
 ----------------------
 
-The checks below were run by ``make synth-gatesim`` on the netlists of the
-synthesis runs of section 4.1, in the simulator with the cell models, in
-four states with every register unknown at the start. The reset check holds
+The checks below were run by the steps of ``make synth-gatesim`` on the
+netlists of section 4.1, in the simulator with the cell models, in four
+states with every register unknown at the start. The reset check holds
 every input at zero and ``rst_n`` low for eight cycles, and requires every
 control output (one-bit outputs and those named as handshakes, interrupts
 or status) to be known in reset and in the four cycles after it. A unit
@@ -395,48 +413,47 @@ the table below.
 ============  ============================================  ================
 Check         Result                                        Run
 ============  ============================================  ================
-Reset         fails, ``m_host_wlast`` unknown in reset and  41 s, 3,773 MB
-              in the four cycles after it
-``smoke``     passes                                        4,776 s, 5,052 MB
+Reset         passes                                        31 s, 3,650 MB
+``smoke``     not finished, two runs killed by the kernel   537 s and
+              when the machine ran out of memory            2,796 s
 ============  ============================================  ================
 
-``m_host_wlast`` was the ``last`` field of the head of the host writer's
-beat queue in ``jm_capdma`` (``jm_capdma_host.sv``), which has no reset.
-``m_host_wvalid`` is known and low, and AXI4 reads ``WLAST`` only with
-``WVALID``, so the value had no effect at the port, but the check requires
-every one-bit output to be known. Every other control output of the block
-is known in reset and after it. ``m_host_wlast`` is now that field gated by
-``m_host_wvalid``, and the reset check of the new ``jm_capdma`` netlist
-passes (table below). The block netlist has not been checked again.
+Every control output of the block netlist is known in reset and in the
+four cycles after it. In the earlier block netlist ``m_host_wlast`` was
+unknown there. It was the ``last`` field of the head of the host writer's
+beat queue in ``jm_capdma``, which has no reset, and is now that field gated
+by ``m_host_wvalid``.
 
-The simulator holds the whole block netlist on this machine. ``top/smoke``
-runs on it as on the RTL: the table clear ends at cycle 132,714, the capture
-ring decodes and the test passes. The run prints a progress line every
-10,000 cycles, and ran at about 1,700 cycles a minute. The same test on the RTL
-passes in the simulator in 148 s (``make test``).
+The simulator holds the whole block netlist on this machine. On the earlier
+block netlist ``top/smoke`` passed in 4,776 s at 5,052 MB. On a block
+netlist of the same synthesis runs before the last changes to ``jm_parse``,
+``jm_flowctx``, ``jm_tcam`` and ``jm_dispatch``, two runs were killed by the
+kernel when the machine ran out of memory. The first was killed at cycle
+10,000 and the second after cycle 70,000 of about 135,000, when the
+simulator had reported an internal fault and begun the run anew. The run
+prints a progress line every 10,000 cycles. The same test on the RTL passes
+in the simulator in 148 s (``make test``).
 
 The results on the unit netlists are given in the table below.
 
-===============  =======================  ========  ========  ========================  ========  ========
-Unit             Reset check              Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
-===============  =======================  ========  ========  ========================  ========  ========
-``jm_csr``       pass                          0.6       174  ``unit/csr`` passes            1.6       200
-``jm_verdict``   pass                          0.3       169  ``unit/verdict`` passes        3.7       219
-``jm_parse``     pass                          0.9       322  ``unit/parse`` passes           54       460
-``jm_tcam``      pass                          3.1       913  ``unit/tcam`` passes            73     1,206
-``jm_window``    pass                          0.2        95  none
-``jm_engine``    pass                          1.4       261  ``unit/engine`` passes          35       389
-``jm_dispatch``  pass                          4.4       469  ``unit/dispatch`` passes       182       513
-``jm_ingress``   pass                          0.4       228  none
-``jm_capdma``    fails, ``m_host_wlast``       2.5       378  ``unit/capdma`` passes         312       755
-``jm_flowctx``   pass                          3.5       770  not run
-``jm_pktbuf``    pass                          2.4       412  ``unit/pktbuf`` passes         296       804
-===============  =======================  ========  ========  ========================  ========  ========
+===============  ===========  ========  ========  ========================  ========  ========
+Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
+===============  ===========  ========  ========  ========================  ========  ========
+``jm_csr``       pass              1.2       183  ``unit/csr`` passes            5.2       211
+``jm_verdict``   pass              1.6       184  ``unit/verdict`` passes         13       230
+``jm_parse``     pass              2.8       349  ``unit/parse`` passes          174       455
+``jm_tcam``      pass              5.6       839  ``unit/tcam`` passes           287     1,145
+``jm_window``    pass              0.7       103  none
+``jm_engine``    pass              1.9       267  ``unit/engine`` passes          60       358
+``jm_dispatch``  pass              4.8       445  ``unit/dispatch`` passes       131       497
+``jm_ingress``   pass              1.2       249  none
+``jm_capdma``    pass              2.7       384  ``unit/capdma`` passes         302       714
+``jm_flowctx``   pass               65       723  not run
+``jm_pktbuf``    pass              3.2       416  ``unit/pktbuf`` passes         411       813
+===============  ===========  ========  ========  ========================  ========  ========
 
-The ``jm_dispatch`` row is from its netlist with the two-entry hand-off
-slots (244,624 cells), checked alone by the unit's step of
-``make synth-gatesim`` on a busier machine. The packet buffer's testbench
-also instantiates ``jm_ingress``, which runs as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
+The packet buffer's testbench also instantiates ``jm_ingress``, which runs
+as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
 ``jm_window`` is part of the engine netlist, on which ``unit/engine`` runs.
 
 Testbench code that reads signals inside a unit is compiled only when
@@ -685,23 +702,23 @@ drives the 23 tiles of its tag and state RAMs and meets setup at WC by
 154 ps. Whether the dispatch and flow cache paths close at full size is not
 known (section 6).
 
-The checks of the unit netlists are those of section 4.4, run on the
-full-size netlists of ``make synth`` by ``make synth-gatesim``. Their
-results are listed in the table below.
+The unit netlists are checked by the steps of ``make synth-gatesim`` on the
+full-size netlists of ``make synth`` (section 4.4), and not on the netlists
+of the layouts. Their results are listed in the table below.
 
 ===============  ==================  ==========================================
 Unit             Reset from unknown  Unit test
 ===============  ==================  ==========================================
-``jm_csr``       pass                pass
-``jm_verdict``   pass                pass
-``jm_parse``     pass                pass
-``jm_tcam``      pass                pass
-``jm_dispatch``  pass                pass
+``jm_csr``       pass                ``unit/csr`` passes
+``jm_verdict``   pass                ``unit/verdict`` passes
+``jm_parse``     pass                ``unit/parse`` passes
+``jm_tcam``      pass                ``unit/tcam`` passes
+``jm_dispatch``  pass                ``unit/dispatch`` passes
 ``jm_window``    pass                none in ``PNR_UNIT_TESTS``
-``jm_engine``    pass                none in ``PNR_UNIT_TESTS``
+``jm_engine``    pass                ``unit/engine`` passes
 ``jm_ingress``   pass                none in ``PNR_UNIT_TESTS``
-``jm_capdma``    pass                none in ``PNR_UNIT_TESTS``
-``jm_pktbuf``    pass                none in ``PNR_UNIT_TESTS``
+``jm_capdma``    pass                ``unit/capdma`` passes
+``jm_pktbuf``    pass                ``unit/pktbuf`` passes
 ``jm_flowctx``   pass                none in ``PNR_UNIT_TESTS``
 ===============  ==================  ==========================================
 
@@ -726,12 +743,14 @@ No.   Issue                                        Best figure and reason
                                                    every load pin of the synchronized
                                                    reset an ideal transition, so the
                                                    reset's slew no longer reaches them. It
-                                                   was not run again, and the figures are
-                                                   from the run before
+                                                   was not run on the current block
+                                                   netlist (section 4.2), and the figures
+                                                   are those of the earlier one
 2     Paths from the synchronized reset through    -233,886 ps into ``u_parse`` (section
-      the ready of the register slices and FIFOs   4.3), before the reset net is buffered
-3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
-      units                                        clock on every unit, by 0 to 102 ps
+      the ready of the register slices and FIFOs   4.3), before the reset net is buffered,
+                                                   in the earlier block netlist
+3     Negative path-group slack inside seven       See section 4.1. The estimate meets the
+      units                                        clock on every unit, by 2 to 84 ps
 4     Paths inside units miss the clock in the     -6,981 ps in ``u_capdma`` and -5,428 ps
       block timing                                 in ``u_flowctx`` (section 4.2), on nets
                                                    that synthesis leaves to layout. The
@@ -739,17 +758,15 @@ No.   Issue                                        Best figure and reason
                                                    takes the job queue's read select as an
                                                    enable, and the widest net within six
                                                    cells of that read pointer now has 23
-                                                   loads. The block timing was not run
-                                                   again
+                                                   loads. Both figures are from the
+                                                   earlier block netlist. The block timing
+                                                   was not run on the current one, for
+                                                   want of 16 GB free (section 4.2)
 5     Block timing counts no buffers on wide       A path through such a net is slower than
       nets                                         after layout, so block slacks of paths
                                                    with a large fan-out are pessimistic.
                                                    The reset net's load pins now get an
                                                    ideal transition (item 1)
-6     Reset check of the block netlist fails       ``m_host_wlast`` unknown after reset
-                                                   (section 4.4). Mended in ``jm_capdma``,
-                                                   whose netlist passes. The block netlist
-                                                   was not checked again
 7     ``top/smoke`` on the block netlist does not  Stopped after 3,587 s in the table
       finish                                       clear, which the RTL run ends at cycle
                                                    132,714. The unit netlists are checked
