@@ -238,12 +238,15 @@ size, are not run on them.
 ---------
 
 The table below was measured by ``make synth`` with two units at a time on
-two threads each. Slack is in ps. The *estimate* column is the synthesis
-tool's slack with an estimate of the layout (wires by placement, clock tree
-and port buffers). The group columns take ideal clocks, wires by fan-out
-and the port budgets of section 2, and count the wide nets left to layout
-as buffered. An empty group has no path. Time is the wall time of the run,
-and memory its peak, on a machine shared with other runs.
+two threads each. ``jm_parse``, ``jm_flowctx``, ``jm_tcam`` and
+``jm_dispatch`` were synthesized again after their last RTL changes by their
+own steps of ``make synth``, one at a time. Slack is in ps. The *estimate*
+column is the synthesis tool's slack with an estimate of the layout (wires
+by placement, clock tree and port buffers). The group columns take ideal
+clocks, wires by fan-out and the port budgets of section 2, and count the
+wide nets left to layout as buffered. An empty group has no path. Time is
+the wall time of the run, and memory its peak, on a machine shared with
+other runs.
 
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 Unit             Cells    Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
