@@ -291,104 +291,72 @@ Synthesis of the units                1,323 s, 2,755 MB
 Synthesis of the top level            3 s, 277 MB
 ====================================  ================
 
-The block timing (``build/pnr/block/timing.status`` of ``make synth``)
-takes about 14.5 GB. It was not run on this netlist, because the machine
-was shared with several layouts and simulations and never had 16 GB free
-while the netlist existed. The figures in the table below are those of an
-earlier block netlist, timed with the reset exception of section 3.2 but
-without the ideal transition at the reset's load pins that
-``syn/jm_block_timing.tcl`` now sets. The RTL of ``jm_verdict``,
-``jm_capdma``, ``jm_ingress``, ``jm_parse``, ``jm_flowctx``, ``jm_tcam``
-and ``jm_dispatch`` has changed since that netlist.
+The block timing of the table below was run by the target
+``build/pnr/block/timing.status`` of ``make synth`` on this block netlist,
+with the reset exception of section 3.2. The 33,285 load pins of the
+synchronized reset and of the buffers and inverters that repeat it are
+given an ideal transition, so that the slew of the unbuffered reset net
+reaches no other path.
 
 ====================================  ================
 Quantity                              Value
 ====================================  ================
-Block timing, six threads             378 s, 14,485 MB
-Worst setup slack                     -6,981 ps
-Total negative setup slack            -83,340,032 ps
+Block timing, six threads             515 s, 14,451 MB
+Worst setup slack                     -6,918 ps
+Total negative setup slack            -77,710,872 ps
 Worst hold slack                      30 ps
 ====================================  ================
 
-In that netlist the ten worst paths lay inside ``u_capdma``. They started
-at the read pointer of the host writer's job queue (``u_host.u_wjobs``),
-and one ``AO32x1`` on them drove 198 loads and took 6,191 ps. The next
-ones, at -5,428 ps, ran in ``u_flowctx`` from a read address register of a
-slice's data RAM to the address pins of its ``fakeregfile_128x64`` tiles.
-Both are nets that synthesis leaves to layout (section 3.2).
+The ten worst paths lie inside ``u_capdma``. They start at the read pointer
+of the host writer's job queue (``u_host.u_wjobs``), and one ``AO32x1``,
+the fifth cell after that register, drives 199 loads and takes 6,191 ps.
+The worst path in ``u_flowctx``, at -5,508 ps, runs from a read address
+register of a slice's data RAM to the address pins of its
+``fakeregfile_128x64`` tiles. Both are nets that synthesis leaves to layout
+(section 3.2).
 
 4.3 Paths between units
 -----------------------
 
 The table below was measured by ``make synth``
-(``build/pnr/block/summary.txt``) on the earlier block netlist of section
-4.2, and the paths have not been timed in the current one. It lists, for
-each pair of units with a path below 200 ps of slack, the worst path, its
-logic levels and the number of endpoints whose worst path comes from the
-source and misses the clock. The engines are ``g_engine[0]`` to
-``g_engine[3]``, and a port of the block is given as the source. Slack is in
-ps.
+(``build/pnr/block/summary.txt``) on the block netlist of section 4.2. It
+lists, for each pair of units with a path below 200 ps of slack, the worst
+path, its logic levels and the number of endpoints whose worst path comes
+from the source and misses the clock. A port of the block is given as the
+source. Slack is in ps.
 
 ==================  ==================  ======  ======  =================
 From                To                  Slack   Levels  Endpoints missing
 ==================  ==================  ======  ======  =================
-``u_dispatch``      ``g_engine[2]``     -1,161      15                 84
-``u_dispatch``      ``g_engine[0]``     -1,152      14                 84
-``u_dispatch``      ``g_engine[1]``       -979      13                 84
-``u_dispatch``      ``g_engine[3]``       -978      12                 84
-``u_dispatch``      ``u_flowctx``         -556      13                 14
-``u_pktbuf``        ``u_capdma``          -518       3                 42
-port                ``u_flowctx``         -370      13                 17
-``u_pktbuf``        ``u_verdict``         -145       7                 60
-port                ``u_csr``               15      36                  0
-``u_pktbuf``        each engine             33      13                  0
+``u_csr``           ``u_flowctx``         -194      23                  6
+port                ``u_csr``               11      36                  0
 ==================  ==================  ======  ======  =================
 
-The paths are these.
+The path from ``u_csr`` starts at the table size register
+(``table_size_q[4]``) and ends in the count of stored words of a flow cache
+slice's write RAM (``u_write.g_ram.stored_q``). The port path runs from
+``m_mem_bvalid`` into an event counter of ``u_csr``.
 
-* Dispatch to the engines. They start at the ``in_ready_q`` register of a
-  dispatch slice's output stage (``g_slice[1].u_slice.u_ready``) and end in
-  the thread choice of the engine's retirement (``u_retire.pick_thread_q``).
-* Dispatch to the flow cache. It starts at the same kind of register and
-  ends at the ``in_ready_q`` of a flow cache slice's output stage.
-* Packet buffer to the capture unit and to the verdict unit. They start at
-  the ``in_ready_q`` of a release request stage of ``jm_pktbuf`` and end in
-  the release slices of ``jm_capdma`` and ``jm_verdict``.
-* Port to the flow cache. It runs from ``m_mem_wready`` into the count of
-  stored words of a slice's write RAM (``u_write.g_ram.stored_q``).
-
-Every pair that misses but the port path starts at an ``in_ready_q``
-register, whose ready output is ``in_ready_q && rst_n``. The timer gives a
-gate output the worst slew of its inputs whether or not the paths through an
-input are false, so the slew of the unbuffered reset net may still slow
-these paths. Their cells were not traced. The block timing script now gives
-the reset's load pins an ideal transition, which takes that slew off these
-paths, and has not been run since.
-
-The capture unit's end of the packet buffer path was read in its unit
-netlist. ``release_ready`` reaches the release slice's registers through at
-most four cells, and no net on the way has more than 32 loads. By the
-groups of section 4.1, the packet buffer's outputs arrive at most 497 ps
-after the clock (reg2out) and the capture unit's inputs need at most
-1,041 ps to their registers (in2reg), 1,538 ps together against the
-2,063 ps that the path may take. The -518 ps of the block timing therefore
-comes from what it adds to these figures, the slew of the unbuffered reset
-at the ready gate most likely and the unbuffered nets behind it, and the
-path is taken as an artefact of the block timing. The block timing was not
-run again to confirm it.
+In the earlier block netlist, timed without the ideal transition at the
+reset's load pins, the dispatch slices missed by up to 1,161 ps into the
+engines and by 556 ps into the flow cache, and the packet buffer by 518 ps
+into the capture unit and 145 ps into the verdict unit. Each of those paths
+started at an ``in_ready_q`` register, whose ready output is
+``in_ready_q && rst_n``. The timer gives a gate output the worst slew of
+its inputs whether or not the paths through an input are false, and with
+the reset's slew taken off, none of those pairs has a path below 200 ps.
 
 The paths from the synchronized reset into logic are listed apart, because
 the block timing takes the reset as ideal (section 3.2). They remain paths
 of the layout, where the reset is buffered.
 
-* The worst runs from ``u_rst_sync.stage_q[1]`` through the top level's
-  inverter, which drives 28,954 pins, and a ``BUFx24`` in ``u_parse`` with
-  2,939 loads, into ``in_ready_q`` of a slice queue in ``u_parse``
-  (``g_port[3].g_slice_queue[3].u_queue``). Its slack is -233,886 ps with 19
-  levels, almost all of it the delay of those two unbuffered nets.
+* The worst runs from ``u_rst_sync.stage_q[1]`` into
+  ``slice_pending_time_q[181]`` of ``u_parse``, with a slack of
+  -232,392 ps and 4 levels, almost all of it the delay of the unbuffered
+  reset net.
 * Each of the 2,000 worst reset endpoints lies in ``u_parse`` and misses,
-  down to -233,408 ps, so the reset paths into the other units are not
-  listed.
+  from -232,392 to -229,169 ps, so the reset paths into the other units are
+  not listed.
 * The ready outputs of ``jm_reg_slice`` and ``jm_fifo`` are
   ``in_ready_q && rst_n``. The reset leaves these paths if the ready is held
   low by the register alone, with ``in_ready_q`` reset to 0 and set in the
@@ -737,37 +705,23 @@ The table below lists what ``make synth``, ``make synth-gatesim`` and
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     Paths between units miss the clock           -1,161 ps, dispatch to ``g_engine[2]``,
-                                                   -556 ps, dispatch to flow cache, and
-                                                   -518 ps, packet buffer to capture unit
-                                                   (section 4.3). The last was read in the
-                                                   capture unit's netlist and is taken as
-                                                   an artefact of the block timing. The
-                                                   dispatch paths leave through
-                                                   ``in_ready_q && rst_n`` of a slice's
-                                                   ready stage. The block timing now gives
-                                                   every load pin of the synchronized
-                                                   reset an ideal transition, so the
-                                                   reset's slew no longer reaches them. It
-                                                   was not run on the current block
-                                                   netlist (section 4.2), and the figures
-                                                   are those of the earlier one
-2     Paths from the synchronized reset through    -233,886 ps into ``u_parse`` (section
-      the ready of the register slices and FIFOs   4.3), before the reset net is buffered,
-                                                   in the earlier block netlist
+1     Paths between units miss the clock           -194 ps, ``u_csr`` table size into the
+                                                   stored-word count of a flow cache
+                                                   slice's write RAM, at 6 endpoints
+                                                   (section 4.3). The dispatch and packet
+                                                   buffer paths of the earlier block
+                                                   netlist (down to -1,161 ps) came from
+                                                   the reset's slew and no longer appear
+2     Paths from the synchronized reset through    -232,392 ps into ``u_parse`` (section
+      the ready of the register slices and FIFOs   4.3), before the reset net is buffered
 3     Negative path-group slack inside seven       See section 4.1. The estimate meets the
       units                                        clock on every unit, by 2 to 84 ps
-4     Paths inside units miss the clock in the     -6,981 ps in ``u_capdma`` and -5,428 ps
+4     Paths inside units miss the clock in the     -6,918 ps in ``u_capdma`` and -5,508 ps
       block timing                                 in ``u_flowctx`` (section 4.2), on nets
-                                                   that synthesis leaves to layout. The
-                                                   capture unit's write stage no longer
-                                                   takes the job queue's read select as an
-                                                   enable, and the widest net within six
-                                                   cells of that read pointer now has 23
-                                                   loads. Both figures are from the
-                                                   earlier block netlist. The block timing
-                                                   was not run on the current one, for
-                                                   want of 16 GB free (section 4.2)
+                                                   that synthesis leaves to layout. An
+                                                   ``AO32x1`` five cells after the read
+                                                   pointer of the capture unit's job
+                                                   queue drives 199 loads
 5     Block timing counts no buffers on wide       A path through such a net is slower than
       nets                                         after layout, so block slacks of paths
                                                    with a large fan-out are pessimistic.
