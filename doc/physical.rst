@@ -273,12 +273,11 @@ pins of 64 and 16 RAM tiles.
 4.2 Block
 ---------
 
-The table below gives the block netlist of section 4.1, in which each
-engine counts once a place. The figures were summed from the logs of the
-steps of ``make synth`` in the way of its block summary
-(``synth-block-summary``), which fails as a whole while the block timing has
-not run. The synthesis time of the units is the sum of their wall times,
-and its memory the largest of any one run.
+The table below was measured by ``make synth``
+(``build/pnr/block/summary.txt``). It gives the block netlist of the units
+of section 4.1, in which each engine counts once a place. The synthesis
+time of the units is the sum of their wall times, and its memory the
+largest of any one run.
 
 ====================================  ================
 Quantity                              Value
