@@ -384,8 +384,7 @@ the table below.
 Check         Result                                        Run
 ============  ============================================  ================
 Reset         passes                                        31 s, 3,650 MB
-``smoke``     passes, with ``jm_dispatch`` of before its    3,449 s, 4,951 MB
-              last RTL change
+``smoke``     passes                                        4,098 s, 5,071 MB
 ============  ============================================  ================
 
 Every control output of the block netlist is known in reset and in the
@@ -395,17 +394,16 @@ beat queue in ``jm_capdma``, which has no reset, and is now that field gated
 by ``m_host_wvalid``.
 
 The simulator holds the whole block netlist on this machine. ``top/smoke``
-was run on a block netlist that differs from the one above only in
-``jm_dispatch``, whose netlist was then that of the RTL before the two-entry
-hand-off slots (237,554 cells). That netlist also passes the reset check (49
-s, 3,720 MB). The run goes as on the RTL: the table clear ends at cycle
-132,714, the capture ring decodes and the test passes. On the final block
-netlist ``top/smoke`` has not been run to the end (section 6). Two earlier
-runs, on the netlist of the first synthesis runs, were killed by the kernel
-when the machine ran out of memory, at cycle 10,000 and after cycle 70,000.
-In the second the simulator had reported an internal fault and begun the run
-anew. The run prints a progress line every 10,000 cycles. The same test on
-the RTL passes in the simulator in 148 s (``make test``).
+runs on it as on the RTL: the table clear ends at cycle 132,714, the capture
+ring decodes and the test passes. It ran beside the block timing for part of
+its time. It also passes on the block netlist in which ``jm_dispatch`` is
+that of the RTL before the two-entry hand-off slots (237,554 cells), in
+3,449 s, and that netlist passes the reset check. Two earlier runs, on the
+netlist of the first synthesis runs, were killed by the kernel when the
+machine ran out of memory, at cycle 10,000 and after cycle 70,000. In the
+second the simulator had reported an internal fault and begun the run anew.
+The run prints a progress line every 10,000 cycles. The same test on the RTL
+passes in the simulator in 148 s (``make test``).
 
 The results on the unit netlists are given in the table below.
 
@@ -726,12 +724,6 @@ No.   Issue                                        Best figure and reason
                                                    with a large fan-out are pessimistic.
                                                    The reset net's load pins now get an
                                                    ideal transition (item 1)
-7     ``top/smoke`` not run to the end on the      Passes on the block netlist with the
-      final block netlist                          earlier ``jm_dispatch`` netlist, in
-                                                   3,449 s (section 4.4). The final block
-                                                   netlist passes the reset check, and
-                                                   its ``jm_dispatch`` netlist passes
-                                                   ``unit/dispatch``
 10    ``jm_parse`` setup at WC, hold at both       -58.4 ps, from input ``frame_end[690]``
       corners                                      through 52 hold buffers (1,772 ps) and 6
                                                    other cells into ``oldest_time[201]``.
