@@ -242,64 +242,79 @@ size, are not run on them.
 ---------
 
 The table below was measured by ``make synth`` with two units at a time on
-two threads each. Slack is in ps. The *estimate* column is the synthesis
-tool's slack with an estimate of the layout (wires by placement, clock tree
-and port buffers). The group columns take ideal clocks, wires by fan-out
-and the port budgets of section 2, and count the wide nets left to layout
-as buffered. An empty group has no path. Time is the wall time of the run,
-and memory its peak.
+two threads each. ``jm_parse``, ``jm_flowctx``, ``jm_tcam`` and
+``jm_dispatch`` were synthesized again after their last RTL changes by their
+own steps of ``make synth``, one at a time. Slack is in ps. The *estimate*
+column is the synthesis tool's slack with an estimate of the layout (wires
+by placement, clock tree and port buffers). The group columns take ideal
+clocks, wires by fan-out and the port budgets of section 2, and count the
+wide nets left to layout as buffered. An empty group has no path. Time is
+the wall time of the run, and memory its peak, on a machine shared with
+other runs.
 
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 Unit             Cells    Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
-``jm_csr``        48,480     11,854       8,296       0         8       1       21    1,124                17          439
-``jm_verdict``    48,522     13,362      29,572      80        32     607      -19    1,275                15          426
-``jm_parse``     157,724     45,005     114,363     376        11     277       -1      695                89        1,223
-``jm_tcam``      635,262    119,825     102,475      32       102     826      215      837               284        2,689
-``jm_window``     18,798      3,665       4,805       8        11     -42      -38      971                16          210
-``jm_engine``    111,297     25,797      20,568      19         6      68      -28      231     779        50          708
-``jm_dispatch``  237,546     65,324     132,541     408         1     340   -1,385      560     145       126        1,488
-``jm_ingress``    93,864     25,930      38,370     108         4     266      -95      361                69          630
-``jm_capdma``    172,431     42,877     100,091     296         0     397     -167      641               180        1,323
-``jm_flowctx``   485,196    127,808     254,857     852        67  -1,043   -2,182      340     578       361        2,835
-``jm_pktbuf``    174,987     30,894     784,262     576        44     723   -1,601      941     124       201        1,436
+``jm_csr``        48,480     11,854       8,296       0         8       1       21    1,124                13          434
+``jm_verdict``    52,732     14,860      30,211      80        51   1,100      257      902                14          454
+``jm_parse``     158,121     45,009     114,371     376        10     566       59      435                62        1,229
+``jm_tcam``      634,366    119,825     102,250      32        84     546      215      632               433        2,560
+``jm_window``     18,798      3,665       4,805       8        11     -42      -38      971                 9          194
+``jm_engine``    111,297     25,797      20,568      19         6      68      -28      231     779        68          704
+``jm_dispatch``  244,624     65,332     132,809     408        10     332   -1,233      574     149        87        1,492
+``jm_ingress``    99,535     26,871      39,129     108         7     360     -183      380                47          672
+``jm_capdma``    172,680     44,937     100,571     296         2     384     -278      544               131        1,376
+``jm_flowctx``   485,937    127,808     254,888     852        68  -1,092   -1,946      213     530       323        2,755
+``jm_pktbuf``    174,987     30,894     784,262     576        44     723   -1,601      941     124       135        1,433
 ===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 
 Every unit meets the clock by the estimate, which is the figure that layout
 follows. The reg2reg paths that miss lie inside their units, and the block
-timing of section 4.2 times them again without buffers on wide nets. Those of ``jm_pktbuf`` and ``jm_dispatch`` start at a RAM
-address register that drives the address pins of 64 and 16 RAM tiles.
+timing of section 4.2 times them again without buffers on wide nets. Those
+of ``jm_pktbuf`` and ``jm_dispatch`` end in one gate that drives the address
+pins of 64 and 16 RAM tiles.
 
 4.2 Block
 ---------
 
-The table below was measured by ``make synth``. The cells, registers, area
-and macros are those of the block netlist, in which each engine counts
-once a place. The synthesis time of the units is the sum of their wall
-times, and its memory the largest of any one run.
+The table below was measured by ``make synth``
+(``build/pnr/block/summary.txt``). It gives the block netlist of the units
+of section 4.1, in which each engine counts once a place. The synthesis
+time of the units is the sum of their wall times, and its memory the
+largest of any one run.
 
 ====================================  ================
 Quantity                              Value
 ====================================  ================
-Cells                                 2,499,222
-Registers                             586,069
-Area                                  1,647,100 um2
+Cells                                 2,516,672
+Registers                             590,580
+Area                                  1,649,060 um2
 Macros                                2,804
-Synthesis of the units                1,407 s, 2,835 MB
-Synthesis of the top level            5 s, 277 MB
-Block timing, six threads             378 s, 14,485 MB
-Worst setup slack                     -6,981 ps
-Total negative setup slack            -83,340,032 ps
+Synthesis of the units                1,323 s, 2,755 MB
+Synthesis of the top level            3 s, 277 MB
+====================================  ================
+
+The block timing of the table below was run by the target
+``build/pnr/block/timing.status`` of ``make synth`` on this block netlist,
+with the reset exception of section 3.2. The 33,285 load pins of the
+synchronized reset and of the buffers and inverters that repeat it are
+given an ideal transition, so that the slew of the unbuffered reset net
+reaches no other path.
+
+====================================  ================
+Quantity                              Value
+====================================  ================
+Block timing, six threads             515 s, 14,451 MB
+Worst setup slack                     -6,918 ps
+Total negative setup slack            -77,710,872 ps
 Worst hold slack                      30 ps
 ====================================  ================
 
-The block timing was run by the target ``build/pnr/block/timing.status`` of
-``make synth`` on the block netlist of the synthesis runs above, with the
-reset exception of section 3.2. The ten worst paths lie inside
-``u_capdma``. They start at the read pointer of the host writer's job queue
-(``u_host.u_wjobs``), and one ``AO32x1`` on them drives 198 loads and takes
-6,191 ps. The next ones, at -5,428 ps, run in ``u_flowctx`` from a read
-address register of a slice's data RAM to the address pins of its
+The ten worst paths lie inside ``u_capdma``. They start at the read pointer
+of the host writer's job queue (``u_host.u_wjobs``), and one ``AO32x1``,
+the fifth cell after that register, drives 199 loads and takes 6,191 ps.
+The worst path in ``u_flowctx``, at -5,508 ps, runs from a read address
+register of a slice's data RAM to the address pins of its
 ``fakeregfile_128x64`` tiles. Both are nets that synthesis leaves to layout
 (section 3.2).
 
@@ -307,70 +322,44 @@ address register of a slice's data RAM to the address pins of its
 -----------------------
 
 The table below was measured by ``make synth``
-(``build/pnr/block/summary.txt``). It lists, for each pair of units with a
-path below 200 ps of slack, the worst path, its logic levels and the
-number of endpoints whose worst path comes from the source and misses the
-clock. The engines are ``g_engine[0]`` to ``g_engine[3]``, and a port of the
-block is given as the source. Slack is in ps.
+(``build/pnr/block/summary.txt``) on the block netlist of section 4.2. It
+lists, for each pair of units with a path below 200 ps of slack, the worst
+path, its logic levels and the number of endpoints whose worst path comes
+from the source and misses the clock. A port of the block is given as the
+source. Slack is in ps.
 
 ==================  ==================  ======  ======  =================
 From                To                  Slack   Levels  Endpoints missing
 ==================  ==================  ======  ======  =================
-``u_dispatch``      ``g_engine[2]``     -1,161      15                 84
-``u_dispatch``      ``g_engine[0]``     -1,152      14                 84
-``u_dispatch``      ``g_engine[1]``       -979      13                 84
-``u_dispatch``      ``g_engine[3]``       -978      12                 84
-``u_dispatch``      ``u_flowctx``         -556      13                 14
-``u_pktbuf``        ``u_capdma``          -518       3                 42
-port                ``u_flowctx``         -370      13                 17
-``u_pktbuf``        ``u_verdict``         -145       7                 60
-port                ``u_csr``               15      36                  0
-``u_pktbuf``        each engine             33      13                  0
+``u_csr``           ``u_flowctx``         -194      23                  6
+port                ``u_csr``               11      36                  0
 ==================  ==================  ======  ======  =================
 
-The paths are these.
+The path from ``u_csr`` starts at the table size register
+(``table_size_q[4]``) and ends in the count of stored words of a flow cache
+slice's write RAM (``u_write.g_ram.stored_q``). The port path runs from
+``m_mem_bvalid`` into an event counter of ``u_csr``.
 
-* Dispatch to the engines. They start at the ``in_ready_q`` register of a
-  dispatch slice's output stage (``g_slice[1].u_slice.u_ready``) and end in
-  the thread choice of the engine's retirement (``u_retire.pick_thread_q``).
-* Dispatch to the flow cache. It starts at the same kind of register and
-  ends at the ``in_ready_q`` of a flow cache slice's output stage.
-* Packet buffer to the capture unit and to the verdict unit. They start at
-  the ``in_ready_q`` of a release request stage of ``jm_pktbuf`` and end in
-  the release slices of ``jm_capdma`` and ``jm_verdict``.
-* Port to the flow cache. It runs from ``m_mem_wready`` into the count of
-  stored words of a slice's write RAM (``u_write.g_ram.stored_q``).
-
-Every pair that misses but the port path starts at an ``in_ready_q``
-register, whose ready output is ``in_ready_q && rst_n``. The timer gives a
-gate output the worst slew of its inputs whether or not the paths through an
-input are false, so the slew of the unbuffered reset net may still slow
-these paths. Their cells were not traced.
-
-The capture unit's end of the packet buffer path was read in its unit
-netlist. ``release_ready`` reaches the release slice's registers through at
-most four cells, and no net on the way has more than 32 loads. By the
-groups of section 4.1, the packet buffer's outputs arrive at most 497 ps
-after the clock (reg2out) and the capture unit's inputs need at most
-1,041 ps to their registers (in2reg), 1,538 ps together against the
-2,063 ps that the path may take. The -518 ps of the block timing therefore
-comes from what it adds to these figures, the slew of the unbuffered reset
-at the ready gate most likely and the unbuffered nets behind it, and the
-path is taken as an artefact of the block timing. The block timing was not
-run again to confirm it.
+In the earlier block netlist, timed without the ideal transition at the
+reset's load pins, the dispatch slices missed by up to 1,161 ps into the
+engines and by 556 ps into the flow cache, and the packet buffer by 518 ps
+into the capture unit and 145 ps into the verdict unit. Each of those paths
+started at an ``in_ready_q`` register, whose ready output is
+``in_ready_q && rst_n``. The timer gives a gate output the worst slew of
+its inputs whether or not the paths through an input are false, and with
+the reset's slew taken off, none of those pairs has a path below 200 ps.
 
 The paths from the synchronized reset into logic are listed apart, because
 the block timing takes the reset as ideal (section 3.2). They remain paths
 of the layout, where the reset is buffered.
 
-* The worst runs from ``u_rst_sync.stage_q[1]`` through the top level's
-  inverter, which drives 28,954 pins, and a ``BUFx24`` in ``u_parse`` with
-  2,939 loads, into ``in_ready_q`` of a slice queue in ``u_parse``
-  (``g_port[3].g_slice_queue[3].u_queue``). Its slack is -233,886 ps with 19
-  levels, almost all of it the delay of those two unbuffered nets.
+* The worst runs from ``u_rst_sync.stage_q[1]`` into
+  ``slice_pending_time_q[181]`` of ``u_parse``, with a slack of
+  -232,392 ps and 4 levels, almost all of it the delay of the unbuffered
+  reset net.
 * Each of the 2,000 worst reset endpoints lies in ``u_parse`` and misses,
-  down to -233,408 ps, so the reset paths into the other units are not
-  listed.
+  from -232,392 to -229,169 ps, so the reset paths into the other units are
+  not listed.
 * The ready outputs of ``jm_reg_slice`` and ``jm_fifo`` are
   ``in_ready_q && rst_n``. The reset leaves these paths if the ready is held
   low by the register alone, with ``in_ready_q`` reset to 0 and set in the
@@ -381,9 +370,9 @@ of the layout, where the reset is buffered.
 4.4 Netlist simulation
 ----------------------
 
-The checks below were run by ``make synth-gatesim`` on the netlists of the
-synthesis runs of section 4.1, in the simulator with the cell models, in
-four states with every register unknown at the start. The reset check holds
+The checks below were run by the steps of ``make synth-gatesim`` on the
+netlists of section 4.1, in the simulator with the cell models, in four
+states with every register unknown at the start. The reset check holds
 every input at zero and ``rst_n`` low for eight cycles, and requires every
 control output (one-bit outputs and those named as handshakes, interrupts
 or status) to be known in reset and in the four cycles after it. A unit
@@ -398,55 +387,48 @@ the table below.
 ============  ============================================  ================
 Check         Result                                        Run
 ============  ============================================  ================
-Reset         fails, ``m_host_wlast`` unknown in reset and  41 s, 3,773 MB
-              in the four cycles after it
-``smoke``     passes                                        4,776 s, 5,052 MB
+Reset         passes                                        31 s, 3,650 MB
+``smoke``     passes                                        4,098 s, 5,071 MB
 ============  ============================================  ================
 
-``m_host_wlast`` was the ``last`` field of the head of the host writer's
-beat queue in ``jm_capdma`` (``jm_capdma_host.sv``), which has no reset.
-``m_host_wvalid`` is known and low, and AXI4 reads ``WLAST`` only with
-``WVALID``, so the value had no effect at the port, but the check requires
-every one-bit output to be known. Every other control output of the block
-is known in reset and after it. ``m_host_wlast`` is now that field gated by
-``m_host_wvalid``, and the reset check of the new ``jm_capdma`` netlist
-passes (table below). The block netlist has not been checked again.
+Every control output of the block netlist is known in reset and in the
+four cycles after it. In the earlier block netlist ``m_host_wlast`` was
+unknown there. It was the ``last`` field of the head of the host writer's
+beat queue in ``jm_capdma``, which has no reset, and is now that field gated
+by ``m_host_wvalid``.
 
 The simulator holds the whole block netlist on this machine. ``top/smoke``
 runs on it as on the RTL: the table clear ends at cycle 132,714, the capture
-ring decodes and the test passes. The run prints a progress line every
-10,000 cycles, and ran at about 1,700 cycles a minute. The same test on the RTL
+ring decodes and the test passes. It ran beside the block timing for part of
+its time. It also passes on the block netlist in which ``jm_dispatch`` is
+that of the RTL before the two-entry hand-off slots (237,554 cells), in
+3,449 s, and that netlist passes the reset check. Two earlier runs, on the
+netlist of the first synthesis runs, were killed by the kernel when the
+machine ran out of memory, at cycle 10,000 and after cycle 70,000. In the
+second the simulator had reported an internal fault and begun the run anew.
+The run prints a progress line every 10,000 cycles. The same test on the RTL
 passes in the simulator in 148 s (``make test``).
 
 The results on the unit netlists are given in the table below.
 
-===============  =======================  ========  ========  ========================  ========  ========
-Unit             Reset check              Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
-===============  =======================  ========  ========  ========================  ========  ========
-``jm_csr``       pass                          0.6       174  ``unit/csr`` passes            1.6       200
-``jm_verdict``   pass                          0.3       169  ``unit/verdict`` passes        3.7       219
-``jm_parse``     pass                          2.6       351  ``unit/parse`` passes          158       481
-``jm_tcam``      pass                          7.3       946  ``unit/tcam`` passes           717     1,463
-``jm_window``    pass                          0.2        95  none
-``jm_engine``    pass                          1.4       261  ``unit/engine`` passes          35       389
-``jm_dispatch``  pass                          4.4       469  ``unit/dispatch`` passes       182       513
-``jm_ingress``   pass                          0.4       228  none
-``jm_capdma``    fails, ``m_host_wlast``       2.5       378  ``unit/capdma`` passes         312       755
-``jm_flowctx``   pass                          3.5       770  not run
-``jm_pktbuf``    pass                          2.4       412  ``unit/pktbuf`` passes         296       804
-===============  =======================  ========  ========  ========================  ========  ========
+===============  ===========  ========  ========  ========================  ========  ========
+Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
+===============  ===========  ========  ========  ========================  ========  ========
+``jm_csr``       pass              1.2       183  ``unit/csr`` passes            5.2       211
+``jm_verdict``   pass              1.6       184  ``unit/verdict`` passes         13       230
+``jm_parse``     pass              2.8       349  ``unit/parse`` passes          174       455
+``jm_tcam``      pass              5.6       839  ``unit/tcam`` passes           287     1,145
+``jm_window``    pass              0.7       103  none
+``jm_engine``    pass              1.9       267  ``unit/engine`` passes          60       358
+``jm_dispatch``  pass              4.8       445  ``unit/dispatch`` passes       131       497
+``jm_ingress``   pass              1.2       249  none
+``jm_capdma``    pass              2.7       384  ``unit/capdma`` passes         302       714
+``jm_flowctx``   pass               65       723  not run
+``jm_pktbuf``    pass              3.2       416  ``unit/pktbuf`` passes         411       813
+===============  ===========  ========  ========  ========================  ========  ========
 
-The ``jm_tcam`` and ``jm_parse`` rows are from later netlists. In the
-first the search hit registers of each port (``encode_hit_q`` and
-``result_hit_q``) are reset to 0, where the earlier netlist had left
-``result_hit`` unknown in reset (section 6). In the second the parser's
-frame end times are registered at the input (section 5). Both runs shared
-the machine with several layouts, which accounts for their longer times.
-
-The ``jm_dispatch`` row is from its netlist with the two-entry hand-off
-slots (244,624 cells), checked alone by the unit's step of
-``make synth-gatesim`` on a busier machine. The packet buffer's testbench
-also instantiates ``jm_ingress``, which runs as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
+The packet buffer's testbench also instantiates ``jm_ingress``, which runs
+as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
 ``jm_window`` is part of the engine netlist, on which ``unit/engine`` runs.
 
 Testbench code that reads signals inside a unit is compiled only when
@@ -737,23 +719,23 @@ drives the 23 tiles of its tag and state RAMs and meets setup at WC by
 154 ps. Whether the dispatch and flow cache paths close at full size is not
 known (section 6).
 
-The checks of the unit netlists are those of section 4.4, run on the
-full-size netlists of ``make synth`` by ``make synth-gatesim``. Their
-results are listed in the table below.
+The unit netlists are checked by the steps of ``make synth-gatesim`` on the
+full-size netlists of ``make synth`` (section 4.4), and not on the netlists
+of the layouts. Their results are listed in the table below.
 
 ===============  ==================  ==========================================
 Unit             Reset from unknown  Unit test
 ===============  ==================  ==========================================
-``jm_csr``       pass                pass
-``jm_verdict``   pass                pass
-``jm_parse``     pass                pass
-``jm_tcam``      pass                pass
-``jm_dispatch``  pass                pass
+``jm_csr``       pass                ``unit/csr`` passes
+``jm_verdict``   pass                ``unit/verdict`` passes
+``jm_parse``     pass                ``unit/parse`` passes
+``jm_tcam``      pass                ``unit/tcam`` passes
+``jm_dispatch``  pass                ``unit/dispatch`` passes
 ``jm_window``    pass                none in ``PNR_UNIT_TESTS``
-``jm_engine``    pass                none in ``PNR_UNIT_TESTS``
+``jm_engine``    pass                ``unit/engine`` passes
 ``jm_ingress``   pass                none in ``PNR_UNIT_TESTS``
-``jm_capdma``    pass                none in ``PNR_UNIT_TESTS``
-``jm_pktbuf``    pass                none in ``PNR_UNIT_TESTS``
+``jm_capdma``    pass                ``unit/capdma`` passes
+``jm_pktbuf``    pass                ``unit/pktbuf`` passes
 ``jm_flowctx``   pass                none in ``PNR_UNIT_TESTS``
 ===============  ==================  ==========================================
 
@@ -766,46 +748,28 @@ The table below lists what ``make synth``, ``make synth-gatesim`` and
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     Paths between units miss the clock           -1,161 ps, dispatch to ``g_engine[2]``,
-                                                   -556 ps, dispatch to flow cache, and
-                                                   -518 ps, packet buffer to capture unit
-                                                   (section 4.3). The last was read in the
-                                                   capture unit's netlist and is taken as
-                                                   an artefact of the block timing. The
-                                                   dispatch paths leave through
-                                                   ``in_ready_q && rst_n`` of a slice's
-                                                   ready stage. The block timing now gives
-                                                   every load pin of the synchronized
-                                                   reset an ideal transition, so the
-                                                   reset's slew no longer reaches them. It
-                                                   was not run again, and the figures are
-                                                   from the run before
-2     Paths from the synchronized reset through    -233,886 ps into ``u_parse`` (section
+1     Paths between units miss the clock           -194 ps, ``u_csr`` table size into the
+                                                   stored-word count of a flow cache
+                                                   slice's write RAM, at 6 endpoints
+                                                   (section 4.3). The dispatch and packet
+                                                   buffer paths of the earlier block
+                                                   netlist (down to -1,161 ps) came from
+                                                   the reset's slew and no longer appear
+2     Paths from the synchronized reset through    -232,392 ps into ``u_parse`` (section
       the ready of the register slices and FIFOs   4.3), before the reset net is buffered
-3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
-      units                                        clock on every unit, by 0 to 102 ps
-4     Paths inside units miss the clock in the     -6,981 ps in ``u_capdma`` and -5,428 ps
+3     Negative path-group slack inside seven       See section 4.1. The estimate meets the
+      units                                        clock on every unit, by 2 to 84 ps
+4     Paths inside units miss the clock in the     -6,918 ps in ``u_capdma`` and -5,508 ps
       block timing                                 in ``u_flowctx`` (section 4.2), on nets
-                                                   that synthesis leaves to layout. The
-                                                   capture unit's write stage no longer
-                                                   takes the job queue's read select as an
-                                                   enable, and the widest net within six
-                                                   cells of that read pointer now has 23
-                                                   loads. The block timing was not run
-                                                   again
+                                                   that synthesis leaves to layout. An
+                                                   ``AO32x1`` five cells after the read
+                                                   pointer of the capture unit's job
+                                                   queue drives 199 loads
 5     Block timing counts no buffers on wide       A path through such a net is slower than
       nets                                         after layout, so block slacks of paths
                                                    with a large fan-out are pessimistic.
                                                    The reset net's load pins now get an
                                                    ideal transition (item 1)
-6     Reset check of the block netlist fails       ``m_host_wlast`` unknown after reset
-                                                   (section 4.4). Mended in ``jm_capdma``,
-                                                   whose netlist passes. The block netlist
-                                                   was not checked again
-7     ``top/smoke`` on the block netlist does not  Stopped after 3,587 s in the table
-      finish                                       clear, which the RTL run ends at cycle
-                                                   132,714. The unit netlists are checked
-                                                   with their own tests (section 4.4)
 10    ``jm_parse`` hold at BC                      -2.2 ps, from
                                                    ``g_port[0].u_parser.s6_desc_q[510]``
                                                    through one inverter to ``wdata_in`` of
