@@ -16,7 +16,7 @@ misses are given in the results table and under known issues with their
 best values: hold at the fast corner by 2.2 ps in `jm_parse` and by 3.0 ps
 in `jm_flowctx`, the full-size layouts of `jm_tcam`, `jm_flowctx`,
 `jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and the
-paths between units in the timing of the whole block before layout.
+one path between units in the timing of the whole block before layout.
 
 ## Block diagram
 
@@ -203,7 +203,8 @@ are the requirements' figures.
 | Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
-| Paths between units, whole block at the slow corner before layout | no negative slack | missed: worst -1,161 ps (`jm_dispatch` to an engine), -556 ps (`jm_dispatch` to the flow cache), -518 ps (`jm_pktbuf` to `jm_capdma`), with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
+| Paths between units, whole block at the slow corner before layout | no negative slack | missed: -194 ps from `jm_csr` into the flow cache at 6 endpoints, with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
+| Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both pass, and the reset check passes on every unit netlist (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
 | Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, and proved equal to the RTL; nine meet setup and hold at both corners, `jm_parse` misses hold at BC by 2.2 ps (two layouts) and `jm_flowctx` at the layout size by 3.0 ps (one layout); four units at the layout size, and the full-size layouts of `jm_pktbuf` (-764.9 ps setup at WC after global routing) and `jm_dispatch` (-570.9 ps hold at WC after the clock tree) missed and were stopped before routing (`doc/physical.rst`, sections 5 and 6) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
@@ -246,16 +247,18 @@ other known issues are:
   specification, section 3.2).
 - Timing of the whole block (`make synth`, `doc/physical.rst` sections 4.2
   and 4.3): the joined netlist is timed whole at the slow corner before
-  layout, with no buffers on wide nets. Paths between units miss the clock
-  (worst -1,161 ps from `jm_dispatch` into an engine, -556 ps from
-  `jm_dispatch` into the flow cache, -518 ps from `jm_pktbuf` into
-  `jm_capdma`), and so do paths inside units on nets that synthesis leaves
-  to layout (worst -6,981 ps in `jm_capdma`). Paths from the synchronized
-  reset through the ready of the register slices and FIFOs are reported
-  apart. None of these was changed in the RTL or traced cell by cell.
-  Resetting the ready register of those blocks low would remove the reset
-  from the ready paths, but changes the first cycle after reset that section
-  11.1 of the interface specification states.
+  layout, with no buffers on wide nets and with the load pins of the
+  synchronized reset at an ideal transition. One pair of units misses the
+  clock, from the table size register of `jm_csr` into the stored-word
+  count of a flow cache slice's write RAM (-194 ps at 6 endpoints), and so
+  do paths inside units on nets that synthesis leaves to layout (worst
+  -6,918 ps in `jm_capdma`, through a gate that drives 199 loads). Paths
+  from the synchronized reset through the ready of the register slices and
+  FIFOs (-232,392 ps into `jm_parse`, before the reset net is buffered) are
+  reported apart. None of these was changed in the RTL. Resetting the ready
+  register of those blocks low would remove the reset from the ready paths,
+  but changes the first cycle after reset that section 11.1 of the interface
+  specification states.
 - Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): every unit
   routes with no DRC violation and no unrouted net and is proved equal to
   its RTL, seven at full size and `jm_tcam`, `jm_dispatch`, `jm_flowctx`
@@ -272,11 +275,13 @@ other known issues are:
   buffer's cell-list address met at its full 64 tiles after global routing
   (24.7 ps), and the dispatch link RAM addresses met after the clock tree.
   The flow cache's stage C set was laid out at the layout size only.
-- Gate level: the reset check of the block netlist and of `jm_capdma` fails
-  on `m_host_wlast`, a data field with no reset while `wvalid` is low, and
-  `top/smoke` on the block netlist did not finish within an hour in the
-  simulator. The unit netlists of `jm_csr`, `jm_verdict`, `jm_parse`,
-  `jm_tcam` and `jm_dispatch` pass their unit tests.
+- Gate level (`make synth-gatesim`, `doc/physical.rst` section 4.4): the
+  block netlist and every unit netlist pass the reset check, and
+  `top/smoke` passes on the block netlist (4,098 s in the simulator). The
+  unit tests pass on the netlists of eight units. `jm_window` and
+  `jm_ingress` have no testbench of their own, and the testbench of
+  `jm_flowctx` times its cases by registers inside the unit, so it is not
+  run on the netlist.
 - The pre-repair register-to-register slack of `jm_ingress` is -183 ps, on a
   path in the cell pool from the rotation counter through the refill slot
   search into a class FIFO. The synthesis estimate meets the clock by 7 ps.
