@@ -15,8 +15,10 @@ known issues hold no known data corruption or hang. The figures that it
 misses are given in the results table and under known issues with their
 best values: hold at the fast corner by 2.2 ps in `jm_parse` and by 3.0 ps
 in `jm_flowctx`, the full-size layouts of `jm_tcam`, `jm_flowctx`,
-`jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and the
-one path between units in the timing of the whole block before layout.
+`jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and
+one path between units in the timing of the whole block before layout. The
+parser's 24-cycle bound is proved at 45 cycles, and at 24 only in a bounded
+form and in simulation.
 
 ## Block diagram
 
