@@ -164,7 +164,7 @@ mutants-summary:
 	    killed*) \
 	      killed=$$((killed + 1)); \
 	      if [ -f dv/mutants/$$id.eqy ]; then note=" (but $$id.eqy: $$proof)"; status=1; fi ;; \
-	    gone*) gone=$$((gone + 1)) ;; \
+	    gone*) gone=$$((gone + 1)); status=1 ;; \
 	    "not run"*) waiting=$$((waiting + 1)) ;; \
 	    survived*) \
 	      survived=$$((survived + 1)); \
