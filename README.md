@@ -124,30 +124,29 @@ time.
 | `formal` | 26 | 2,658 s | 14.2 to 57.0 |
 | `mutants` | 30 | 133 s | 57.3 to 59.1 |
 
-On this machine with 8 cores, `.ci/run` on a clean clone of commit cd5eb39
-took 18 min 37 s and passed, with no other heavy work running. `make test`
-gave 86 passed and 0 failed, `formal` 24 passed and the three listed proofs
-undecided, `mutants` 27 killed, 1 proved equivalent and 2 waived, and
-coverage 98.5% of lines and 97.1% of branches with every cover point hit but the waived `ring_unknown`.
-Its closing lines give the time of each check, as the table below shows.
-The commits after cd5eb39 change documents and the synthesis and layout
-scripts only, which CI does not run.
+On this machine with 8 cores, `.ci/run` on a clean clone of commit 55d44b2
+took 23 min 24 s and passed, beside one netlist simulation of another run.
+`make test` gave 88 passed and 0 failed, `formal` 33 passed (27 proofs and 6
+simulation checks), `mutants` 26 killed, 1 proved equivalent, 2 waived and
+m24 gone, and coverage 98.5% of lines and 97.2% of branches with all 96
+cover points hit. m24's line had been rewritten in the parser, and a gone
+row then did not fail the run. The row now names the register that took over
+its reset state and is killed by `unit/parse`, and a gone row fails `mutants`.
+The closing lines of that run give the time of each check, as the table
+below shows.
 
 | Check | Jobs | Processor time | Minutes from the start |
 | --- | --- | --- | --- |
-| `lint` | 1 | 45 s | 2.7 to 3.7 |
-| `elab` | 1 | 3 s | 3.3 to 3.4 |
-| `test` | 100 | 5,147 s | 0.0 to 18.5 |
-| `coverage` | 1 | 3 s | 18.5 to 18.6 |
-| `formal` | 27 | 1,744 s | 0.0 to 15.5 |
-| `mutants` | 31 | 339 s | 15.3 to 18.5 |
+| `lint` | 1 | 55 s | 3.9 to 5.7 |
+| `elab` | 1 | 3 s | 5.6 to 5.7 |
+| `test` | 102 | 6,830 s | 0.0 to 23.2 |
+| `coverage` | 1 | 3 s | 23.2 to 23.2 |
+| `formal` | 33 | 3,054 s | 0.0 to 22.4 |
+| `mutants` | 30 | 428 s | 18.9 to 22.4 |
 
-The two-core run was of an earlier commit. Since then the free list, the
-cell pool proof (which moved to another solver and takes 14 s), the parse
-and dispatch proof harnesses and the test list (`top/bank_run` now passes)
-have changed, and the two-core time was not measured again. The schedule
-before this one, with separate job counts for each check and wall-clock
-limits, took 24 min 27 s on 8 cores on a clean clone of commit 8c92860.
+The whole run took 173 min of processor time (user and system), and half of
+that, 87 minutes, is the estimate for two cores. The two-core run above was
+of an earlier commit, and the two-core time of this one was not measured.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
