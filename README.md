@@ -200,8 +200,8 @@ are the requirements' figures.
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | 25 of 26 proofs and all 6 simulation checks pass in one run (39 min 57 s with `FORMAL_JOBS=2` on the shared eight-core machine): properties 1, 2, 4 and 5 proved unbounded (5 for the parser at 45 counted cycles), 3 for the parser (held packets and lookup order); 2 proofs listed (`parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, and `dispatch.order`, undecided at 600 s of processor time), so per-flow order in dispatch rests on `dispatch.bmc` (depth 16) | `make formal` |
-| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
+| Proofs at proof size | unbounded | all 27 proofs and 6 simulation checks pass in the CI run of commit 55d44b2: the five properties proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
+| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed (m24 by its own step of `make mutants` after its row moved, the rest in the CI run of commit 55d44b2), 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | missed: -194 ps from `jm_csr` into the flow cache at 6 endpoints, with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
