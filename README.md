@@ -124,28 +124,24 @@ time.
 | `formal` | 26 | 2,658 s | 14.2 to 57.0 |
 | `mutants` | 30 | 133 s | 57.3 to 59.1 |
 
-On this machine with 8 cores, `.ci/run` on a clean clone of commit 55d44b2
-took 23 min 24 s and passed, beside one netlist simulation of another run.
-`make test` gave 88 passed and 0 failed, `formal` 33 passed (27 proofs and 6
-simulation checks), `mutants` 26 killed, 1 proved equivalent, 2 waived and
-m24 gone, and coverage 98.5% of lines and 97.2% of branches with all 96
-cover points hit. m24's line had been rewritten in the parser, and a gone
-row then did not fail the run. The row now names the register that took over
-its reset state and is killed by `unit/parse`, and a gone row fails `mutants`.
-The closing lines of that run give the time of each check, as the table
-below shows.
+On this machine with 8 cores, `.ci/run` on a clean clone of commit 764cd44
+took 22 min 1 s and passed. `make test` gave 88 passed and 0 failed,
+`formal` 33 passed (27 proofs and 6 simulation checks), `mutants` 27
+killed, 1 proved equivalent and 2 waived, and coverage 98.5% of lines and
+97.2% of branches with all 96 cover points hit. The closing lines of that
+run give the time of each check, as the table below shows.
 
 | Check | Jobs | Processor time | Minutes from the start |
 | --- | --- | --- | --- |
-| `lint` | 1 | 55 s | 3.9 to 5.7 |
-| `elab` | 1 | 3 s | 5.6 to 5.7 |
-| `test` | 102 | 6,830 s | 0.0 to 23.2 |
-| `coverage` | 1 | 3 s | 23.2 to 23.2 |
-| `formal` | 33 | 3,054 s | 0.0 to 22.4 |
-| `mutants` | 30 | 428 s | 18.9 to 22.4 |
+| `lint` | 1 | 57 s | 3.1 to 4.7 |
+| `elab` | 1 | 3 s | 4.9 to 4.9 |
+| `test` | 102 | 6,659 s | 0.0 to 21.9 |
+| `coverage` | 1 | 2 s | 21.9 to 22.0 |
+| `formal` | 33 | 3,099 s | 0.0 to 21.6 |
+| `mutants` | 31 | 436 s | 17.7 to 21.9 |
 
-The whole run took 173 min of processor time (user and system), and half of
-that, 87 minutes, is the estimate for two cores. The two-core run above was
+The whole run took 171 min of processor time (user and system), and half of
+that, 86 minutes, is the estimate for two cores. The two-core run above was
 of an earlier commit, and the two-core time of this one was not measured.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
@@ -200,8 +196,8 @@ are the requirements' figures.
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | all 27 proofs and 6 simulation checks pass in the CI run of commit 55d44b2: the five properties proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
-| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed (m24 by its own step of `make mutants` after its row moved, the rest in the CI run of commit 55d44b2), 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
+| Proofs at proof size | unbounded | all 27 proofs and 6 simulation checks pass in the CI run of commit 764cd44: the five properties proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
+| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | missed: -194 ps from `jm_csr` into the flow cache at 6 endpoints, with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
