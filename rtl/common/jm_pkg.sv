@@ -175,6 +175,10 @@ package jm_pkg;
 
   localparam logic [CHANNEL_W-1:0] FLOW_CHANNEL = '1;
 
+  // Program banks of the program store
+  localparam int unsigned PROGRAM_BANKS = 2;
+  localparam int unsigned PROGRAM_W = 4;
+
   // ===========================================================================
   // Basic types
   // ===========================================================================
@@ -195,6 +199,8 @@ package jm_pkg;
   typedef logic [REG_W-1:0] reg_t;
   typedef logic [RING_W-1:0] ring_t;
   typedef logic [THREAD_W-1:0] thread_t;
+  typedef logic bank_t;
+  typedef logic [PROGRAM_W-1:0] program_t;
 
   // ===========================================================================
   // Parse results and flow key
@@ -291,7 +297,7 @@ package jm_pkg;
   // 128-byte memory record, bits [511:0] at the lower address
   typedef struct packed {
     logic       valid;
-    logic [3:0] reserved;
+    program_t   program;
     flow_key_t  key;
     time_t      last_seen;
     flow_ctx_t  ctx;
@@ -433,7 +439,8 @@ package jm_pkg;
     logic        explicit_verdict;
     end_reason_e reason;
     logic        ring_from_hash;
-    logic [1:0]  reserved;
+    bank_t       bank;
+    logic        reserved;
   } trailer_flags_t;
 
   // Last 32 bytes of a capture record
@@ -455,10 +462,11 @@ package jm_pkg;
     state_t      state;
     channel_t    channel;
     event_t      event_code;
-    logic [3:0]  reserved_a;
+    program_t    program;
     pkt_id_t     packet;
     port_t       port;
-    logic [2:0]  reserved_b;
+    logic [1:0]  reserved_b;
+    bank_t       bank;
     seq_t        seq;
     logic [63:0] reserved_c;
   } event_record_t;
@@ -472,7 +480,8 @@ package jm_pkg;
   // 64-byte flow-end record
   typedef struct packed {
     flow_key_t        key;
-    logic [6:0]       reserved_a;
+    logic [2:0]       reserved_a;
+    program_t         program;
     logic [31:0]      flow_index;
     time_t            last_seen;
     state_t           state;
@@ -570,13 +579,15 @@ package jm_pkg;
   } line_event_t;
 
   typedef struct packed {
-    line_t      line;
-    time_t      arrival_time;
-    logic [3:0] class_index;
+    line_t line;
+    time_t arrival_time;
   } context_req_t;
 
+  // A new context has state, channel, stack and registers zero and the
+  // default timeout; the engine applies the new-flow table of its bank.
   typedef struct packed {
     flow_ctx_t   ctx;
+    program_t    program;
     flow_index_t flow_index;
     logic        new_flow;
     logic        transient;
@@ -587,6 +598,7 @@ package jm_pkg;
     line_t     line;
     logic      release_only;
     time_t     last_seen;
+    program_t  program;
     flow_ctx_t ctx;
   } context_write_t;
 
@@ -603,6 +615,7 @@ package jm_pkg;
     logic      has_flow;
     line_t     line;
     time_t     last_seen;
+    program_t  program;
     flow_ctx_t ctx;
   } retire_t;
 
@@ -616,6 +629,7 @@ package jm_pkg;
     flow_index_t                   flow_index;
     logic                          new_flow;
     logic                          transient;
+    bank_t                         bank;
     reg_t [NUM_PACKET_GLOBALS-1:0] globals;
   } verdict_msg_t;
 
@@ -638,8 +652,12 @@ package jm_pkg;
     ENTRY_INVALIDATE = 2'd1
   } entry_op_e;
 
+  // An ordered update waits for the searches in flight (bank in use); an
+  // update of the standby bank is written at once.
   typedef struct packed {
     entry_op_e          op;
+    bank_t              bank;
+    logic               ordered;
     logic [ENTRY_W-1:0] index;
     tcam_entry_t        entry;
     action_t            action;
@@ -653,6 +671,13 @@ package jm_pkg;
     frame_t entry;
     frame_t new_flow;
   } class_start_t;
+
+  // Settings held per program bank beside its class table
+  typedef struct packed {
+    program_t    number;
+    logic        default_keep;
+    logic [15:0] search_budget;
+  } program_cfg_t;
 
   typedef struct packed {
     logic        enable;
@@ -674,8 +699,6 @@ package jm_pkg;
 
   typedef struct packed {
     logic                  enable;
-    logic                  default_keep;
-    logic [15:0]           search_budget;
     logic [TIMEOUT_W-1:0]  default_timeout;
     logic [AXI_ADDR_W-1:0] table_base;
     logic [4:0]            table_size_log2;
