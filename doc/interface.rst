@@ -961,6 +961,83 @@ is reported. A program is rewritten under traffic by invalidating the entries
 of the old program, issuing a barrier, waiting for it, and then writing the
 new entries.
 
+5.7 Program banks
+-----------------
+
+The program store holds two banks, 0 and 1. Each bank holds a whole program,
+as listed in the table below. One bank is active and the other is the
+standby bank. Software loads the standby bank while traffic runs on the
+active one, and a swap makes the loaded program active for every later packet
+with no gap in service. No packet sees parts of two programs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Held per bank
+     - Registers
+   * - 512 entries with their valid bits and actions
+     - ``ENTRY_*`` staging with ``ENTRY_INDEX.BANK``
+   * - Class table (entry and new-flow channel and state per class)
+     - ``CLASS_ENTRY[b][c]``, ``CLASS_NEW_FLOW[b][c]``
+   * - Default verdict and program number
+     - ``PROGRAM[b]``
+   * - Search budget
+     - ``SEARCH_BUDGET[b]``
+
+The globals G4 to G15, ``RING_SELECT``, ``DEFAULT_TIMEOUT`` and every other
+register are shared by both banks.
+
+A thread takes the active bank in the cycle in which it takes its packet and
+keeps it until the packet's verdict. Every search of the packet names that
+bank, and the class entry, the new-flow table, the default verdict and the
+search budget of the packet come from it. The bank is reported in the
+trailer, and the bank and its program number in every event record of the
+packet (section 8.3).
+
+Flow contexts carry the program number of the program that last wrote them
+(section 7.1). A context whose number differs from that of the thread's bank
+is taken as a new flow's, so a program with other state encodings restarts
+every flow cleanly on its first packet, and one with the same number
+continues them (section 6.1).
+
+A swap is written as ``COMMAND.SWAP``. From that write until
+``STATUS.SWAP_DONE`` rises the swap is pending, and the bank that was active
+is the old bank. The swap proceeds in the steps of the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Condition and effect
+   * - Accept
+     - ``COMMAND.SWAP`` with no swap pending. ``STATUS.SWAP_PENDING`` is set
+       and ``STATUS.SWAP_DONE`` cleared.
+   * - Flip
+     - The first cycle from the accepting one in which no entry update of
+       either bank is in progress. ``STATUS.ACTIVE_BANK`` changes. No entry
+       update starts in this cycle, so none straddles the flip.
+   * - Done
+     - The flip has reached every engine, and no thread holds a packet on
+       the old bank. ``STATUS.SWAP_DONE`` and ``IRQ_STATUS.SWAP_DONE`` are
+       set in the next cycle and ``STATUS.SWAP_PENDING`` is cleared. The
+       old bank is then the standby bank.
+
+A packet handed to a thread before the flip reaches its engine runs on the
+old bank, and one handed over later runs on the new active bank. The time
+from the flip to its arrival at the engines is a few cycles and is not
+stated, so packets handed off around the flip may run on either bank, but a
+flow's packets change bank once for each swap, in arrival order.
+
+Writes that meet a swap have the outcomes of section 9.3. In short, writes to
+the standby bank take effect at once, with no ordering against searches,
+because no thread reads that bank. Writes to the active bank follow section
+5.6. While a swap is pending, a second swap is refused and writes to the old
+bank are refused, except an entry INVALIDATE and a ``SEARCH_BUDGET`` write.
+These two can only end the old bank's packets sooner, so a program that runs
+away on the old bank can still be stopped and the swap completed.
+
 6 Execution
 ===========
 
@@ -2380,10 +2457,10 @@ each.
    * - Staging writes during an update
      - Allowed. The update uses the values copied at its command.
    * - Configuration write and traffic
-     - A write to ``CTRL.DEFAULT_KEEP``, ``SEARCH_BUDGET``, ``RING_SELECT``,
-       ``DEFAULT_TIMEOUT``, the class registers or ``GLOBAL`` applies to every
-       packet accepted after the cycle in which the write's response is
-       presented. A packet in flight may see the old value throughout, the new
+     - A write to ``PROGRAM``, ``SEARCH_BUDGET`` or the class registers of
+       the active bank, or to ``RING_SELECT``, ``DEFAULT_TIMEOUT`` or
+       ``GLOBAL``, applies to every packet accepted after the cycle in which
+       the write's response is presented. A packet in flight may see the old value throughout, the new
        value throughout, or the old value up to some search and the new one
        after it. One operand read returns the whole old or the whole new
        32-bit value.
@@ -2410,6 +2487,26 @@ each.
        that carries its record or an earlier one (section 8.6).
    * - Barrier and hand-off
      - Packets handed off after the barrier command are not waited for.
+   * - Swap and hand-off
+     - A packet handed off in the cycles around the flip may run on either
+       bank. A flow's packets change bank once per swap, in arrival order
+       (section 5.7).
+   * - Swap and retirement
+     - A thread that retires in the cycle of the flip or later still counts
+       as holding the old bank until its retirement. ``SWAP_DONE`` follows
+       the last of them.
+   * - Swap and entry update
+     - The flip waits for the update in progress and no update starts in the
+       flip cycle. An update written after the flip is of the bank that is
+       then active or standby (section 5.7).
+   * - Swap and barrier
+     - Independent. A barrier's snapshot holds threads of either bank.
+   * - Swap and reset
+     - Reset ends the swap with bank 0 active and every entry of both banks
+       invalid.
+   * - Standby bank writes and searches
+     - No search reads the standby bank, so its writes are not ordered
+       against searches.
 
 11 Reset and mode changes
 =========================
