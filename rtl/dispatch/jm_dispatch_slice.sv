@@ -469,6 +469,7 @@ module jm_dispatch_slice
         line: p1_q.line,
         release_only: 1'b0,
         last_seen: p1_q.retire.last_seen,
+        program_number: p1_q.retire.program_number,
         ctx: p1_q.retire.ctx
     };
     p2_drain_entry_q <= '{head: st.head, tail: st.tail, line: p1_q.line};

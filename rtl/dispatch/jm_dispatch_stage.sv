@@ -102,7 +102,6 @@ module jm_dispatch_stage
   assign context_req_valid        = hold_valid && credit;
   assign context_req.line         = hold_head.line;
   assign context_req.arrival_time = hold_head.packet.arrival_time;
-  assign context_req.class_index  = hold_head.packet.parse.flow_class[9:6];
 
   // ===========================================================================
   // Requests in flight and staging

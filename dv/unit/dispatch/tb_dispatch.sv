@@ -220,6 +220,9 @@ module tb_dispatch;
   int unsigned          retire_delay          [    NE] [$];
   int unsigned          retires = 0;
   int unsigned          retire_writes = 0;
+  int unsigned          retire_serial = 0;
+  context_resp_t        context_given         [line_t] [$];
+  context_write_t       write_expected        [line_t] [$];
   logic        [NE-1:0] was_stalled = '0;
   handoff_t    [NE-1:0] stalled_handoff;
 
@@ -254,10 +257,33 @@ module tb_dispatch;
                              handoff[engine].packet.id));
             end
             flow_packet.delete(handoff[engine].packet.id);
+            if ((context_given[line].size() == 0)
+                || (handoff[engine].flow != context_given[line][0])) begin
+              fail($sformatf("packet %0h of line %0h handed off with another context",
+                             handoff[engine].packet.id, line));
+            end
+            if (context_given[line].size() != 0) void'(context_given[line].pop_front());
             line_held[line] = 1'b1;
-            retire_queue[engine].push_back('{has_flow: 1'b1, line: line,
-                                           last_seen: handoff[engine].packet.arrival_time, ctx: '0
-                                           });
+
+            // The retirement writes a program number and F0 of its own
+            begin
+              retire_t retirement;
+              retirement                = '0;
+              retirement.has_flow       = 1'b1;
+              retirement.line           = line;
+              retirement.last_seen      = handoff[engine].packet.arrival_time;
+              retirement.program_number = program_t'(retire_serial % 15 + 1);
+              retirement.ctx.regs[0]    = reg_t'(retire_serial);
+              retire_serial++;
+              retire_queue[engine].push_back(retirement);
+              write_expected[line].push_back('{
+                  line: line,
+                  release_only: 1'b0,
+                  last_seen: retirement.last_seen,
+                  program_number: retirement.program_number,
+                  ctx: retirement.ctx
+              });
+            end
             retire_delay[engine].push_back(8 + below(40));
           end else begin
             if (!outstanding.exists(handoff[engine].packet.id)) begin
@@ -325,9 +351,11 @@ module tb_dispatch;
     end
   end
 
-  // Contexts come back in order a few cycles after their request
+  // Contexts come back in order a few cycles after their request, each with
+  // a program number and F0 of its own
   context_req_t context_pending[NS][$];
   int unsigned release_writes = 0;
+  int unsigned context_serial = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -341,13 +369,30 @@ module tb_dispatch;
         end
         context_resp_valid[slice] <= 1'b0;
         if ((context_pending[slice].size() != 0) && (below(4) == 0)) begin
+          context_resp_t response;
+          response                = '0;
+          response.program_number = program_t'(context_serial % 15 + 1);
+          response.ctx.regs[0]    = reg_t'(context_serial);
+          context_serial++;
           context_resp_valid[slice] <= 1'b1;
-          context_resp[slice]       <= '0;
+          context_resp[slice]       <= response;
+          context_given[context_pending[slice][0].line].push_back(response);
           void'(context_pending[slice].pop_front());
         end
         if (context_write_valid[slice] && context_write_ready[slice]) begin
-          if (context_write[slice].release_only) release_writes++;
-          else retire_writes++;
+          if (context_write[slice].release_only) begin
+            release_writes++;
+          end else begin
+            line_t line;
+            line = context_write[slice].line;
+            retire_writes++;
+            if ((write_expected[line].size() == 0)
+                || (context_write[slice] != write_expected[line][0])) begin
+              fail($sformatf("context write of line %0h differs from its retirement", line));
+            end else begin
+              void'(write_expected[line].pop_front());
+            end
+          end
         end
         context_req_ready[slice]   <= 1'b1;
         context_write_ready[slice] <= (below(100) < 70);
