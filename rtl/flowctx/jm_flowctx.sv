@@ -16,15 +16,14 @@ module jm_flowctx
     input logic rst_n,
 
     // Configuration and commands
-    input  block_cfg_t                         cfg,
-    input  class_start_t [CFG.num_classes-1:0] class_start,
-    input  time_t                              block_time,
-    input  logic                               table_clear,
-    input  logic                               cache_flush,
-    output logic                               clear_busy,
-    output logic                               clear_done,
-    output logic                               flush_busy,
-    output logic                               flush_done,
+    input  block_cfg_t cfg,
+    input  time_t      block_time,
+    input  logic       table_clear,
+    input  logic       cache_flush,
+    output logic       clear_busy,
+    output logic       clear_done,
+    output logic       flush_busy,
+    output logic       flush_done,
 
     // Lookups from the slice queues
     input  logic  [CFG.num_slices-1:0] lookup_valid,
@@ -145,7 +144,6 @@ module jm_flowctx
         .clk                (clk),
         .rst_n              (rst_n),
         .cfg                (cfg),
-        .class_start        (class_start),
         .block_time         (block_time),
         .lookup_valid       (lookup_valid[slice]),
         .lookup_ready       (lookup_ready[slice]),

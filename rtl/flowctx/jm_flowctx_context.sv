@@ -17,8 +17,7 @@ module jm_flowctx_context
     input logic clk,
     input logic rst_n,
 
-    input logic         [      TIMEOUT_W-1:0] default_timeout,
-    input class_start_t [CFG.num_classes-1:0] class_start,
+    input logic [TIMEOUT_W-1:0] default_timeout,
 
     // Requests and responses, in request order
     input  logic          context_req_valid,
@@ -48,7 +47,6 @@ module jm_flowctx_context
   typedef struct packed {
     logic [SLOT_BITS-1:0] slot;
     time_t                arrival;
-    logic [3:0]           class_index;
   } request_t;
 
   // ===========================================================================
@@ -70,7 +68,6 @@ module jm_flowctx_context
 
   assign request_in.slot = {context_req.line[WAY_W+:SET_BITS], context_req.line[LINE_BITS-1:0]};
   assign request_in.arrival = context_req.arrival_time;
-  assign request_in.class_index = context_req.class_index;
 
   // Every request in flight may end its flow, so each holds a flow-end entry
   assign may_end = 3'(queue_level) + 3'(x1_valid_q) + 3'(x2_valid_q);
@@ -118,7 +115,6 @@ module jm_flowctx_context
 
   request_t                   x1_q;
   logic       [SLOT_BITS-1:0] x2_slot_q;
-  logic       [          3:0] x2_class_q;
   slot_data_t                 x2_data_q;
   time_t                      x2_age_q;
 
@@ -133,11 +129,10 @@ module jm_flowctx_context
   end
 
   always_ff @(posedge clk) begin
-    x1_q       <= head;
-    x2_slot_q  <= x1_q.slot;
-    x2_class_q <= x1_q.class_index;
-    x2_data_q  <= read_data;
-    x2_age_q   <= x1_q.arrival - read_data.data.last_seen;
+    x1_q      <= head;
+    x2_slot_q <= x1_q.slot;
+    x2_data_q <= read_data;
+    x2_age_q  <= x1_q.arrival - read_data.data.last_seen;
   end
 
   flow_ctx_t new_ctx;
@@ -149,16 +144,15 @@ module jm_flowctx_context
 
   always_comb begin
     new_ctx         = '0;
-    new_ctx.state   = class_start[x2_class_q].new_flow.state;
-    new_ctx.channel = class_start[x2_class_q].new_flow.channel;
     new_ctx.timeout = default_timeout;
   end
 
-  assign context_resp_valid      = x2_valid_q;
-  assign context_resp.ctx        = new_flow ? new_ctx : x2_data_q.data.ctx;
-  assign context_resp.flow_index = {x2_data_q.bucket, x2_data_q.way};
-  assign context_resp.new_flow   = new_flow;
-  assign context_resp.transient  = x2_data_q.transient;
+  assign context_resp_valid          = x2_valid_q;
+  assign context_resp.ctx            = new_flow ? new_ctx : x2_data_q.data.ctx;
+  assign context_resp.program_number = new_flow ? '0 : x2_data_q.data.program_number;
+  assign context_resp.flow_index     = {x2_data_q.bucket, x2_data_q.way};
+  assign context_resp.new_flow       = new_flow;
+  assign context_resp.transient      = x2_data_q.transient;
 
   // ===========================================================================
   // Expired contexts

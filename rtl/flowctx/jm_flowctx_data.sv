@@ -145,6 +145,7 @@ module jm_flowctx_data
 
   assign f_fill_data = '{
           last_seen: head_record[f_q.end_way].last_seen,
+          program_number: head_record[f_q.end_way].program_number,
           ctx: head_record[f_q.end_way].ctx
       };
 
@@ -166,15 +167,16 @@ module jm_flowctx_data
   // ===========================================================================
 
   always_comb begin
-    f_record           = '0;
-    f_record.valid     = 1'b1;
-    f_record.key       = f_q.key;
-    f_record.last_seen = f_data_q.last_seen;
-    f_record.ctx       = f_data_q.ctx;
-    write_push         = f_valid_q && (f_q.write_source != WRITE_NONE);
-    write_entry.id     = MEM_ID_W'(f_q.write_id);
-    write_entry.addr   = f_q.write_addr;
-    write_entry.record = (f_q.write_source == WRITE_LINE) ? RECORD_W'(f_record) : '0;
+    f_record                = '0;
+    f_record.valid          = 1'b1;
+    f_record.program_number = f_data_q.program_number;
+    f_record.key            = f_q.key;
+    f_record.last_seen      = f_data_q.last_seen;
+    f_record.ctx            = f_data_q.ctx;
+    write_push              = f_valid_q && (f_q.write_source != WRITE_NONE);
+    write_entry.id          = MEM_ID_W'(f_q.write_id);
+    write_entry.addr        = f_q.write_addr;
+    write_entry.record      = (f_q.write_source == WRITE_LINE) ? RECORD_W'(f_record) : '0;
   end
 
   // ===========================================================================

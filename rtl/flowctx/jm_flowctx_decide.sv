@@ -385,7 +385,11 @@ module jm_flowctx_decide
             c_wdata.transient = cur[op_line].transient;
             c_wdata.bucket = cur[op_line].bucket;
             c_wdata.way = cur[op_line].way;
-            c_wdata.data = '{last_seen: c_op.write.last_seen, ctx: c_op.write.ctx};
+            c_wdata.data = '{
+                last_seen: c_op.write.last_seen,
+                program_number: c_op.write.program_number,
+                ctx: c_op.write.ctx
+            };
           end
           if (cur[op_line].transient && (cur[op_line].refs == REF_W'(1))) begin
             nxt[op_line].valid     = 1'b0;
@@ -422,6 +426,7 @@ module jm_flowctx_decide
                 nxt[pass_line].way = !way_match[0];
                 c_wdata.data = '{
                     last_seen: head_record[!way_match[0]].last_seen,
+                    program_number: head_record[!way_match[0]].program_number,
                     ctx: head_record[!way_match[0]].ctx
                 };
               end else if (way_empty[0] || way_empty[1] || way_reclaim[0] || way_reclaim[1]) begin

@@ -19,9 +19,10 @@ package jm_flowctx_pkg;
 
   typedef logic [BUCKET_W-1:0] bucket_t;
 
-  // Context and last-seen time held per cache line
+  // Context, program number and last-seen time held per cache line
   typedef struct packed {
     time_t     last_seen;
+    program_t  program_number;
     flow_ctx_t ctx;
   } line_data_t;
 
@@ -103,14 +104,15 @@ package jm_flowctx_pkg;
   function automatic flow_end_record_t make_flow_end(flow_key_t key, bucket_t bucket, logic way,
                                                      line_data_t data, flow_end_reason_e reason);
     flow_end_record_t record;
-    record            = '0;
-    record.key        = key;
-    record.flow_index = 32'({bucket, way});
-    record.last_seen  = data.last_seen;
-    record.state      = data.ctx.state;
-    record.channel    = data.ctx.channel;
-    record.reason     = reason;
-    record.reg0       = data.ctx.regs[0];
+    record                = '0;
+    record.key            = key;
+    record.program_number = data.program_number;
+    record.flow_index     = 32'({bucket, way});
+    record.last_seen      = data.last_seen;
+    record.state          = data.ctx.state;
+    record.channel        = data.ctx.channel;
+    record.reason         = reason;
+    record.reg0           = data.ctx.regs[0];
     return record;
   endfunction
 

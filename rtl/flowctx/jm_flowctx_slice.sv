@@ -18,10 +18,9 @@ module jm_flowctx_slice
 
     // Configuration
     /* verilator lint_off UNUSEDSIGNAL */  // table base, size and default timeout only
-    input block_cfg_t                         cfg,
+    input block_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input class_start_t [CFG.num_classes-1:0] class_start,
-    input time_t                              block_time,
+    input time_t      block_time,
 
     // Lookups
     input  logic        lookup_valid,
@@ -569,7 +568,6 @@ module jm_flowctx_slice
       .clk               (clk),
       .rst_n             (rst_n),
       .default_timeout   (cfg.default_timeout),
-      .class_start       (class_start),
       .context_req_valid (context_req_valid),
       .context_req_ready (context_req_ready),
       .context_req       (context_req),

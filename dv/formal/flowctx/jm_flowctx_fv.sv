@@ -43,17 +43,15 @@ module jm_flowctx_fv
   // A flow is four bits of its source port. Its two low bits are the table
   // hash, so four flows share each bucket. Times and timeouts are zero, so no
   // flow expires, and the scanner, flush and clear are off.
-  block_cfg_t                           cfg;
-  class_start_t   [CFG.num_classes-1:0] class_start;
-  lookup_req_t                          lookup;
-  context_write_t                       context_write;
-  logic           [     AXI_DATA_W-1:0] m_mem_rdata;
+  block_cfg_t                      cfg;
+  lookup_req_t                     lookup;
+  context_write_t                  context_write;
+  logic           [AXI_DATA_W-1:0] m_mem_rdata;
 
   always_comb begin
     cfg                                 = '0;
     cfg.enable                          = 1'b1;
     cfg.table_size_log2                 = 5'd16;
-    class_start                         = '0;
     lookup                              = '0;
     lookup.packet.parse.flow_valid      = 1'b1;
     lookup.packet.parse.table_hash[1:0] = lookup_flow[1:0];
@@ -113,7 +111,6 @@ module jm_flowctx_fv
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
-      .class_start        (class_start),
       .block_time         ('0),
       .table_clear        (1'b0),
       .cache_flush        (1'b0),

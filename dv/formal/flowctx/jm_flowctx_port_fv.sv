@@ -36,15 +36,13 @@ module jm_flowctx_port_fv
   // Stimulus
   // ===========================================================================
 
-  block_cfg_t                         cfg;
-  class_start_t [CFG.num_classes-1:0] class_start;
-  logic         [     AXI_DATA_W-1:0] m_mem_rdata;
+  block_cfg_t                  cfg;
+  logic       [AXI_DATA_W-1:0] m_mem_rdata;
 
   always_comb begin
     cfg                 = '0;
     cfg.enable          = 1'b1;
     cfg.table_size_log2 = 5'd16;
-    class_start         = '0;
     m_mem_rdata         = '0;
   end
 
@@ -94,7 +92,6 @@ module jm_flowctx_port_fv
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
-      .class_start        (class_start),
       .block_time         ('0),
       .table_clear        (1'b0),
       .cache_flush        (1'b0),

@@ -50,17 +50,15 @@ module jm_flowctx_rules_fv
   // table hash, so four flows share each bucket. Times and timeouts are zero,
   // and the scanner, flush and clear are off. Lookups and releases are free,
   // with no limit on packets in flight.
-  block_cfg_t                           cfg;
-  class_start_t   [CFG.num_classes-1:0] class_start;
-  logic           [     AXI_DATA_W-1:0] m_mem_rdata;
-  lookup_req_t                          lookup;
-  context_write_t                       context_write;
+  block_cfg_t                      cfg;
+  logic           [AXI_DATA_W-1:0] m_mem_rdata;
+  lookup_req_t                     lookup;
+  context_write_t                  context_write;
 
   always_comb begin
     cfg                                 = '0;
     cfg.enable                          = 1'b1;
     cfg.table_size_log2                 = 5'd16;
-    class_start                         = '0;
     lookup                              = '0;
     lookup.packet.parse.flow_valid      = 1'b1;
     lookup.packet.parse.table_hash[1:0] = lookup_flow[1:0];
@@ -119,7 +117,6 @@ module jm_flowctx_rules_fv
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
-      .class_start        (class_start),
       .block_time         ('0),
       .table_clear        (1'b0),
       .cache_flush        (1'b0),

@@ -17,7 +17,6 @@ module tb_flowctx_sva;
   logic                                   rst_n;
 
   block_cfg_t                             cfg;
-  class_start_t     [CFG.num_classes-1:0] class_start;
   logic                                   lookup_valid;
   logic                                   lookup_ready;
   lookup_req_t                            lookup;
@@ -78,7 +77,6 @@ module tb_flowctx_sva;
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
-      .class_start        (class_start),
       .block_time         ('0),
       .table_clear        (1'b0),
       .cache_flush        (1'b0),
@@ -301,7 +299,6 @@ module tb_flowctx_sva;
     cfg                 = '0;
     cfg.enable          = 1'b1;
     cfg.table_size_log2 = 5'd16;
-    class_start         = '0;
     lookup_valid        = 1'b0;
     lookup              = '0;
     result_ready        = 1'b0;

@@ -108,7 +108,6 @@ module tb_flowctx;
   // ===========================================================================
 
   block_cfg_t                             cfg;
-  class_start_t     [CFG.num_classes-1:0] class_start;
   logic                                   table_clear;
   logic                                   cache_flush;
   logic                                   clear_busy;
@@ -190,7 +189,6 @@ module tb_flowctx;
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg                (cfg),
-      .class_start        (class_start),
       .block_time         (block_time),
       .table_clear        (table_clear),
       .cache_flush        (cache_flush),
@@ -706,10 +704,13 @@ module tb_flowctx;
     logic            cold;
     logic            context_valid;
     reg_t            f0;
+    program_t        program_number;
+    logic            retired;
     time_t           last_seen;
     logic            maybe_lost;
     logic            ended_valid;
     reg_t            ended_f0;
+    program_t        ended_program_number;
     time_t           ended_last_seen;
     int unsigned     in_flight;
     longint unsigned last_serial;
@@ -730,6 +731,13 @@ module tb_flowctx;
 
   function automatic logic model_expired(time_t now, time_t last_seen);
     return (now - last_seen) > {16'd0, TIMEOUT};
+  endfunction
+
+  // Program number that the engine model writes with a context. It changes
+  // with every retirement of a flow and is never 0, the number of a new
+  // context, so that a stale or lost number shows.
+  function automatic program_t written_program(int flow, reg_t f0);
+    return program_t'((32'(flow) + f0) % 15 + 1);
   endfunction
 
   // Packets in flight, by packet ID
@@ -915,8 +923,6 @@ module tb_flowctx;
 
     // Context against the model
     fresh = '0;
-    fresh.state = class_start[work.packet.parse.flow_class[9:6]].new_flow.state;
-    fresh.channel = class_start[work.packet.parse.flow_class[9:6]].new_flow.channel;
     fresh.timeout = TIMEOUT;
     expired = flows[flow].context_valid &&
         model_expired(work.packet.arrival_time, flows[flow].last_seen);
@@ -927,12 +933,17 @@ module tb_flowctx;
              "flow %0d restarted while its context was live (F0 %0d)", flow, flows[flow].f0));
       end
       if (work.flow.ctx != fresh) begin
-        fail($sformatf("flow %0d new context is not the class new-flow frame", flow));
+        fail($sformatf("flow %0d new context is not zero with the default timeout", flow));
+      end
+      if (work.flow.program_number != '0) begin
+        fail($sformatf("flow %0d new context has program number %0d", flow,
+                       work.flow.program_number));
       end
       if (flows[flow].context_valid) begin
-        flows[flow].ended_valid     = 1'b1;
-        flows[flow].ended_f0        = flows[flow].f0;
-        flows[flow].ended_last_seen = flows[flow].last_seen;
+        flows[flow].ended_valid          = 1'b1;
+        flows[flow].ended_f0             = flows[flow].f0;
+        flows[flow].ended_program_number = flows[flow].program_number;
+        flows[flow].ended_last_seen      = flows[flow].last_seen;
       end
       if (expired && packets[slot].waited_fill) begin
         aged_during_fill++;
@@ -951,6 +962,18 @@ module tb_flowctx;
              flows[flow].f0
              ));
       end
+      if (flows[flow].context_valid && !expired
+          && work.flow.program_number != flows[flow].program_number) begin
+        fail($sformatf(
+             "flow %0d saw program number %0d, its predecessor wrote %0d",
+             flow,
+             work.flow.program_number,
+             flows[flow].program_number
+             ));
+      end else if (flows[flow].context_valid && !expired && flows[flow].retired
+                   && packets[slot].waited_fill) begin
+        hit("program refill");
+      end
     end
     if (work.flow.transient) begin
       transients++;
@@ -968,8 +991,10 @@ module tb_flowctx;
     slot = id_slot(work.packet.id);
     flow = packets[slot].flow;
     if (work.has_flow) begin
-      flows[flow].context_valid = 1'b1;
-      flows[flow].f0            = work.flow.ctx.regs[0] + 1;
+      flows[flow].context_valid  = 1'b1;
+      flows[flow].f0             = work.flow.ctx.regs[0] + 1;
+      flows[flow].program_number = written_program(flow, flows[flow].f0);
+      flows[flow].retired        = 1'b1;
       flows[flow].last_seen     = work.packet.arrival_time;
       flows[flow].maybe_lost    = work.flow.transient;
       flows[flow].in_flight--;
@@ -1015,6 +1040,8 @@ module tb_flowctx;
               retire[engine].last_seen   <= thread.work.packet.arrival_time;
               retire[engine].ctx         <= thread.work.flow.ctx;
               retire[engine].ctx.regs[0] <= thread.work.flow.ctx.regs[0] + 1;
+              retire[engine].program_number <= written_program(
+                  packets[id_slot(thread.work.packet.id)].flow, thread.work.flow.ctx.regs[0] + 1);
               break;
             end
           end
@@ -1074,16 +1101,25 @@ module tb_flowctx;
           fail("flow-end record for a key never used");
         end else begin
           context_matches = (flows[flow].context_valid && flow_end.reg0 == flows[flow].f0
+                     && flow_end.program_number == flows[flow].program_number
                      && flow_end.last_seen == flows[flow].last_seen)
                   || (flows[flow].ended_valid && flow_end.reg0 == flows[flow].ended_f0
+                      && flow_end.program_number == flows[flow].ended_program_number
                       && flow_end.last_seen == flows[flow].ended_last_seen);
           if (!context_matches) begin
             fail($sformatf(
-                 "flow-end record of flow %0d (reason %0d, F0 %0d) context_matches no context",
+                 "flow-end record of flow %0d (reason %0d, F0 %0d, program %0d) matches no context",
                  flow,
                  flow_end.reason,
-                 flow_end.reg0
+                 flow_end.reg0,
+                 flow_end.program_number
                  ));
+          end else begin
+            hit($sformatf("flow-end program %0d", flow_end.reason));
+          end
+          if (flow_end.reserved_a != '0 || flow_end.reserved_b != '0
+              || flow_end.reserved_c != '0) begin
+            fail($sformatf("flow-end record of flow %0d has reserved bits set", flow));
           end
           if (!model_expired(block_time, flow_end.last_seen)) begin
             fail($sformatf("flow-end record of flow %0d before its timeout", flow));
@@ -1362,6 +1398,16 @@ module tb_flowctx;
                    flows[flow].f0
                    ));
             end
+            if (record.program_number != flows[flow].program_number) begin
+              fail($sformatf(
+                   "flow %0d record holds program number %0d, expected %0d",
+                   flow,
+                   record.program_number,
+                   flows[flow].program_number
+                   ));
+            end else if (flows[flow].retired) begin
+              hit("program write-back");
+            end
           end
         end
         if (found != 1) begin
@@ -1396,10 +1442,17 @@ module tb_flowctx;
       "insert order",
       "scanner jump",
       "slice rate",
-      "age after hit"
+      "age after hit",
+      "program write-back",
+      "flow-end program 0",
+      "flow-end program 1",
+      "flow-end program 2"
 `ifdef TB_FULL
       ,
       "line rate"
+`else
+      ,
+      "program refill"
 `endif
   };
 
@@ -1445,6 +1498,7 @@ module tb_flowctx;
     logic [63:0] address;
     record                    = '0;
     record.valid              = 1'b1;
+    record.program_number     = written_program(flow, f0);
     record.key                = flows[flow].key;
     record.last_seen          = last_seen;
     record.ctx.state          = 12'h5A5;
@@ -1454,9 +1508,10 @@ module tb_flowctx;
     address                   = bucket_address(bucket_of(flow)) + 64'(way) * 128;
     memory[address]           = record[511:0];
     memory[address+64]        = record[1023:512];
-    flows[flow].context_valid = 1'b1;
-    flows[flow].f0            = f0;
-    flows[flow].last_seen     = last_seen;
+    flows[flow].context_valid  = 1'b1;
+    flows[flow].f0             = f0;
+    flows[flow].program_number = record.program_number;
+    flows[flow].last_seen      = last_seen;
   endfunction
 
   function automatic logic flow_in_memory(int flow);
@@ -2625,12 +2680,6 @@ module tb_flowctx;
     cfg.table_base      = TABLE_BASE;
     cfg.table_size_log2 = 5'(TABLE_LOG2);
     cfg.scan_interval   = '0;
-    for (int class_index = 0; class_index < CFG.num_classes; class_index++) begin
-      class_start[class_index].entry.state      = 12'(class_index);
-      class_start[class_index].entry.channel    = 12'(16 + class_index);
-      class_start[class_index].new_flow.state   = 12'(32 + class_index);
-      class_start[class_index].new_flow.channel = 12'(48 + class_index);
-    end
     table_clear = 1'b0;
     cache_flush = 1'b0;
 
