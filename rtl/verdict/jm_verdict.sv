@@ -183,6 +183,7 @@ module jm_verdict
       write_entry.flow_index = granted.flow_index;
       write_entry.new_flow   = granted.new_flow;
       write_entry.transient  = granted.transient;
+      write_entry.bank       = granted.bank;
       write_entry.globals    = granted.globals;
     end
 
@@ -287,7 +288,8 @@ module jm_verdict
           explicit_verdict: read_entry.verdict.explicit_verdict,
           reason: read_entry.verdict.reason,
           ring_from_hash: read_entry.verdict.ring_from_hash,
-          reserved: 2'b00
+          bank: read_entry.bank,
+          reserved: 1'b0
       };
       out_item[port].release_item.id = read_entry.id;
       out_item[port].release_item.first_cell = read_entry.first_cell;

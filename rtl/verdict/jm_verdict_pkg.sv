@@ -19,6 +19,7 @@ package jm_verdict_pkg;
     flow_index_t                   flow_index;
     logic                          new_flow;
     logic                          transient;
+    bank_t                         bank;
     reg_t [NUM_PACKET_GLOBALS-1:0] globals;
   } verdict_entry_t;
 

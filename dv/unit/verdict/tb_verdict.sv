@@ -137,6 +137,7 @@ module tb_verdict;
   int unsigned      cycle;
   int unsigned      generated;
   int unsigned      kept_seen;
+  int unsigned      kept_bank        [PROGRAM_BANKS];
   int unsigned      dropped_seen;
   int unsigned      both_release_lanes;
   int unsigned      rate_cycles;
@@ -209,6 +210,7 @@ module tb_verdict;
     bits[6]       = message.verdict.explicit_verdict;
     bits[5:3]     = message.verdict.reason;
     bits[2]       = message.verdict.ring_from_hash;
+    bits[1]       = message.bank;
     return bits;
   endfunction
 
@@ -243,6 +245,9 @@ module tb_verdict;
     message.flow_index = flow_index_t'($urandom);
     message.new_flow   = 1'($urandom);
     message.transient  = 1'($urandom);
+    // The bank copies a random bit that the trailer does not hold, so the
+    // random sequence of the release bound runs stays as it was
+    message.bank       = message.packet.arrival_time[0];
     for (int unsigned index = 0; index < NUM_PACKET_GLOBALS; index++) begin
       message.globals[index] = $urandom;
     end
@@ -384,6 +389,7 @@ module tb_verdict;
       fail($sformatf("%s: trailer of %0h is %h, expected %h", name, item.id, trailer_bits,
                      expected_trailer(message)));
     kept_seen++;
+    kept_bank[message.bank]++;
     return_id(item.id);
   endfunction
 
@@ -696,6 +702,8 @@ module tb_verdict;
     drain("after reset");
 
     if (both_release_lanes == 0) fail("no cycle with both release lanes taken");
+    if (kept_bank[0] == 0 || kept_bank[1] == 0)
+      fail($sformatf("captures of bank 0 %0d, of bank 1 %0d", kept_bank[0], kept_bank[1]));
 `endif
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
