@@ -118,10 +118,12 @@ module jm_top
   // ===========================================================================
 
   // Register block outputs
-  block_cfg_t                            cfg;
-  class_start_t [CFG.num_classes-1:0]    class_start;
-  reg_t         [NUM_SHARED_GLOBALS-1:0] shared_globals;
-  time_t                                 block_time;
+  block_cfg_t                                            cfg;
+  class_start_t [PROGRAM_BANKS-1:0][CFG.num_classes-1:0] class_start;
+  program_cfg_t [PROGRAM_BANKS-1:0]                      programs;
+  bank_t                                                 active_bank;
+  reg_t         [NUM_SHARED_GLOBALS-1:0]                 shared_globals;
+  time_t                                                 block_time;
 
   // Ingress to packet buffer and parser
   logic             [NP-1:0] write_valid;
@@ -203,6 +205,7 @@ module jm_top
   // Engines to program store, packet buffer, verdict and capture
   logic          [NE-1:0]              search_valid;
   search_key_t   [NE-1:0]              search_key;
+  bank_t         [NE-1:0]              search_bank;
   thread_t       [NE-1:0]              search_tag;
   logic                                search_hold;
   logic          [NE-1:0]              tcam_result_valid;
@@ -222,6 +225,8 @@ module jm_top
   logic          [NE-1:0]              event_ready;
   event_record_t [NE-1:0]              event_record;
   logic          [NT-1:0]              thread_busy;
+  bank_t         [NT-1:0]              thread_bank;
+  bank_t         [NE-1:0]              engine_bank;
   engine_stats_t [NE-1:0]              engine_stats;
 
   // Program store updates
@@ -291,6 +296,11 @@ module jm_top
       .s_csr_rready   (s_csr_rready),
       .cfg            (cfg),
       .class_start    (class_start),
+      .programs       (programs),
+      .active_bank    (active_bank),
+      .engine_bank    (engine_bank),
+      .thread_busy    (thread_busy),
+      .thread_bank    (thread_bank),
       .shared_globals (shared_globals),
       .block_time     (block_time),
       .update_valid   (update_valid),
@@ -418,7 +428,6 @@ module jm_top
       .clk                (clk),
       .rst_n              (block_rst_n),
       .cfg                (cfg),
-      .class_start        (class_start),
       .block_time         (block_time),
       .table_clear        (table_clear),
       .cache_flush        (cache_flush),
@@ -522,6 +531,9 @@ module jm_top
       .stat_no_flow       (stat_no_flow)
   );
 
+  // The bank returns to the register block without a register stage, so
+  // that engine_bank, thread_busy and thread_bank show the engines' state of
+  // one and the same cycle to the swap's completion check.
   for (genvar engine = 0; engine < NE; engine++) begin : g_engine
     jm_engine #(
         .CFG   (CFG),
@@ -529,14 +541,17 @@ module jm_top
     ) u_engine (
         .clk            (clk),
         .rst_n          (block_rst_n),
-        .cfg            (cfg),
+        .active_bank    (active_bank),
+        .programs       (programs),
         .class_start    (class_start),
         .shared_globals (shared_globals),
+        .engine_bank    (engine_bank[engine]),
         .handoff_valid  (handoff_valid[engine]),
         .handoff_ready  (handoff_ready[engine]),
         .handoff        (handoff[engine]),
         .search_valid   (search_valid[engine]),
         .search_key     (search_key[engine]),
+        .search_bank    (search_bank[engine]),
         .search_tag     (search_tag[engine]),
         .search_hold    (search_hold),
         .result_valid   (tcam_result_valid[engine]),
@@ -559,6 +574,7 @@ module jm_top
         .event_ready    (event_ready[engine]),
         .event_record   (event_record[engine]),
         .thread_busy    (thread_busy[engine*CFG.threads_per_engine+:CFG.threads_per_engine]),
+        .thread_bank    (thread_bank[engine*CFG.threads_per_engine+:CFG.threads_per_engine]),
         .stats          (engine_stats[engine])
     );
   end
@@ -570,6 +586,7 @@ module jm_top
       .rst_n          (block_rst_n),
       .search_valid   (search_valid),
       .search_key     (search_key),
+      .search_bank    (search_bank),
       .search_tag     (search_tag),
       .search_hold    (search_hold),
       .result_valid   (tcam_result_valid),
