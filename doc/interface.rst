@@ -1253,8 +1253,9 @@ hold.
      - 1 for a flow
    * - ``[1022:1019]``
      - 127
-     - reserved
-     - Written 0, ignored
+     - ``program_number``
+     - Program number of the bank whose thread last wrote the context
+       (section 5.7)
    * - ``[1018:722]``
      - 90-127
      - ``key``
@@ -1312,10 +1313,14 @@ line for its key, which is one of the following:
 * a new context, when the flow has no record and one is inserted (section
   7.3), or when the context has expired.
 
-A new context has the class ``CLASS_NEW_FLOW[c]`` frame as its channel and
-state, where *c* is the class index of the packet that creates it. Its depth
-is 0, its frames are zero, its timeout is ``DEFAULT_TIMEOUT``, and F0-F15 are
-0. The trailer of that packet has ``new_flow`` set.
+A new context is handed to the thread with channel, state, depth, frames
+and F0-F15 all 0, timeout ``DEFAULT_TIMEOUT`` and program number 0. The
+thread then starts it with the ``CLASS_NEW_FLOW[b][c]`` frame as channel and
+state, where *b* is the thread's bank and *c* the class index of the packet
+(section 6.1). The trailer of that packet has ``new_flow`` set. A context
+that a thread restarts only because its program number differs from that of
+the thread's bank is not new in this sense, and its packet's ``new_flow``
+stays 0.
 
 A context has expired at time *t* when ``t - last_seen > timeout``, with the
 subtraction in 64-bit unsigned arithmetic and the 48-bit timeout
@@ -1634,7 +1639,12 @@ The 32-byte trailer is laid out as in the table below.
      - 0
      - ``ring_from_hash``
      - The ring came from the symmetric hash
-   * - ``[1:0]``
+   * - ``[1]``
+     - 0
+     - ``bank``
+     - Program bank of the thread that ran the packet, 0 for a packet
+       that ended with reason FILL
+   * - ``[0]``
      - 0
      - reserved
      - 0
@@ -1675,8 +1685,8 @@ The 32-byte event record is laid out as in the table below.
      - Event of the search
    * - ``[99:96]``
      - 12
-     - reserved
-     - 0
+     - ``program_number``
+     - Program number of the thread's bank
    * - ``[95:85]``
      - 10-11
      - ``packet``
@@ -1685,10 +1695,14 @@ The 32-byte event record is laid out as in the table below.
      - 10
      - ``port``
      - Ingress port
-   * - ``[82:80]``
+   * - ``[82:81]``
      - 10
      - reserved
      - 0
+   * - ``[80]``
+     - 10
+     - ``bank``
+     - Program bank of the thread
    * - ``[79:64]``
      - 8-9
      - ``seq``
@@ -1732,10 +1746,14 @@ The 64-byte flow-end record is laid out as in the table below.
      - 26
      - ``ipv6``
      -
-   * - ``[214:208]``
+   * - ``[214:212]``
      - 26
      - reserved
      - 0
+   * - ``[211:208]``
+     - 26
+     - ``program_number``
+     - Its program number
    * - ``[207:176]``
      - 22-25
      - ``flow_index``
