@@ -355,6 +355,48 @@ module tb_capdma;
   endfunction
 
   // Expected record bytes
+  // Program number and bank at the byte positions of the record layouts:
+  // trailer bit 1 (byte 0 of the trailer), event record bits [99:96] (byte
+  // 12) and bit 80 (byte 10), flow-end record bits [211:208] (byte 26)
+  int unsigned bank_fields_checked[3] = '{0, 0, 0};
+
+  task automatic check_bank_fields(expect_t item, longint unsigned record_addr);
+    logic             [7:0] got;
+    trailer_t               trailer_copy;
+    event_record_t          event_copy;
+    flow_end_record_t       flow_copy;
+    case (item.kind)
+      KIND_CAPTURE: begin
+        trailer_copy = item.payload[255:0];
+        got = read_byte(record_addr + 64'(item.size) - 32);
+        if (got[1] !== trailer_copy.flags.bank)
+          fail($sformatf("record %0d trailer bank %0d, expected %0d", item.serial, got[1],
+                         trailer_copy.flags.bank));
+        bank_fields_checked[0]++;
+      end
+      KIND_EVENT: begin
+        event_copy = item.payload[255:0];
+        got = read_byte(record_addr + 12);
+        if (got[3:0] !== event_copy.program_number)
+          fail($sformatf("record %0d event program %0d, expected %0d", item.serial, got[3:0],
+                         event_copy.program_number));
+        got = read_byte(record_addr + 10);
+        if (got[0] !== event_copy.bank)
+          fail($sformatf("record %0d event bank %0d, expected %0d", item.serial, got[0],
+                         event_copy.bank));
+        bank_fields_checked[1]++;
+      end
+      default: begin
+        flow_copy = item.payload;
+        got = read_byte(record_addr + 26);
+        if (got[3:0] !== flow_copy.program_number)
+          fail($sformatf("record %0d flow-end program %0d, expected %0d", item.serial, got[3:0],
+                         flow_copy.program_number));
+        bank_fields_checked[2]++;
+      end
+    endcase
+  endtask
+
   function automatic logic [7:0] record_byte(expect_t item, int unsigned index);
     int unsigned frame_bytes;
     if (item.kind != KIND_CAPTURE) return item.payload[8*index+:8];
@@ -439,6 +481,7 @@ module tb_capdma;
                  )
                  ));
         end
+        check_bank_fields(item, record_addr);
         if (item.kind == KIND_CAPTURE) begin
           if (item.taken <= last_capture_taken[ring])
             fail($sformatf("ring %0d: capture record %0d out of the order taken", ring, serial));
@@ -1557,6 +1600,10 @@ module tb_capdma;
       if (errors_injected == 0) fail("no error response injected");
       if (irqs == 0) fail("no ring interrupt");
       if (capture_pauses == 0) fail("capture inputs never paused for a pair on one ring");
+      if (bank_fields_checked[0] == 0 || bank_fields_checked[1] == 0
+          || bank_fields_checked[2] == 0)
+        fail($sformatf("bank and program fields checked in %0d captures, %0d events, %0d flow ends",
+                       bank_fields_checked[0], bank_fields_checked[1], bank_fields_checked[2]));
       $display(
           "capdma: %0d records delivered, %0d captures, %0d full, %0d overload, %0d disabled, %0d for unknown rings, %0d reconfigurations, %0d error responses, %0d capture pauses",
           delivered_total, captures_sent, full, overload, disabled, unknown_counted, reconfigs,
