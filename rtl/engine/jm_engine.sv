@@ -17,12 +17,10 @@ module jm_engine
     input logic rst_n,
 
     // Configuration
-    // Only the budget and the default verdict are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input block_cfg_t                            cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input class_start_t [   CFG.num_classes-1:0] class_start,
-    input reg_t         [NUM_SHARED_GLOBALS-1:0] shared_globals,
+    input bank_t                                                      active_bank,
+    input program_cfg_t [     PROGRAM_BANKS-1:0]                      programs,
+    input class_start_t [     PROGRAM_BANKS-1:0][CFG.num_classes-1:0] class_start,
+    input reg_t         [NUM_SHARED_GLOBALS-1:0]                      shared_globals,
 
     // Packets from dispatch
     input  logic        handoff_valid,
@@ -32,6 +30,7 @@ module jm_engine
     // Program store search port
     output logic                      search_valid,
     output search_key_t               search_key,
+    output bank_t                     search_bank,
     output thread_t                   search_tag,
     input  logic                      search_hold,
     input  logic                      result_valid,
@@ -65,6 +64,8 @@ module jm_engine
 
     // Status
     output logic          [CFG.threads_per_engine-1:0] thread_busy,
+    output bank_t         [CFG.threads_per_engine-1:0] thread_bank,
+    output bank_t                                      engine_bank,
     output engine_stats_t                              stats
 );
 
@@ -101,8 +102,6 @@ module jm_engine
     end
   end
 
-  assign start_class = class_start[CLASS_INDEX_W'(handoff.packet.parse.flow_class[9:6])];
-
   always_ff @(posedge clk) begin
     for (int unsigned thread = 0; thread < T; thread++) begin
       if (start_valid && (start_thread == TW'(thread))) begin
@@ -125,6 +124,46 @@ module jm_engine
   end
 
   assign thread_busy = busy;
+
+  // ===========================================================================
+  // Program bank
+  // ===========================================================================
+
+  bank_t                        engine_bank_q;
+  bank_t    [            T-1:0] thread_bank_q;
+  program_t                     start_number;
+  logic     [CLASS_INDEX_W-1:0] start_class_index;
+  logic                         start_restart;
+  logic                         start_resume;
+
+  // A thread's bank loads at the edge that sets its busy bit, so the
+  // register block sees both together: a thread that took the old bank shows
+  // busy no later than the engine shows the new one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_bank_q <= '0;
+      thread_bank_q <= '0;
+    end else begin
+      engine_bank_q <= active_bank;
+      for (int unsigned thread = 0; thread < T; thread++) begin
+        if (start_valid && (start_thread == TW'(thread))) begin
+          thread_bank_q[thread] <= engine_bank_q;
+        end
+      end
+    end
+  end
+
+  assign engine_bank = engine_bank_q;
+  assign thread_bank = thread_bank_q;
+
+  // Class entry and program of the bank taken
+  assign start_class_index = handoff.packet.parse.flow_class[9:6];
+  assign start_class = class_start[engine_bank_q][start_class_index];
+  assign start_number = programs[engine_bank_q].number;
+
+  // A new context, or one last run under another program, starts over
+  assign start_restart = handoff.flow.new_flow || (handoff.flow.program_number != start_number);
+  assign start_resume = handoff.has_flow && !start_restart;
 
   // ===========================================================================
   // Window
@@ -196,14 +235,15 @@ module jm_engine
   ) u_exec (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg               (cfg),
+      .programs          (programs),
+      .thread_bank       (thread_bank_q),
       .shared_globals    (shared_globals),
       .start_valid       (start_valid),
       .start_thread      (start_thread),
       .start_entry       (start_class.entry),
       .start_new_flow    (start_class.new_flow),
       .start_length      (handoff.packet.length),
-      .start_has_flow    (handoff.has_flow),
+      .start_resume      (start_resume),
       .start_ctx         (handoff.flow.ctx),
       .packet_info       (packet_info),
       .issue_valid       (issue_valid),
@@ -271,10 +311,12 @@ module jm_engine
       .ready       (ready),
       .fresh       (window_fresh),
       .keys        (keys),
+      .banks       (thread_bank_q),
       .issue_valid (issue_valid),
       .issue_thread(issue_thread),
       .search_valid(search_valid),
       .search_key  (search_key),
+      .search_bank (search_bank),
       .search_tag  (search_tag),
       .search_hold (search_hold)
   );
@@ -290,7 +332,8 @@ module jm_engine
   ) u_retire (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg               (cfg),
+      .programs          (programs),
+      .thread_bank       (thread_bank_q),
       .start_valid       (start_valid),
       .start_thread      (start_thread),
       .start_packet      (handoff.packet),
@@ -349,6 +392,28 @@ module jm_engine
       handoff.packet.parse.flow_class
   ))
   else $error("%m: engine %0d hand-off with unknown flow class", ENGINE);
+
+  search_bank_of_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_valid |-> (32'(search_tag) < T) && (search_bank == thread_bank_q[TW'(search_tag)]))
+  else $error("%m: engine %0d search of thread %0d in the wrong bank", ENGINE, search_tag);
+
+  for (genvar thread = 0; thread < T; thread++) begin : g_thread_checks
+    bank_from_engine :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        start_valid && (start_thread == TW'(thread)) |=> thread_bank_q[thread] == $past(
+        engine_bank_q
+    ))
+    else $error("%m: engine %0d thread %0d did not take the engine's bank", ENGINE, thread);
+
+    bank_kept_while_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) busy[thread] && $past(
+        busy[thread]
+    ) |-> $stable(
+        thread_bank_q[thread]
+    ))
+    else $error("%m: engine %0d thread %0d changed bank while busy", ENGINE, thread);
+  end
 `endif
 
 endmodule

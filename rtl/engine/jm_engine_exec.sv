@@ -14,11 +14,12 @@ module jm_engine_exec
     input logic rst_n,
 
     // Configuration
-    // Only the search budget is read here
+    // Only the search budgets are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input block_cfg_t                          cfg,
+    input program_cfg_t [     PROGRAM_BANKS-1:0] programs,
     /* verilator lint_on UNUSEDSIGNAL */
-    input reg_t       [NUM_SHARED_GLOBALS-1:0] shared_globals,
+    input bank_t        [                 T-1:0] thread_bank,
+    input reg_t         [NUM_SHARED_GLOBALS-1:0] shared_globals,
 
     // Thread start
     input logic                  start_valid,
@@ -26,7 +27,7 @@ module jm_engine_exec
     input frame_t                start_entry,
     input frame_t                start_new_flow,
     input len_t                  start_length,
-    input logic                  start_has_flow,
+    input logic                  start_resume,
     input flow_ctx_t             start_ctx,
     input packet_info_t [ T-1:0] packet_info,
 
@@ -202,6 +203,7 @@ module jm_engine_exec
   reg_t             o_a_q;
   reg_t             o_b_q;
   logic             o_subtract_q;
+  logic    [  15:0] o_budget_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +219,7 @@ module jm_engine_exec
       o_hit_q <= r_hit_q;
       o_action_q <= r_action_q;
       o_subtract_q <= (r_action_q.opcode == OP_SUB) || (r_action_q.opcode == OP_CMP);
+      o_budget_q <= programs[thread_bank[r_tag_q]].search_budget;
       o_a_q <= source_value(
           r_action_q.src_a,
           register_a,
@@ -300,7 +303,7 @@ module jm_engine_exec
       .stack        (o_stack),
       .offset       (o_offset),
       .searches     (searches_q[o_tag_q]),
-      .search_budget(cfg.search_budget),
+      .search_budget(o_budget_q),
       .dest_writable(dest_writable),
       .next_offset  (next_offset),
       .next_snap    (next_snap),
@@ -453,7 +456,7 @@ module jm_engine_exec
         offset_q[thread]            <= '0;
         stack_q[thread]             <= '0;
         stack_q[thread].timeout     <= start_ctx.timeout;
-        if (start_has_flow) begin
+        if (start_resume) begin
           stack_q[thread].saved        <= '{channel: start_ctx.channel, state: start_ctx.state};
           stack_q[thread].saved_depth  <= start_ctx.depth;
           stack_q[thread].saved_frames <= start_ctx.frames;
@@ -527,7 +530,7 @@ module jm_engine_exec
       .rst_n         (rst_n),
       .load_valid    (start_valid),
       .load_thread   (start_thread),
-      .load_has_flow (start_has_flow),
+      .load_resume   (start_resume),
       .load_flow_regs(start_ctx.regs),
       .read_valid    (result_valid),
       .read_thread   (TW'(result_tag)),

@@ -16,12 +16,14 @@ module jm_engine_issue
     input  logic        [ T-1:0] ready,
     input  logic        [ T-1:0] fresh,
     input  search_key_t [ T-1:0] keys,
+    input  bank_t       [ T-1:0] banks,
     output logic                 issue_valid,
     output logic        [TW-1:0] issue_thread,
 
     // Program store
     output logic        search_valid,
     output search_key_t search_key,
+    output bank_t       search_bank,
     output thread_t     search_tag,
     input  logic        search_hold
 );
@@ -42,6 +44,7 @@ module jm_engine_issue
   logic        [PASS_W-1:0] passed_q;
   logic                     out_valid_q;
   search_key_t              out_key_q;
+  bank_t                    out_bank_q;
   thread_t                  out_tag_q;
   logic                     out_free;
 
@@ -106,13 +109,15 @@ module jm_engine_issue
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      out_key_q <= keys[issue_thread];
-      out_tag_q <= thread_t'(issue_thread);
+      out_key_q  <= keys[issue_thread];
+      out_bank_q <= banks[issue_thread];
+      out_tag_q  <= thread_t'(issue_thread);
     end
   end
 
   assign search_valid = out_valid_q && !search_hold;
   assign search_key   = out_key_q;
+  assign search_bank  = out_bank_q;
   assign search_tag   = out_tag_q;
 
   // ===========================================================================
@@ -155,6 +160,8 @@ module jm_engine_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid_q && search_hold |=> out_valid_q && $stable(
       out_key_q
+  ) && $stable(
+      out_bank_q
   ) && $stable(
       out_tag_q
   ))

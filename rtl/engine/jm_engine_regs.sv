@@ -13,10 +13,10 @@ module jm_engine_regs
     input logic clk,
     input logic rst_n,
 
-    // Thread start: F from the context, T and G0-G3 cleared
+    // Thread start: F from a resumed context, else cleared with T and G0-G3
     input logic                     load_valid,
     input logic [           TW-1:0] load_thread,
-    input logic                     load_has_flow,
+    input logic                     load_resume,
     input reg_t [NUM_FLOW_REGS-1:0] load_flow_regs,
 
     // Operand reads, data in the cycle after the address
@@ -70,7 +70,7 @@ module jm_engine_regs
     for (int unsigned thread = 0; thread < T; thread++) begin
       if (load_valid && (load_thread == TW'(thread))) begin
         held_q[thread] <= '0;
-        if (load_has_flow) begin
+        if (load_resume) begin
           held_q[thread][NUM_FLOW_REGS-1:0] <= load_flow_regs;
         end
       end else if (write_valid && (write_thread == TW'(thread)) && !is_thread_reg(

@@ -12,12 +12,15 @@ module jm_engine_retire
     localparam int unsigned T            = CFG.threads_per_engine,
     localparam int unsigned TW           = (T > 1) ? $clog2(T) : 1
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    // Only the default verdict is read here
+    input logic clk,
+    input logic rst_n,
+
+    // Program banks
+    // The search budgets are read elsewhere
     /* verilator lint_off UNUSEDSIGNAL */
-    input block_cfg_t cfg,
+    input program_cfg_t [PROGRAM_BANKS-1:0] programs,
     /* verilator lint_on UNUSEDSIGNAL */
+    input bank_t        [            T-1:0] thread_bank,
 
     // Packet record written at hand-off
     input logic           start_valid,
@@ -192,7 +195,15 @@ module jm_engine_retire
     end
   end
 
-  verdict_t verdict_value;
+  verdict_t     verdict_value;
+  bank_t        pick_bank;
+  // The search budget is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  program_cfg_t pick_program;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pick_bank    = thread_bank[pick_thread_q];
+  assign pick_program = programs[pick_bank];
 
   always_comb begin
     outcome_t result;
@@ -209,7 +220,7 @@ module jm_engine_retire
       verdict_value.keep             = 1'b0;
       verdict_value.explicit_verdict = 1'b0;
     end else if (!result.explicit_verdict) begin
-      verdict_value.keep = cfg.default_keep;
+      verdict_value.keep = pick_program.default_keep;
     end
     if (!verdict_value.keep) begin
       verdict_value.ring_from_hash = 1'b0;
@@ -251,17 +262,19 @@ module jm_engine_retire
       pick_thread_q <= pick_index;
     end
     if (pick_valid_q) begin
-      out_thread_q         <= pick_thread_q;
-      retire_q.has_flow    <= packet_info[pick_thread_q].has_flow;
-      retire_q.line        <= record_read.line;
-      retire_q.last_seen   <= packet_info[pick_thread_q].arrival_time;
-      retire_q.ctx         <= saved_context;
-      verdict_q.packet     <= record_read.packet;
-      verdict_q.verdict    <= verdict_value;
-      verdict_q.flow_index <= packet_info[pick_thread_q].flow_index;
-      verdict_q.new_flow   <= record_read.new_flow;
-      verdict_q.transient  <= record_read.transient;
-      verdict_q.globals    <= packet_globals[pick_thread_q];
+      out_thread_q            <= pick_thread_q;
+      retire_q.has_flow       <= packet_info[pick_thread_q].has_flow;
+      retire_q.line           <= record_read.line;
+      retire_q.last_seen      <= packet_info[pick_thread_q].arrival_time;
+      retire_q.program_number <= pick_program.number;
+      retire_q.ctx            <= saved_context;
+      verdict_q.packet        <= record_read.packet;
+      verdict_q.verdict       <= verdict_value;
+      verdict_q.flow_index    <= packet_info[pick_thread_q].flow_index;
+      verdict_q.new_flow      <= record_read.new_flow;
+      verdict_q.transient     <= record_read.transient;
+      verdict_q.bank          <= pick_bank;
+      verdict_q.globals       <= packet_globals[pick_thread_q];
     end
   end
 
@@ -324,8 +337,10 @@ module jm_engine_retire
     packet_info_t   info;
     /* verilator lint_on UNUSEDSIGNAL */
     event_capture_t capture;
+    bank_t          bank;
     info = packet_info[event_thread];
     capture = event_capture[event_thread];
+    bank = thread_bank[event_thread];
     event_record = '{
         arrival_time: info.arrival_time,
         flow_index: info.has_flow ? 32'(info.flow_index) : '1,
@@ -333,10 +348,11 @@ module jm_engine_retire
         state: capture.state,
         channel: capture.channel,
         event_code: capture.event_code,
-        reserved_a: '0,
+        program_number: programs[bank].number,
         packet: info.id,
         port: info.port,
         reserved_b: '0,
+        bank: bank,
         seq: info.seq,
         reserved_c: '0
     };
