@@ -42,8 +42,17 @@ module tb_engine;
   localparam channel_t CH_TWICE_FLOW = 12'h090;
   localparam channel_t CH_SAME = 12'h0A0;
   localparam channel_t CH_FAR = 12'h300;
+  localparam channel_t CH_RESTART = 12'h0B0;
+  localparam channel_t CH_RESTART_NEW = 12'h0C0;
+  localparam channel_t CH_RESTART_OLD = 12'h0D0;
+  localparam channel_t CH_BUDGET = 12'h0E0;
+  localparam program_t NUMBER_0 = 4'd3;
+  localparam program_t NUMBER_1 = 4'd9;
   localparam int unsigned SAME_FIRST_BEAT = 10;
   localparam longint unsigned HANG_LIMIT = 5000;
+  // Back-to-back searches holding both banks that phase 12 must reach; at
+  // the proof size four threads cannot search in every cycle
+  localparam int unsigned MIXED_RUN_MIN = (T >= 16) ? 64 : 2;
 
   // ===========================================================================
   // Clock, reset, watchdog
@@ -66,37 +75,41 @@ module tb_engine;
   // Device under test
   // ===========================================================================
 
-  block_cfg_t                             cfg;
-  class_start_t  [   CFG.num_classes-1:0] class_start;
-  reg_t          [NUM_SHARED_GLOBALS-1:0] shared_globals;
-  logic                                   handoff_valid;
-  logic                                   handoff_ready;
-  handoff_t                               handoff;
-  logic                                   search_valid;
-  search_key_t                            search_key;
-  thread_t                                search_tag;
-  logic                                   search_hold;
-  logic                                   result_valid;
-  thread_t                                result_tag;
-  logic                                   result_hit;
-  logic          [           ENTRY_W-1:0] result_index;
-  action_t                                result_action;
-  logic                                   read_valid;
-  logic                                   read_ready;
-  buf_read_t                              read_req;
-  logic                                   read_data_valid;
-  logic          [            BEAT_W-1:0] read_data;
-  logic                                   retire_valid;
-  logic                                   retire_ready;
-  retire_t                                retire;
-  logic                                   verdict_valid;
-  logic                                   verdict_ready;
-  verdict_msg_t                           verdict;
-  logic                                   event_valid;
-  logic                                   event_ready;
-  event_record_t                          event_record;
-  logic          [                 T-1:0] thread_busy;
-  engine_stats_t                          stats;
+  bank_t                                                       active_bank;
+  program_cfg_t  [     PROGRAM_BANKS-1:0]                      programs;
+  class_start_t  [     PROGRAM_BANKS-1:0][CFG.num_classes-1:0] class_start;
+  reg_t          [NUM_SHARED_GLOBALS-1:0]                      shared_globals;
+  logic                                                        handoff_valid;
+  logic                                                        handoff_ready;
+  handoff_t                                                    handoff;
+  logic                                                        search_valid;
+  search_key_t                                                 search_key;
+  bank_t                                                       search_bank;
+  thread_t                                                     search_tag;
+  logic                                                        search_hold;
+  logic                                                        result_valid;
+  thread_t                                                     result_tag;
+  logic                                                        result_hit;
+  logic          [           ENTRY_W-1:0]                      result_index;
+  action_t                                                     result_action;
+  logic                                                        read_valid;
+  logic                                                        read_ready;
+  buf_read_t                                                   read_req;
+  logic                                                        read_data_valid;
+  logic          [            BEAT_W-1:0]                      read_data;
+  logic                                                        retire_valid;
+  logic                                                        retire_ready;
+  retire_t                                                     retire;
+  logic                                                        verdict_valid;
+  logic                                                        verdict_ready;
+  verdict_msg_t                                                verdict;
+  logic                                                        event_valid;
+  logic                                                        event_ready;
+  event_record_t                                               event_record;
+  logic          [                 T-1:0]                      thread_busy;
+  bank_t         [                 T-1:0]                      thread_bank;
+  bank_t                                                       engine_bank;
+  engine_stats_t                                               stats;
 
   jm_engine #(
       .CFG   (CFG),
@@ -104,7 +117,8 @@ module tb_engine;
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg            (cfg),
+      .active_bank    (active_bank),
+      .programs       (programs),
       .class_start    (class_start),
       .shared_globals (shared_globals),
       .handoff_valid  (handoff_valid),
@@ -112,6 +126,7 @@ module tb_engine;
       .handoff        (handoff),
       .search_valid   (search_valid),
       .search_key     (search_key),
+      .search_bank    (search_bank),
       .search_tag     (search_tag),
       .search_hold    (search_hold),
       .result_valid   (result_valid),
@@ -134,6 +149,8 @@ module tb_engine;
       .event_ready    (event_ready),
       .event_record   (event_record),
       .thread_busy    (thread_busy),
+      .thread_bank    (thread_bank),
+      .engine_bank    (engine_bank),
       .stats          (stats)
   );
 
@@ -147,10 +164,12 @@ module tb_engine;
   // simulators' runs differ.
   localparam longint unsigned GAP_SEED = SEED ^ 64'h0000_0000_0000_6A70;
   localparam longint unsigned SINK_SEED = SEED ^ 64'h0000_0000_5349_4E4B;
+  localparam longint unsigned BANK_SEED = SEED ^ 64'h0000_0000_4241_4E4B;
 
   longint unsigned random_state = SEED;
   longint unsigned gap_state = GAP_SEED;
   longint unsigned sink_state = SINK_SEED;
+  longint unsigned bank_state = BANK_SEED;
 
   function automatic longint unsigned xorshift(input longint unsigned state);
     state ^= state << 13;
@@ -178,21 +197,29 @@ module tb_engine;
     return sink_state[31:0] % limit;
   endfunction
 
+  function automatic int unsigned bank_below(input int unsigned limit);
+    bank_state = xorshift(bank_state);
+    return bank_state[31:0] % limit;
+  endfunction
+
   // ===========================================================================
   // Program store model
   // ===========================================================================
 
-  logic        [KEY_W-1:0] entry_value [ENTRIES];
-  logic        [KEY_W-1:0] entry_mask  [ENTRIES];
-  logic                    entry_valid [ENTRIES];
-  action_t                 entry_action[ENTRIES];
-  int unsigned             entry_count;
+  // Each bank holds a program of its own; the programming tasks below write
+  // the bank named by program_bank.
+  logic        [KEY_W-1:0] entry_value         [PROGRAM_BANKS] [ENTRIES];
+  logic        [KEY_W-1:0] entry_mask          [PROGRAM_BANKS] [ENTRIES];
+  logic                    entry_valid         [PROGRAM_BANKS] [ENTRIES];
+  action_t                 entry_action        [PROGRAM_BANKS] [ENTRIES];
+  int unsigned             entry_count         [PROGRAM_BANKS];
+  bank_t                   program_bank = 1'b0;
 
   function automatic void clear_program();
     for (int index = 0; index < ENTRIES; index++) begin
-      entry_valid[index] = 1'b0;
+      entry_valid[program_bank][index] = 1'b0;
     end
-    entry_count = 0;
+    entry_count[program_bank] = 0;
   endfunction
 
   function automatic search_key_t key_any();
@@ -205,17 +232,20 @@ module tb_engine;
                                     input action_t action);
     search_key_t value;
     search_key_t mask;
-    value                     = extra_value;
-    mask                      = extra_mask;
-    value.channel             = channel;
-    value.state               = state;
-    mask.channel              = '1;
-    mask.state                = '1;
-    entry_value[entry_count]  = value & mask;
-    entry_mask[entry_count]   = mask;
-    entry_valid[entry_count]  = 1'b1;
-    entry_action[entry_count] = action;
-    entry_count++;
+    int unsigned index;
+    value         = extra_value;
+    mask          = extra_mask;
+    value.channel = channel;
+    value.state   = state;
+    mask.channel  = '1;
+    mask.state    = '1;
+    index         = entry_count[program_bank];
+    if (index >= ENTRIES) $fatal(1, "FAIL: program of bank %0d too large", program_bank);
+    entry_value[program_bank][index]  = value & mask;
+    entry_mask[program_bank][index]   = mask;
+    entry_valid[program_bank][index]  = 1'b1;
+    entry_action[program_bank][index] = action;
+    entry_count[program_bank]++;
   endfunction
 
   function automatic action_t plain(input state_t next_state);
@@ -228,9 +258,11 @@ module tb_engine;
     return action;
   endfunction
 
-  function automatic logic lookup(input search_key_t key, output int unsigned index);
+  function automatic logic lookup(input bank_t bank, input search_key_t key,
+                                  output int unsigned index);
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (entry_valid[entry] && (((key ^ entry_value[entry]) & entry_mask[entry]) == '0)) begin
+      if (entry_valid[bank][entry]
+          && (((key ^ entry_value[bank][entry]) & entry_mask[bank][entry]) == '0)) begin
         index = entry;
         return 1'b1;
       end
@@ -239,9 +271,10 @@ module tb_engine;
     return 1'b0;
   endfunction
 
-  // Fixed-latency pipeline answering searches
+  // Fixed-latency pipeline answering searches from the bank each names
   logic        store_valid[STORE_LATENCY];
   thread_t     store_tag  [STORE_LATENCY];
+  bank_t       store_bank [STORE_LATENCY];
   logic        store_hit  [STORE_LATENCY];
   int unsigned store_index[STORE_LATENCY];
 
@@ -251,12 +284,14 @@ module tb_engine;
     for (int stage = STORE_LATENCY - 1; stage > 0; stage--) begin
       store_valid[stage] <= store_valid[stage-1];
       store_tag[stage]   <= store_tag[stage-1];
+      store_bank[stage]  <= store_bank[stage-1];
       store_hit[stage]   <= store_hit[stage-1];
       store_index[stage] <= store_index[stage-1];
     end
-    hit = lookup(search_key, index);
+    hit = lookup(search_bank, search_key, index);
     store_valid[0] <= rst_n && search_valid;
     store_tag[0]   <= search_tag;
+    store_bank[0]  <= search_bank;
     store_hit[0]   <= hit;
     store_index[0] <= index;
   end
@@ -265,8 +300,8 @@ module tb_engine;
   assign result_tag = store_tag[STORE_LATENCY-1];
   assign result_hit = store_hit[STORE_LATENCY-1];
   assign result_index = ENTRY_W'(store_index[STORE_LATENCY-1]);
-  assign result_action = store_hit[STORE_LATENCY-1] ? entry_action[store_index[STORE_LATENCY-1]]
-                                                    : '0;
+  assign result_action = store_hit[STORE_LATENCY-1]
+      ? entry_action[store_bank[STORE_LATENCY-1]][store_index[STORE_LATENCY-1]] : '0;
 
   initial begin
     for (int stage = 0; stage < STORE_LATENCY; stage++) begin
@@ -284,9 +319,12 @@ module tb_engine;
     int unsigned flow;
     line_t             line;
     flow_ctx_t         ctx;
+    program_t          program_number;
     flow_index_t       flow_index;
     logic              new_flow;
     logic              transient;
+    bank_t             bank;
+    logic              bank_free;
   } packet_case_t;
 
   typedef struct {
@@ -295,19 +333,32 @@ module tb_engine;
     cell_t       first_cell;
   } packet_data_t;
 
-  packet_case_t        cases                           [  IDS];
-  logic          [7:0] packet_bytes                    [  IDS] [$];
-  search_key_t         expect_keys                     [  IDS] [$];
-  offset_t             expect_offset                   [  IDS] [$];
-  event_record_t       expect_events                   [  IDS] [$];
-  verdict_msg_t        expect_verdict                  [  IDS];
-  retire_t             expect_retire                   [  IDS];
-  logic                in_flight                       [  IDS];
-  longint              beat_arrival                    [  IDS] [int];
+  packet_case_t        cases                           [          IDS];
+  logic          [7:0] packet_bytes                    [          IDS] [$];
+  search_key_t         expect_keys                     [          IDS] [$];
+  offset_t             expect_offset                   [          IDS] [$];
+  event_record_t       expect_events                   [          IDS] [$];
+  verdict_msg_t        expect_verdict                  [          IDS];
+  retire_t             expect_retire                   [          IDS];
+  logic                in_flight                       [          IDS];
+  longint              beat_arrival                    [          IDS] [int];
 
-  flow_ctx_t           flow_ctx                        [FLOWS];
-  logic                flow_started                    [FLOWS];
+  flow_ctx_t           flow_ctx                        [        FLOWS];
+  program_t            flow_program                    [        FLOWS];
+  logic                flow_started                    [        FLOWS];
   int unsigned         next_local_id = 0;
+
+  // Bank a packet is modelled in, and packets whose bank is settled only
+  // when a thread takes them
+  bank_t               packet_bank = 1'b0;
+  logic                loose_packets = 1'b0;
+  int unsigned         other_program_percent = 0;
+
+  // Context handed with the next packets, in place of the flow's own
+  logic                craft_context = 1'b0;
+  flow_ctx_t           craft_ctx;
+  program_t            craft_program;
+  logic                craft_new_flow;
   int unsigned         packets_made = 0;
   int unsigned         packets_done = 0;
 
@@ -315,11 +366,11 @@ module tb_engine;
   // Coverage of the reference interpreter
   // ===========================================================================
 
-  int unsigned         cover_opcode                    [   32];
-  int unsigned         cover_seek                      [    8];
-  int unsigned         cover_source                    [   18];
-  int unsigned         cover_reason                    [    8];
-  int unsigned         cover_chan                      [    4];
+  int unsigned         cover_opcode                    [           32];
+  int unsigned         cover_seek                      [            8];
+  int unsigned         cover_source                    [           18];
+  int unsigned         cover_reason                    [            8];
+  int unsigned         cover_chan                      [            4];
   int unsigned         cover_depth4 = 0;
   int unsigned         cover_call_overflow = 0;
   int unsigned         cover_return_empty = 0;
@@ -334,6 +385,14 @@ module tb_engine;
   int unsigned         cover_flow_call_active = 0;
   int unsigned         cover_flow_leave_no_context = 0;
   int unsigned         cover_stack_discard = 0;
+  int unsigned         cover_restart_new               [PROGRAM_BANKS];
+  int unsigned         cover_new_same_number           [PROGRAM_BANKS];
+  int unsigned         cover_restart_program           [PROGRAM_BANKS];
+  int unsigned         cover_resume                    [PROGRAM_BANKS];
+  int unsigned         cover_null_context              [PROGRAM_BANKS];
+  int unsigned         cover_budget_bank               [PROGRAM_BANKS];
+  int unsigned         cover_default_bank              [PROGRAM_BANKS];
+  int unsigned         cover_event_bank                [PROGRAM_BANKS];
 
   function automatic int unsigned source_class(input logic [5:0] address);
     if (address < 6'h10) return 0;
@@ -393,27 +452,47 @@ module tb_engine;
     event_record_t record;
     verdict_msg_t  message;
     retire_t       retirement;
+    bank_t         bank;
+    program_cfg_t  settings;
+    class_start_t  start;
+    logic          restart;
+    logic          resume;
 
     pc                                = cases[id];
     length                            = pc.packet.length;
     class_index                       = pc.packet.parse.flow_class[9:6];
-    state                             = class_start[class_index].entry.state;
-    channel                           = class_start[class_index].entry.channel;
+    bank                              = pc.bank;
+    settings                          = programs[bank];
+    start                             = class_start[bank][class_index];
+    state                             = start.entry.state;
+    channel                           = start.entry.channel;
     event_code                        = 4'd1;
     {zero, carry, negative, overflow} = '0;
     offset                            = 0;
     depth                             = 0;
     flow_active                       = 1'b0;
     flow_base                         = 0;
+
+    // A new context, or one left by another program, starts over from the
+    // bank's new-flow frame with the timeout it was handed. A null context
+    // acts as a new context that is never saved.
+    restart                           = pc.new_flow || (pc.program_number != settings.number);
+    resume                            = pc.has_flow && !restart;
     ctx                               = pc.ctx;
-    if (!pc.has_flow) begin
-      // A null context acts as a new context of the class
+    if (!resume) begin
       ctx         = '0;
-      ctx.state   = class_start[class_index].new_flow.state;
-      ctx.channel = class_start[class_index].new_flow.channel;
+      ctx.timeout = pc.ctx.timeout;
+      ctx.state   = start.new_flow.state;
+      ctx.channel = start.new_flow.channel;
     end
+    if (!pc.has_flow) cover_null_context[bank]++;
+    else if (pc.new_flow) begin
+      cover_restart_new[bank]++;
+      if (pc.program_number == settings.number) cover_new_same_number[bank]++;
+    end else if (restart) cover_restart_program[bank]++;
+    else cover_resume[bank]++;
     for (int r = 0; r < 16; r++) begin
-      flow_reg[r]   = pc.has_flow ? pc.ctx.regs[r] : '0;
+      flow_reg[r]   = resume ? pc.ctx.regs[r] : '0;
       thread_reg[r] = '0;
     end
     for (int r = 0; r < 4; r++) global_reg[r] = '0;
@@ -454,11 +533,11 @@ module tb_engine;
       searches++;
       if (searches > 100000) $fatal(1, "FAIL: interpreter runs away on packet %0d", id);
 
-      if (!lookup(key, index)) begin
+      if (!lookup(bank, key, index)) begin
         reason = END_NO_MATCH;
         break;
       end
-      action = entry_action[index];
+      action = entry_action[bank][index];
 
       // Operands, values before this result
       begin
@@ -600,17 +679,20 @@ module tb_engine;
           else snap = a;
         end
         OP_EVENT: begin
-          record              = '0;
-          record.arrival_time = pc.packet.arrival_time;
-          record.flow_index   = pc.has_flow ? 32'(pc.flow_index) : '1;
-          record.value        = a;
-          record.state        = state;
-          record.channel      = channel;
-          record.event_code   = event_code;
-          record.packet       = pc.packet.id;
-          record.port         = pc.packet.id[10:9];
-          record.seq          = pc.packet.seq;
+          record                = '0;
+          record.arrival_time   = pc.packet.arrival_time;
+          record.flow_index     = pc.has_flow ? 32'(pc.flow_index) : '1;
+          record.value          = a;
+          record.state          = state;
+          record.channel        = channel;
+          record.event_code     = event_code;
+          record.packet         = pc.packet.id;
+          record.port           = pc.packet.id[10:9];
+          record.seq            = pc.packet.seq;
+          record.program_number = settings.number;
+          record.bank           = bank;
           expect_events[id].push_back(record);
+          cover_event_bank[bank]++;
         end
         OP_TIMEOUT: begin
           int unsigned shift;
@@ -686,13 +768,14 @@ module tb_engine;
         reason = END_FINISH;
         break;
       end
-      if ((cfg.search_budget != 0) && (searches >= cfg.search_budget)) begin
+      if ((settings.search_budget != 0) && (searches >= settings.search_budget)) begin
         reason = END_BUDGET;
         break;
       end
     end
 
     cover_reason[reason]++;
+    if (reason == END_BUDGET) cover_budget_bank[bank]++;
 
 
     // Context at the end
@@ -714,8 +797,11 @@ module tb_engine;
     message.verdict.explicit_verdict = (reason == END_STACK) ? 1'b0 : explicit_verdict;
     if (reason == END_STACK) message.verdict.keep = 1'b0;
     else if (explicit_verdict) message.verdict.keep = keep;
-    else message.verdict.keep = cfg.default_keep;
-    if (!explicit_verdict && (reason != END_STACK)) cover_default++;
+    else message.verdict.keep = settings.default_keep;
+    if (!explicit_verdict && (reason != END_STACK)) begin
+      cover_default++;
+      cover_default_bank[bank]++;
+    end
     if (message.verdict.keep) begin
       message.verdict.ring_from_hash = ring_from_hash;
       message.verdict.ring           = ring;
@@ -724,18 +810,21 @@ module tb_engine;
     message.flow_index          = pc.flow_index;
     message.new_flow            = pc.new_flow;
     message.transient           = pc.transient;
+    message.bank                = bank;
     for (int g = 0; g < 4; g++) message.globals[g] = global_reg[g];
-    expect_verdict[id]   = message;
+    expect_verdict[id]        = message;
 
-    retirement           = '0;
-    retirement.has_flow  = pc.has_flow;
-    retirement.line      = pc.line;
-    retirement.last_seen = pc.packet.arrival_time;
-    retirement.ctx       = ctx;
-    expect_retire[id]    = retirement;
+    retirement                = '0;
+    retirement.has_flow       = pc.has_flow;
+    retirement.line           = pc.line;
+    retirement.last_seen      = pc.packet.arrival_time;
+    retirement.program_number = settings.number;
+    retirement.ctx            = ctx;
+    expect_retire[id]         = retirement;
 
-    if (pc.has_flow) begin
-      flow_ctx[pc.flow] = ctx;
+    if (pc.has_flow && !pc.bank_free) begin
+      flow_ctx[pc.flow]     = ctx;
+      flow_program[pc.flow] = settings.number;
     end
   endfunction
 
@@ -779,16 +868,54 @@ module tb_engine;
     cases[id].flow_index        = flow_index_t'(random32());
     cases[id].new_flow          = 1'b0;
     cases[id].transient         = 1'(below(2));
-    if (flow >= 0) begin
+    cases[id].bank              = packet_bank;
+    cases[id].bank_free         = loose_packets;
+    cases[id].program_number    = program_t'(random32());
+    if ((flow >= 0) && craft_context) begin
+      cases[id].ctx            = craft_ctx;
+      cases[id].program_number = craft_program;
+      cases[id].new_flow       = craft_new_flow;
+    end else if ((flow >= 0) && loose_packets) begin
+      // A context of its own, not carried to later packets
+      cases[id].ctx = '0;
+      cases[id].ctx.timeout = 48'(random32());
+      case (below(
+          4
+      ))
+        0: begin
+          cases[id].new_flow       = 1'b1;
+          cases[id].program_number = '0;
+        end
+        1: cases[id].program_number = programs[0].number;
+        2: cases[id].program_number = programs[1].number;
+        default: ;
+      endcase
+      if (!cases[id].new_flow) begin
+        cases[id].ctx.state   = 12'(below(8));
+        cases[id].ctx.channel = CH_RANDOM + 12'(below(4));
+        cases[id].ctx.depth   = 2'(below(4));
+        for (int f = 0; f < SAVED_FRAMES; f++) begin
+          cases[id].ctx.frames[f] = '{channel: CH_RANDOM + 12'(below(4)), state: 12'(below(8))};
+        end
+        for (int r = 0; r < 16; r++) cases[id].ctx.regs[r] = random32();
+      end
+    end else if (flow >= 0) begin
+      // The flow cache hands a new context with state, channel, stack and
+      // registers zero and program 0
       if (!flow_started[flow]) begin
         flow_ctx[flow]         = '0;
-        flow_ctx[flow].state   = class_start[class_index].new_flow.state;
-        flow_ctx[flow].channel = class_start[class_index].new_flow.channel;
         flow_ctx[flow].timeout = 48'(random32());
+        flow_program[flow]     = '0;
         flow_started[flow]     = 1'b1;
         cases[id].new_flow     = 1'b1;
       end
-      cases[id].ctx = flow_ctx[flow];
+      cases[id].ctx            = flow_ctx[flow];
+      cases[id].program_number = flow_program[flow];
+
+      // A record last written under another program
+      if (!cases[id].new_flow && (below(100) < other_program_percent)) begin
+        cases[id].program_number = flow_program[flow] + program_t'(1 + below(15));
+      end
     end else begin
       // Packets without a flow carry a context the engine must ignore
       cases[id].ctx = '0;
@@ -801,11 +928,42 @@ module tb_engine;
       packet_bytes[id].push_back(8'(random32()));
     end
     beat_arrival[id].delete();
-    run_model(id);
+    if (!loose_packets) run_model(id);
     in_flight[id] = 1'b1;
     packets_made++;
     return id;
   endfunction
+
+  // ===========================================================================
+  // Active bank and the engine's copy
+  // ===========================================================================
+
+  // The active bank is either held at bank_select or, in flip mode, flipped
+  // at random. The engine's bank is the active bank of the cycle before.
+  bank_t       bank_select = 1'b0;
+  int unsigned flip_percent = 0;
+  bank_t       model_engine_bank;
+  int unsigned flip_takes = 0;
+  int unsigned flips_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_bank <= 1'b0;
+    end else if (flip_percent != 0) begin
+      if (bank_below(100) < flip_percent) active_bank <= !active_bank;
+    end else begin
+      active_bank <= bank_select;
+    end
+  end
+
+  always @(posedge clk) begin
+    model_engine_bank <= rst_n ? active_bank : 1'b0;
+    if (rst_n && (engine_bank !== model_engine_bank)) begin
+      $fatal(1, "FAIL: engine bank %0d, the active bank of the cycle before was %0d", engine_bank,
+             model_engine_bank);
+    end
+    if (rst_n && (active_bank != model_engine_bank)) flips_seen++;
+  end
 
   // ===========================================================================
   // Hand-off driver
@@ -818,22 +976,23 @@ module tb_engine;
   int unsigned hold_left = 0;
   int unsigned read_stall_percent = 0;
   int unsigned read_stall_left = 0;
-  int          last_issue_id       [T];
-  int          pending_ids         [$];
-  int          start_queue         [$];
-  int          thread_packet       [T];
+  int          last_issue_id          [T];
+  int          pending_ids            [$];
+  int          start_queue            [$];
+  int          thread_packet          [T];
   int          handoff_gap = 0;
 
   function automatic handoff_t build_handoff(input int id);
     handoff_t value;
-    value                 = '0;
-    value.packet          = cases[id].packet;
-    value.has_flow        = cases[id].has_flow;
-    value.line            = cases[id].line;
-    value.flow.ctx        = cases[id].ctx;
-    value.flow.flow_index = cases[id].flow_index;
-    value.flow.new_flow   = cases[id].new_flow;
-    value.flow.transient  = cases[id].transient;
+    value                     = '0;
+    value.packet              = cases[id].packet;
+    value.has_flow            = cases[id].has_flow;
+    value.line                = cases[id].line;
+    value.flow.ctx            = cases[id].ctx;
+    value.flow.program_number = cases[id].program_number;
+    value.flow.flow_index     = cases[id].flow_index;
+    value.flow.new_flow       = cases[id].new_flow;
+    value.flow.transient      = cases[id].transient;
     return value;
   endfunction
 
@@ -847,6 +1006,16 @@ module tb_engine;
     end else begin
       take = handoff_valid && handoff_ready;
       if (take) begin
+        // The thread takes the engine's bank of this cycle. A packet made
+        // for either bank is modelled now, before its first search.
+        if (cases[current_id].bank_free) begin
+          cases[current_id].bank = model_engine_bank;
+          run_model(current_id);
+        end else if (cases[current_id].bank != model_engine_bank) begin
+          $fatal(1, "FAIL: test set-up, packet %0d made for bank %0d offered in bank %0d",
+                 current_id, cases[current_id].bank, model_engine_bank);
+        end
+        if (active_bank != model_engine_bank) flip_takes++;
         start_queue.push_back(current_id);
       end
       if (take || !handoff_valid) begin
@@ -863,26 +1032,47 @@ module tb_engine;
     end
   end
 
-  logic [T-1:0] busy_before;
+  // ===========================================================================
+  // Thread start and bank
+  // ===========================================================================
+
+  logic  [T-1:0] busy_before;
+  bank_t [T-1:0] thread_bank_before;
+  logic          taken_before;
 
   always @(posedge clk) begin
     if (rst_n) begin
       logic [T-1:0] rising;
 
-      // A thread whose busy bit rises took the oldest accepted packet
+      // A thread whose busy bit rises took the oldest accepted packet, in
+      // the cycle before, with the engine's bank of that cycle
       rising = thread_busy & ~busy_before;
       if ($countones(rising) > 1) $fatal(1, "FAIL: two threads started in one cycle");
+      if ((rising != '0) != taken_before) begin
+        $fatal(1, "FAIL: busy bits %b rose, hand-off taken in the cycle before %0d", rising,
+               taken_before);
+      end
       for (int thread = 0; thread < T; thread++) begin
         if (rising[thread]) begin
           if (start_queue.size() == 0)
             $fatal(1, "FAIL: thread %0d busy without a hand-off", thread);
           thread_packet[thread] = start_queue.pop_front();
           last_issue_id[thread] = -1;
+          if (thread_bank[thread] !== cases[thread_packet[thread]].bank) begin
+            $fatal(1, "FAIL: thread %0d took packet %0d in bank %0d, shows bank %0d", thread,
+                   thread_packet[thread], cases[thread_packet[thread]].bank, thread_bank[thread]);
+          end
+        end else if (thread_busy[thread] && (thread_bank[thread] !== thread_bank_before[thread])) begin
+          $fatal(1, "FAIL: thread %0d changed bank while busy with packet %0d", thread,
+                 thread_packet[thread]);
         end
       end
-      busy_before <= thread_busy;
+      busy_before        <= thread_busy;
+      thread_bank_before <= thread_bank;
+      taken_before       <= handoff_valid && handoff_ready;
     end else begin
-      busy_before <= '0;
+      busy_before  <= '0;
+      taken_before <= 1'b0;
     end
   end
 
@@ -917,7 +1107,7 @@ module tb_engine;
     int                beat;
   } buffer_response_t;
 
-  buffer_response_t buffer_queue       [$];
+  buffer_response_t buffer_queue        [$];
 
   // A read request once offered is held, unchanged, until it is taken
   logic             read_waiting = 1'b0;
@@ -940,8 +1130,8 @@ module tb_engine;
 
   // Extra latency of the beats of one parity past the first cell. Responses
   // stay in order, so a late beat also holds back those behind it.
-  int unsigned      late_extra = 0;
-  logic             late_parity = 1'b1;
+  int unsigned late_extra = 0;
+  logic        late_parity = 1'b1;
 
   always @(posedge clk) begin
     read_data_valid <= 1'b0;
@@ -989,8 +1179,8 @@ module tb_engine;
   int unsigned events_seen = 0;
   int unsigned event_stalls = 0;
   int unsigned far_reads = 0;
-  longint      last_issue           [T];
-  longint      last_result          [T];
+  longint      last_issue           [            T];
+  longint      last_result          [            T];
   int unsigned loop_cell_max = 0;
   int unsigned loop_far_max = 0;
   int unsigned loop_cell_count = 0;
@@ -998,10 +1188,15 @@ module tb_engine;
   int unsigned loop_busy_max = 0;
   int unsigned loop_mixed_max = 0;
   int unsigned loop_mixed_count = 0;
+  int unsigned loop_bank_max        [PROGRAM_BANKS];
+  int unsigned loop_bank_count      [PROGRAM_BANKS];
+  int unsigned loop_mixed_bank_max  [PROGRAM_BANKS];
+  int unsigned loop_mixed_bank_count[PROGRAM_BANKS];
+  int unsigned searches_bank        [PROGRAM_BANKS];
   logic        measure_loops = 1'b0;
   logic        measure_mixed = 1'b0;
-  int          verdict_order        [$];
-  retire_t     retire_order         [$];
+  int          verdict_order        [            $];
+  retire_t     retire_order         [            $];
   int unsigned stats_finished = 0;
   int unsigned stats_kept = 0;
   int unsigned stats_events = 0;
@@ -1043,7 +1238,12 @@ module tb_engine;
           $fatal(1, "FAIL: packet %0d key %h, expected %h (offset %0d)", id, search_key, expected,
                  offset);
         end
+        if (search_bank !== cases[id].bank) begin
+          $fatal(1, "FAIL: packet %0d of bank %0d searched bank %0d", id, cases[id].bank,
+                 search_bank);
+        end
         searches_seen++;
+        searches_bank[search_bank]++;
         if (last_issue_id[tag] == id) begin
           int unsigned interval;
           interval = cycle - last_issue[tag];
@@ -1055,6 +1255,8 @@ module tb_engine;
             end else begin
               loop_cell_count++;
               if (interval > loop_cell_max) loop_cell_max = interval;
+              loop_bank_count[search_bank]++;
+              if (interval > loop_bank_max[search_bank]) loop_bank_max[search_bank] = interval;
               if (interval > LOOP_LIMIT) begin
                 $fatal(1, "FAIL: in-cell loop of %0d cycles at offset %0d of packet %0d", interval,
                        offset, id);
@@ -1064,6 +1266,10 @@ module tb_engine;
           if (measure_mixed && !needs_far(id, offset, last_issue[tag])) begin
             loop_mixed_count++;
             if (interval > loop_mixed_max) loop_mixed_max = interval;
+            loop_mixed_bank_count[search_bank]++;
+            if (interval > loop_mixed_bank_max[search_bank]) begin
+              loop_mixed_bank_max[search_bank] = interval;
+            end
             if (interval > LOOP_LIMIT) begin
               $fatal(1, "FAIL: near loop of %0d cycles among far reads at offset %0d of packet %0d",
                      interval, offset, id);
@@ -1122,8 +1328,10 @@ module tb_engine;
         got      = retire_order.pop_front();
         expected = expect_retire[id];
         if (!expected.has_flow) begin
-          got.ctx      = '0;
-          expected.ctx = '0;
+          got.ctx                 = '0;
+          got.program_number      = '0;
+          expected.ctx            = '0;
+          expected.program_number = '0;
         end
         if (got !== expected) begin
           $fatal(1, "FAIL: packet %0d retirement\n  got      %p\n  expected %p", id, got, expected);
@@ -1134,6 +1342,46 @@ module tb_engine;
       if (stats.finished) stats_finished++;
       if (stats.kept) stats_kept++;
       if (stats.event_record) stats_events++;
+    end
+  end
+
+  // ===========================================================================
+  // Searches of both banks
+  // ===========================================================================
+
+  // Runs of back-to-back search cycles, and those of them that carry
+  // searches of both banks, with the bank changing from one cycle to the next
+  int unsigned search_run = 0;
+  logic [PROGRAM_BANKS-1:0] search_run_banks = '0;
+  int unsigned mixed_run_max = 0;
+  int unsigned bank_switches = 0;
+  int unsigned mixed_busy_cycles = 0;
+  logic search_before = 1'b0;
+  bank_t search_bank_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [PROGRAM_BANKS-1:0] busy_banks;
+      busy_banks = '0;
+      for (int thread = 0; thread < T; thread++) begin
+        if (thread_busy[thread]) busy_banks[thread_bank[thread]] = 1'b1;
+      end
+      if (busy_banks == '1) mixed_busy_cycles++;
+      if (search_valid) begin
+        search_run++;
+        search_run_banks[search_bank] = 1'b1;
+        if (search_before && (search_bank != search_bank_before)) bank_switches++;
+        if ((search_run_banks == '1) && (search_run > mixed_run_max)) mixed_run_max = search_run;
+      end else begin
+        search_run       = 0;
+        search_run_banks = '0;
+      end
+      search_before      <= search_valid;
+      search_bank_before <= search_bank;
+    end else begin
+      search_run       = 0;
+      search_run_banks = '0;
+      search_before <= 1'b0;
     end
   end
 
@@ -1193,14 +1441,15 @@ module tb_engine;
     end else if (dut.u_issue.issue_valid) begin
       logic [T-1:0] fresh_ready;
       logic [T-1:0] waiting;
-      int unsigned  thread;
+      int unsigned thread;
       fresh_ready = dut.u_issue.ready & dut.u_issue.fresh;
       waiting     = dut.u_issue.ready & ~dut.u_issue.fresh;
       thread      = dut.u_issue.issue_thread;
       if ((passed_run == PASS_LIMIT) && (waiting != '0)) begin
         pass_limit_reached++;
         if (!waiting[thread]) begin
-          $fatal(1, "FAIL: thread %0d issued after %0d fresh issues in a row while threads %b waited",
+          $fatal(1,
+                 "FAIL: thread %0d issued after %0d fresh issues in a row while threads %b waited",
                  thread, PASS_LIMIT, waiting);
         end
       end else if ((fresh_ready != '0) && !fresh_ready[thread]) begin
@@ -1387,7 +1636,7 @@ module tb_engine;
   endtask
 
   // Walks forward through the packet with occasional jumps
-  task automatic program_walk();
+  task automatic program_walk(input int unsigned step = 5);
     action_t     action;
     search_key_t value;
     search_key_t mask;
@@ -1419,7 +1668,7 @@ module tb_engine;
 
     action             = plain(0);
     action.seek_op     = SEEK_FORWARD;
-    action.seek_amount = 14'd5;
+    action.seek_amount = 14'(step);
     add_entry(CH_WALK, 0, key_any(), key_any(), action);
   endtask
 
@@ -1571,6 +1820,58 @@ module tb_engine;
     add_entry(CH_SAME, 2, key_any(), key_any(), action);
   endtask
 
+  // Context restart: the entry counts the packet in an event record and
+  // enters the flow layer. Each bank's new-flow frame copies F0 into a
+  // global of its own, and so does the frame of a resumed context.
+  task automatic program_restart();
+    action_t action;
+
+    action              = plain(1);
+    action.chan_op      = CHAN_CALL;
+    action.next_channel = FLOW_CHANNEL;
+    action.opcode       = OP_EVENT;
+    action.src_a        = SRC_SEARCHES;
+    add_entry(CH_RESTART, 0, key_any(), key_any(), action);
+
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      action         = plain(12'(2 + bank));
+      action.chan_op = CHAN_RETURN;
+      action.opcode  = OP_MOV;
+      action.dest    = 6'h20 + 6'(bank);
+      action.src_a   = 6'h00;
+      add_entry(CH_RESTART_NEW + 12'(bank), 0, key_any(), key_any(), action);
+    end
+
+    action         = plain(5);
+    action.chan_op = CHAN_RETURN;
+    action.opcode  = OP_MOV;
+    action.dest    = 6'h22;
+    action.src_a   = 6'h00;
+    add_entry(CH_RESTART_OLD, 4, key_any(), key_any(), action);
+
+    action        = plain(7);
+    action.opcode = OP_FINISH;
+    add_entry(CH_RESTART, 1, key_any(), key_any(), action);
+  endtask
+
+  // Steps of 16 bytes to the end of the packet, with no verdict given
+  task automatic program_budget();
+    action_t     action;
+    search_key_t value;
+    search_key_t mask;
+    value               = '0;
+    mask                = '0;
+    value.end_of_packet = 1'b1;
+    mask.end_of_packet  = 1'b1;
+    action              = plain(1);
+    action.opcode       = OP_FINISH;
+    add_entry(CH_BUDGET, 0, value, mask, action);
+    action             = plain(0);
+    action.seek_op     = SEEK_FORWARD;
+    action.seek_amount = 14'd16;
+    add_entry(CH_BUDGET, 0, key_any(), key_any(), action);
+  endtask
+
   // Random entries over four channels and eight states
   function automatic action_t random_action();
     action_t action;
@@ -1666,6 +1967,56 @@ module tb_engine;
   localparam int unsigned CLASS_TWICE = 8;
   localparam int unsigned CLASS_SAME = 9;
   localparam int unsigned CLASS_FAR = 10;
+  localparam int unsigned CLASS_RESTART = 11;
+  localparam int unsigned CLASS_BUDGET = 12;
+
+  // Both banks start the classes alike, except for the random programs and
+  // the restart test, so that a table read from the wrong bank shows
+  task automatic class_tables();
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      for (int c = 0; c < CFG.num_classes; c++) begin
+        class_start[bank][c] = '0;
+      end
+      class_start[bank][CLASS_NESTED].entry     = '{channel: CH_ENTRY, state: 0};
+      class_start[bank][CLASS_NESTED].new_flow  = '{channel: CH_LAYER_A, state: 0};
+      class_start[bank][CLASS_DEPTH].entry      = '{channel: CH_DEPTH, state: 0};
+      class_start[bank][CLASS_DEPTH].new_flow   = '{channel: CH_LAYER_A, state: 9};
+      class_start[bank][CLASS_EMPTY].entry      = '{channel: CH_EMPTY, state: 0};
+      class_start[bank][CLASS_WALK].entry       = '{channel: CH_WALK, state: 0};
+      class_start[bank][CLASS_OPERANDS].entry   = '{channel: CH_OPERANDS, state: 0};
+      class_start[bank][CLASS_STACK].entry      = '{channel: CH_STACK, state: 0};
+      class_start[bank][CLASS_TWICE].entry      = '{channel: CH_TWICE, state: 0};
+      class_start[bank][CLASS_TWICE].new_flow   = '{channel: CH_TWICE_FLOW, state: 0};
+      class_start[bank][CLASS_SAME].entry       = '{channel: CH_SAME, state: 0};
+      class_start[bank][CLASS_FAR].entry        = '{channel: CH_FAR, state: 0};
+      class_start[bank][CLASS_RESTART].entry    = '{channel: CH_RESTART, state: 0};
+      class_start[bank][CLASS_RESTART].new_flow = '{channel: CH_RESTART_NEW + 12'(bank), state: 0};
+      class_start[bank][CLASS_BUDGET].entry     = '{channel: CH_BUDGET, state: 0};
+    end
+    class_start[0][CLASS_RANDOM].entry    = '{channel: CH_RANDOM, state: 0};
+    class_start[0][CLASS_RANDOM].new_flow = '{channel: CH_RANDOM + 12'd2, state: 3};
+    class_start[1][CLASS_RANDOM].entry    = '{channel: CH_RANDOM + 12'd1, state: 0};
+    class_start[1][CLASS_RANDOM].new_flow = '{channel: CH_RANDOM + 12'd3, state: 5};
+  endtask
+
+  // Makes a bank active once the packets already sent have been taken, and
+  // points new packets and the programming tasks at it
+  task automatic set_bank(input bank_t bank);
+    while ((pending_ids.size() != 0) || handoff_valid) @(posedge clk);
+    bank_select = bank;
+    repeat (3) @(posedge clk);
+    packet_bank  = bank;
+    program_bank = bank;
+  endtask
+
+  // Flips the active bank at random; packets made meanwhile take the bank
+  // of the thread that runs them
+  task automatic flip_banks(input int unsigned percent);
+    while ((pending_ids.size() != 0) || handoff_valid) @(posedge clk);
+    loose_packets = (percent != 0);
+    flip_percent  = percent;
+    repeat (3) @(posedge clk);
+  endtask
 
   initial begin
     int id;
@@ -1673,27 +2024,9 @@ module tb_engine;
     int unsigned random_packets;
     int unsigned limit_before;
 
-    cfg               = '0;
-    cfg.enable        = 1'b1;
-    cfg.default_keep  = 1'b1;
-    cfg.search_budget = 16'd0;
-    for (int c = 0; c < CFG.num_classes; c++) begin
-      class_start[c] = '0;
-    end
-    class_start[CLASS_NESTED].entry    = '{channel: CH_ENTRY, state: 0};
-    class_start[CLASS_NESTED].new_flow = '{channel: CH_LAYER_A, state: 0};
-    class_start[CLASS_DEPTH].entry     = '{channel: CH_DEPTH, state: 0};
-    class_start[CLASS_DEPTH].new_flow  = '{channel: CH_LAYER_A, state: 9};
-    class_start[CLASS_EMPTY].entry     = '{channel: CH_EMPTY, state: 0};
-    class_start[CLASS_WALK].entry      = '{channel: CH_WALK, state: 0};
-    class_start[CLASS_RANDOM].entry    = '{channel: CH_RANDOM, state: 0};
-    class_start[CLASS_OPERANDS].entry  = '{channel: CH_OPERANDS, state: 0};
-    class_start[CLASS_RANDOM].new_flow = '{channel: CH_RANDOM + 12'd2, state: 3};
-    class_start[CLASS_STACK].entry     = '{channel: CH_STACK, state: 0};
-    class_start[CLASS_TWICE].entry     = '{channel: CH_TWICE, state: 0};
-    class_start[CLASS_TWICE].new_flow  = '{channel: CH_TWICE_FLOW, state: 0};
-    class_start[CLASS_SAME].entry      = '{channel: CH_SAME, state: 0};
-    class_start[CLASS_FAR].entry       = '{channel: CH_FAR, state: 0};
+    programs[0] = '{number: NUMBER_0, default_keep: 1'b1, search_budget: 16'd0};
+    programs[1] = '{number: NUMBER_1, default_keep: 1'b0, search_budget: 16'd0};
+    class_tables();
     for (int g = 0; g < NUM_SHARED_GLOBALS; g++) shared_globals[g] = random32();
     for (int i = 0; i < IDS; i++) in_flight[i] = 1'b0;
     for (int t = 0; t < T; t++) begin
@@ -1707,6 +2040,24 @@ module tb_engine;
     end
     for (int i = 0; i < 18; i++) cover_source[i] = 0;
     for (int i = 0; i < 4; i++) cover_chan[i] = 0;
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      cover_restart_new[bank]     = 0;
+      cover_new_same_number[bank] = 0;
+      cover_restart_program[bank] = 0;
+      cover_resume[bank]          = 0;
+      cover_null_context[bank]    = 0;
+      cover_budget_bank[bank]     = 0;
+      cover_default_bank[bank]    = 0;
+      cover_event_bank[bank]      = 0;
+      loop_bank_max[bank]         = 0;
+      loop_bank_count[bank]       = 0;
+      loop_mixed_bank_max[bank]   = 0;
+      loop_mixed_bank_count[bank] = 0;
+      searches_bank[bank]         = 0;
+      program_bank                = bank_t'(bank);
+      clear_program();
+    end
+    program_bank = 1'b0;
     flow_reset();
 
     clear_program();
@@ -1817,11 +2168,17 @@ module tb_engine;
     end
     late_extra = 0;
 
-    // Phase 3: loop measurement, one packet at a time
+    // Phase 3: loop measurement, one packet at a time, banks taking turns
+    // with a walk of their own
     $display("Phase 3 at cycle %0d", cycle);
+    set_bank(1);
+    clear_program();
+    program_walk(7);
     measure_loops = 1'b1;
-    cfg.search_budget = 16'd400;
-    for (int n = 0; n < 12; n++) begin
+    programs[0].search_budget = 16'd400;
+    programs[1].search_budget = 16'd400;
+    for (int n = 0; n < 16; n++) begin
+      set_bank(bank_t'(n % 2));
       send(make_packet(CLASS_WALK, 400 + below(1800), -1, below(4)));
       wait_done();
     end
@@ -1830,7 +2187,9 @@ module tb_engine;
     // Phase 4: random programs under back-pressure, with and without a budget
     $display("Phase 4 at cycle %0d", cycle);
     random_packets = (T > 4) ? 150 : 60;
+    other_program_percent = 10;
     for (int round = 0; round < 10; round++) begin
+      set_bank(bank_t'(round % 2));
       clear_program();
       program_nested_flow();
       program_depth();
@@ -1840,12 +2199,14 @@ module tb_engine;
       program_flow_twice();
       program_random();
       flow_reset();
-      cfg.search_budget = (round % 3 == 0) ? 16'd40 : (round % 3 == 1) ? 16'd25 : 16'd64;
-      cfg.default_keep  = round[0];
-      mode_gaps         = 1;
-      ready_percent     = 70;
-      event_percent     = 40;
-      hold_percent      = 30;
+      programs[round%2].search_budget = (round % 3 == 0) ? 16'd40
+                                      : (round % 3 == 1) ? 16'd25 : 16'd64;
+      programs[round%2].default_keep = round[1];
+      programs[round%2].number = (round % 4 < 2) ? ((round % 2 == 0) ? NUMBER_0 : NUMBER_1) : '0;
+      mode_gaps = 1;
+      ready_percent = 70;
+      event_percent = 40;
+      hold_percent = 30;
       read_stall_percent = 40;
       for (int n = 0; n < random_packets; n++) begin
         int flow;
@@ -1856,17 +2217,22 @@ module tb_engine;
       end
       wait_done();
     end
+    other_program_percent = 0;
+    programs[0].number = NUMBER_0;
+    programs[1].number = NUMBER_1;
 
     // Phase 5: walks with all threads busy
     $display("Phase 5 at cycle %0d", cycle);
+    set_bank(0);
     clear_program();
     program_walk();
-    cfg.search_budget = 16'd400;
-    ready_percent     = 100;
-    event_percent     = 100;
-    hold_percent      = 0;
-    read_stall_percent = 0;
-    mode_gaps         = 0;
+    programs[0].search_budget = 16'd400;
+    programs[1].search_budget = 16'd400;
+    ready_percent             = 100;
+    event_percent             = 100;
+    hold_percent              = 0;
+    read_stall_percent        = 0;
+    mode_gaps                 = 0;
     for (int n = 0; n < 3 * T; n++) begin
       send(make_packet(CLASS_WALK, 100 + below(3000), -1, below(4)));
     end
@@ -1885,12 +2251,17 @@ module tb_engine;
     // Phase 7: near loops while other threads wait on far reads
     // Short walks stay in the first cell, and their windows are ready in the
     // cycles in which the far reads of the other threads return.
+    // Threads of both banks run side by side.
     $display("Phase 7 at cycle %0d", cycle);
-    clear_program();
-    program_walk();
-    program_far();
+    for (int bank = PROGRAM_BANKS - 1; bank >= 0; bank--) begin
+      set_bank(bank_t'(bank));
+      clear_program();
+      program_walk(5 + 2 * bank);
+      program_far();
+    end
     read_stall_percent = 30;
     measure_mixed = 1'b1;
+    flip_banks(10);
     for (int n = 0; n < 8 * T; n++) begin
       if (n % 8 == 0) begin
         send(make_packet(CLASS_WALK, 120 + below(137), -1, below(4)));
@@ -1899,6 +2270,7 @@ module tb_engine;
       end
     end
     wait_done();
+    flip_banks(0);
     measure_mixed = 1'b0;
 
     // Phase 8: near loops on all threads but one, whose far reads return
@@ -1940,6 +2312,190 @@ module tb_engine;
       wait_done();
     end
     event_percent = 100;
+
+    // Phase 10: the restart rule in each bank. A context restarts when it is
+    // new or was left by another program, and is resumed as handed over when
+    // its program number is the bank's. The second pass gives both banks
+    // program 0, the number of a new context, so that only the new-flow flag
+    // tells a new context. The expectations are checked against the values
+    // the rule gives.
+    $display("Phase 10 at cycle %0d", cycle);
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      set_bank(bank_t'(bank));
+      clear_program();
+      program_restart();
+    end
+    flow_reset();
+    for (int pass = 0; pass < 2; pass++) begin
+      programs[0].number = (pass == 0) ? NUMBER_0 : '0;
+      programs[1].number = (pass == 0) ? NUMBER_1 : '0;
+      for (int kind = 0; kind < 5; kind++) begin
+        for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+          logic restart;
+          set_bank(bank_t'(bank));
+          craft_context     = 1'b1;
+          craft_ctx         = '0;
+          craft_new_flow    = (kind == 0);
+          craft_program     = '0;
+          craft_ctx.timeout = 48'(random32());
+          if (kind != 0) begin
+            craft_ctx.channel = CH_RESTART_OLD;
+            craft_ctx.state   = 12'd4;
+            for (int r = 0; r < 16; r++) craft_ctx.regs[r] = random32() | 32'h1;
+          end
+          case (kind)
+            1: begin
+              // Frames that a restart must drop
+              craft_program = programs[!bank].number;
+              craft_ctx.depth = 2'd2;
+              craft_ctx.frames[0] = '{channel: CH_RESTART_OLD, state: 12'd4};
+              craft_ctx.frames[1] = '{channel: CH_RESTART_OLD, state: 12'd4};
+            end
+            2: craft_program = programs[bank].number + 4'd5;
+            3: craft_program = programs[bank].number;
+            default: ;
+          endcase
+          id = make_packet(CLASS_RESTART, 100 + 8 * kind, (kind == 4) ? -1 : 0, bank);
+          craft_context = 1'b0;
+          restart = (kind == 0) || (kind == 4) || (craft_program != programs[bank].number);
+          if ((expect_verdict[id].bank != bank_t'(bank))
+            || (expect_verdict[id].new_flow != (kind == 0))
+            || (expect_retire[id].program_number != programs[bank].number)
+            || (expect_events[id].size() != 1)
+            || (expect_events[id][0].program_number != programs[bank].number)
+            || (expect_events[id][0].bank != bank_t'(bank))
+            || (restart && ((expect_verdict[id].globals[bank] != 0)
+                            || (expect_verdict[id].globals[2] != 0)))
+            || (!restart && (expect_verdict[id].globals[2] != craft_ctx.regs[0]))) begin
+            $fatal(1, "FAIL: restart case %0d in bank %0d did not model the rule", kind, bank);
+          end
+          if ((kind != 4) && ((expect_retire[id].ctx.timeout != craft_ctx.timeout)
+            || (expect_retire[id].ctx.depth != 0)
+            || (restart && ((expect_retire[id].ctx.channel != CH_RESTART_NEW + 12'(bank))
+                            || (expect_retire[id].ctx.state != 12'(2 + bank))
+                            || (expect_retire[id].ctx.regs != '0)))
+            || (!restart && ((expect_retire[id].ctx.channel != CH_RESTART_OLD)
+                             || (expect_retire[id].ctx.state != 12'd5)
+                             || (expect_retire[id].ctx.regs != craft_ctx.regs))))) begin
+            $fatal(1, "FAIL: restart case %0d in bank %0d wrote back the wrong context", kind,
+                   bank);
+          end
+          send(id);
+        end
+      end
+      wait_done();
+    end
+    programs[0].number = NUMBER_0;
+    programs[1].number = NUMBER_1;
+
+    // Phase 11: budget and default verdict of each bank, with packets of
+    // both banks running together
+    $display("Phase 11 at cycle %0d", cycle);
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      set_bank(bank_t'(bank));
+      clear_program();
+      program_budget();
+    end
+    for (int setting = 0; setting < 3; setting++) begin
+      case (setting)
+        0: begin
+          programs[0] = '{number: NUMBER_0, default_keep: 1'b1, search_budget: 16'd10};
+          programs[1] = '{number: NUMBER_1, default_keep: 1'b0, search_budget: 16'd17};
+        end
+        1: begin
+          programs[0] = '{number: NUMBER_0, default_keep: 1'b0, search_budget: 16'd0};
+          programs[1] = '{number: NUMBER_1, default_keep: 1'b1, search_budget: 16'd5};
+        end
+        default: begin
+          programs[0] = '{number: NUMBER_0, default_keep: 1'b1, search_budget: 16'd33};
+          programs[1] = '{number: NUMBER_1, default_keep: 1'b0, search_budget: 16'd0};
+        end
+      endcase
+      for (int n = 0; n < 4; n++) begin
+        int unsigned bank;
+        int unsigned budget;
+        int unsigned walk;
+        bank   = n % 2;
+        budget = programs[bank].search_budget;
+        set_bank(bank_t'(bank));
+        id   = make_packet(CLASS_BUDGET, 1000, -1, n);
+        // Offsets 0 to 992, then the search at the end of the packet
+        walk = 1000 / 16 + 2;
+        if (expect_verdict[id].verdict.explicit_verdict
+            || (expect_verdict[id].verdict.keep != programs[bank].default_keep)
+            || (expect_keys[id].size() != ((budget != 0) ? budget : walk))
+            || (expect_verdict[id].verdict.reason != ((budget != 0) ? END_BUDGET : END_FINISH))) begin
+          $fatal(1, "FAIL: budget %0d of bank %0d not modelled", budget, bank);
+        end
+        send(id);
+      end
+      wait_done();
+    end
+    programs[0] = '{number: NUMBER_0, default_keep: 1'b1, search_budget: 16'd0};
+    programs[1] = '{number: NUMBER_1, default_keep: 1'b0, search_budget: 16'd0};
+
+    // Phase 12: the active bank flips while hand-offs arrive. Every packet
+    // runs in the bank that its thread took. Walks first keep a search in
+    // every cycle, then random programs run under back-pressure.
+    $display("Phase 12 at cycle %0d", cycle);
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      set_bank(bank_t'(bank));
+      clear_program();
+      program_walk(5 + 2 * bank);
+    end
+    set_bank(0);
+    programs[0].search_budget = 16'd400;
+    programs[1].search_budget = 16'd300;
+    flip_banks(20);
+    for (int n = 0; n < 6 * T; n++) begin
+      send(make_packet(CLASS_WALK, 100 + below(3000), (below(2) == 0) ? -1 : 0, below(4)));
+    end
+    wait_done();
+    flip_banks(0);
+
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      set_bank(bank_t'(bank));
+      clear_program();
+      program_nested_flow();
+      program_depth();
+      program_walk(5 + 2 * bank);
+      program_operands();
+      program_stack_discard();
+      program_flow_twice();
+      program_random();
+    end
+    set_bank(0);
+    programs[0]        = '{number: NUMBER_0, default_keep: 1'b1, search_budget: 16'd40};
+    programs[1]        = '{number: NUMBER_1, default_keep: 1'b0, search_budget: 16'd25};
+    mode_gaps          = 1;
+    ready_percent      = 70;
+    event_percent      = 40;
+    hold_percent       = 30;
+    read_stall_percent = 40;
+    flip_banks(5);
+    for (int n = 0; n < random_packets; n++) begin
+      while (pending_ids.size() > 4) @(posedge clk);
+      send(make_packet(
+           (below(
+               8
+           ) == 0) ? CLASS_WALK : CLASS_RANDOM,
+           60 + below(
+               2400
+           ),
+           (below(
+               3
+           ) == 0) ? -1 : 0,
+           below(
+               4)
+           ));
+    end
+    wait_done();
+    flip_banks(0);
+    mode_gaps          = 0;
+    ready_percent      = 100;
+    event_percent      = 100;
+    hold_percent       = 0;
+    read_stall_percent = 0;
 
     report();
   end
@@ -1993,6 +2549,28 @@ module tb_engine;
 `ifndef JM_NETLIST
     if (pass_limit_reached == 0) missing = {missing, " pass_limit"};
 `endif
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      if (cover_restart_new[bank] == 0) missing = {missing, $sformatf(" restart_new%0d", bank)};
+      if (cover_new_same_number[bank] == 0) begin
+        missing = {missing, $sformatf(" new_flow_same_number%0d", bank)};
+      end
+      if (cover_restart_program[bank] == 0) begin
+        missing = {missing, $sformatf(" restart_program%0d", bank)};
+      end
+      if (cover_resume[bank] == 0) missing = {missing, $sformatf(" resume%0d", bank)};
+      if (cover_null_context[bank] == 0) missing = {missing, $sformatf(" null_context%0d", bank)};
+      if (cover_budget_bank[bank] == 0) missing = {missing, $sformatf(" budget%0d", bank)};
+      if (cover_default_bank[bank] == 0) missing = {missing, $sformatf(" default%0d", bank)};
+      if (cover_event_bank[bank] == 0) missing = {missing, $sformatf(" event%0d", bank)};
+      if (loop_bank_count[bank] == 0) missing = {missing, $sformatf(" in_cell_loop%0d", bank)};
+      if (loop_mixed_bank_count[bank] == 0) begin
+        missing = {missing, $sformatf(" near_loop_among_far_reads%0d", bank)};
+      end
+    end
+    if (flip_takes == 0) missing = {missing, " handoff_before_flip_reached_engine"};
+    if (bank_switches == 0) missing = {missing, " search_bank_switch"};
+    if (mixed_busy_cycles == 0) missing = {missing, " threads_of_both_banks"};
+    if (mixed_run_max < MIXED_RUN_MIN) missing = {missing, " back_to_back_searches_of_both_banks"};
     if (stats_finished != packets_done) begin
       $fatal(1, "FAIL: %0d finished pulses for %0d packets", stats_finished, packets_done);
     end
@@ -2014,12 +2592,29 @@ module tb_engine;
     $display("loop, near among far reads: max %0d cycles over %0d searches", loop_mixed_max,
              loop_mixed_count);
     $display("loop, all phases with arbitration waits: max %0d cycles", loop_busy_max);
+    for (int bank = 0; bank < PROGRAM_BANKS; bank++) begin
+      $display(
+          "bank %0d: searches %0d, in-cell loop max %0d over %0d, near among far reads max %0d over %0d",
+          bank, searches_bank[bank], loop_bank_max[bank], loop_bank_count[bank],
+          loop_mixed_bank_max[bank], loop_mixed_bank_count[bank]);
+      $display(
+          "bank %0d: new %0d (%0d with the bank's number), restarted by program %0d, resumed %0d, null %0d, budget %0d, default %0d, events %0d",
+          bank, cover_restart_new[bank], cover_new_same_number[bank], cover_restart_program[bank],
+          cover_resume[bank], cover_null_context[bank], cover_budget_bank[bank],
+          cover_default_bank[bank], cover_event_bank[bank]);
+    end
+    $display("banks: %0d hand-offs in the cycle before a flip reached the engine, %0d flips",
+             flip_takes, flips_seen);
+    $display(
+        "banks: %0d search bank switches between adjacent cycles, %0d cycles with threads of both banks",
+        bank_switches, mixed_busy_cycles);
+    $display("banks: longest run of back-to-back searches holding both banks %0d cycles",
+             mixed_run_max);
 `ifndef JM_NETLIST
     $display("responses merged in the cycle of their thread's seek: %0d", same_cycle_merges);
     $display("issues to a waiting thread after %0d fresh issues in a row: %0d", PASS_LIMIT,
              pass_limit_reached);
-    $display("issues that passed over a thread waiting alone: max %0d in a row",
-             passed_alone_max);
+    $display("issues that passed over a thread waiting alone: max %0d in a row", passed_alone_max);
 `else
     $display("netlist run: merge count and issue order are checked in the RTL run only");
 `endif
