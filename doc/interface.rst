@@ -968,8 +968,13 @@ new entries.
 ----------------
 
 A packet is handed to a thread with its flow context, or with a null context
-when ``flow_valid`` is 0. The thread starts in the state given in the table
-below.
+when ``flow_valid`` is 0. Each engine holds a copy of ``STATUS.ACTIVE_BANK``
+that follows it one cycle later. A thread takes the engine's copy as its bank
+*b* in the cycle it takes the packet, and keeps it until the packet's verdict.
+Every search of the packet is made in bank *b*, and the class table, program
+number, default verdict and search budget of the packet are those of bank
+*b*. The thread starts in the state given in the table below, where *c* is
+the packet's class index.
 
 .. list-table::
    :header-rows: 1
@@ -978,7 +983,7 @@ below.
    * - Item
      - Start value
    * - Channel, state
-     - ``CLASS_ENTRY[c]`` for the packet's class index *c*
+     - ``CLASS_ENTRY[b][c]``
    * - Event
      - 1 (start of packet)
    * - Flags Z, C, N, V
@@ -987,6 +992,8 @@ below.
      - 0
    * - Stack
      - Empty, flow layer not entered
+   * - F0-F15
+     - From the context, or 0 when the context restarts or is null
    * - T0-T15, G0-G3
      - 0
    * - Searches
@@ -995,6 +1002,15 @@ below.
      - ``length``
    * - Verdict
      - None given
+
+The thread restarts the flow's context when the context is new (the flow
+cache created it, section 7.2), or when the packet has a context whose
+program number differs from ``PROGRAM[b].NUMBER``. A restarted context has
+the channel and state of ``CLASS_NEW_FLOW[b][c]``, depth 0, frames zero and
+F0-F15 zero, and keeps the timeout it was handed. Any other context is used
+as handed over. A null context acts as a restarted context that is never
+saved. A restart by program number alone leaves the trailer's ``new_flow``
+flag clear.
 
 6.2 Applying a result
 ---------------------
@@ -1180,10 +1196,14 @@ Code  Reason      Cause
 Codes 5 to 7 are never produced.
 
 The verdict is the last KEEP or DROP of the packet, with ``explicit_verdict``
-set. Without one it is ``CTRL.DEFAULT_KEEP``, with ``explicit_verdict``
-clear. Reasons STACK and FILL always give drop with ``explicit_verdict``
-clear. A kept packet is captured with
-``captured_length`` = min(snap length, ``length``).
+set. Without one it is ``PROGRAM[b].DEFAULT_KEEP`` of the thread's bank *b*,
+with ``explicit_verdict`` clear. Reasons STACK and FILL always give drop with
+``explicit_verdict`` clear. A kept packet is captured with
+``captured_length`` = min(snap length, ``length``). The verdict carries the
+thread's bank, which the capture trailer reports in its ``bank`` flag, and
+every event record of the packet carries the bank and the bank's program number.
+A packet that ends with reason FILL never reached a thread and reports bank
+0.
 
 The thread holds its verdict and its retirement until every packet buffer
 read made for its windows has returned, so no read reaches a packet after
@@ -1200,6 +1220,8 @@ cache with the fields below:
 * F0-F15 as last written
 * the timeout as last set
 * ``last_seen`` := the packet's ``arrival_time``
+* the program number := ``PROGRAM[b].NUMBER`` of the thread's bank *b*, as it
+  stands when the context is written back
 
 A packet that ends with reason FILL never had a context, and writes none.
 
