@@ -129,12 +129,13 @@ module jm_engine
   // Program bank
   // ===========================================================================
 
-  bank_t                        engine_bank_q;
-  bank_t    [            T-1:0] thread_bank_q;
-  program_t                     start_number;
-  logic     [CLASS_INDEX_W-1:0] start_class_index;
-  logic                         start_restart;
-  logic                         start_resume;
+  bank_t                         engine_bank_q;
+  bank_t     [            T-1:0] thread_bank_q;
+  program_t                      start_number;
+  logic      [CLASS_INDEX_W-1:0] start_class_index;
+  logic                          start_restart;
+  logic                          start_resume;
+  flow_ctx_t                     start_context;
 
   // A thread's bank loads at the edge that sets its busy bit, so the
   // register block sees both together: a thread that took the old bank shows
@@ -164,6 +165,17 @@ module jm_engine
   // A new context, or one last run under another program, starts over
   assign start_restart = handoff.flow.new_flow || (handoff.flow.program_number != start_number);
   assign start_resume = handoff.has_flow && !start_restart;
+
+  // Context the thread starts from, also for a null context
+  always_comb begin
+    start_context = handoff.flow.ctx;
+    if (!start_resume) begin
+      start_context         = '0;
+      start_context.timeout = handoff.flow.ctx.timeout;
+      start_context.state   = start_class.new_flow.state;
+      start_context.channel = start_class.new_flow.channel;
+    end
+  end
 
   // ===========================================================================
   // Window
@@ -241,10 +253,8 @@ module jm_engine
       .start_valid       (start_valid),
       .start_thread      (start_thread),
       .start_entry       (start_class.entry),
-      .start_new_flow    (start_class.new_flow),
       .start_length      (handoff.packet.length),
-      .start_resume      (start_resume),
-      .start_ctx         (handoff.flow.ctx),
+      .start_ctx         (start_context),
       .packet_info       (packet_info),
       .issue_valid       (issue_valid),
       .issue_thread      (issue_thread),

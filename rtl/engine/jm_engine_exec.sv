@@ -25,9 +25,7 @@ module jm_engine_exec
     input logic                  start_valid,
     input logic         [TW-1:0] start_thread,
     input frame_t                start_entry,
-    input frame_t                start_new_flow,
     input len_t                  start_length,
-    input logic                  start_resume,
     input flow_ctx_t             start_ctx,
     input packet_info_t [ T-1:0] packet_info,
 
@@ -448,21 +446,17 @@ module jm_engine_exec
   always_ff @(posedge clk) begin
     for (int unsigned thread = 0; thread < T; thread++) begin
       if (start_valid && (start_thread == TW'(thread))) begin
-        key_q[thread]               <= '0;
-        key_q[thread].state         <= start_entry.state;
-        key_q[thread].channel       <= start_entry.channel;
-        key_q[thread].event_code    <= START_EVENT;
-        key_q[thread].end_of_packet <= (start_length == '0);
-        offset_q[thread]            <= '0;
-        stack_q[thread]             <= '0;
-        stack_q[thread].timeout     <= start_ctx.timeout;
-        if (start_resume) begin
-          stack_q[thread].saved        <= '{channel: start_ctx.channel, state: start_ctx.state};
-          stack_q[thread].saved_depth  <= start_ctx.depth;
-          stack_q[thread].saved_frames <= start_ctx.frames;
-        end else begin
-          stack_q[thread].saved <= start_new_flow;
-        end
+        key_q[thread]                 <= '0;
+        key_q[thread].state           <= start_entry.state;
+        key_q[thread].channel         <= start_entry.channel;
+        key_q[thread].event_code      <= START_EVENT;
+        key_q[thread].end_of_packet   <= (start_length == '0);
+        offset_q[thread]              <= '0;
+        stack_q[thread]               <= '0;
+        stack_q[thread].timeout       <= start_ctx.timeout;
+        stack_q[thread].saved         <= '{channel: start_ctx.channel, state: start_ctx.state};
+        stack_q[thread].saved_depth   <= start_ctx.depth;
+        stack_q[thread].saved_frames  <= start_ctx.frames;
         outcome_q[thread]             <= '0;
         outcome_q[thread].snap_length <= start_length;
         searches_q[thread]            <= '0;
@@ -530,7 +524,6 @@ module jm_engine_exec
       .rst_n         (rst_n),
       .load_valid    (start_valid),
       .load_thread   (start_thread),
-      .load_resume   (start_resume),
       .load_flow_regs(start_ctx.regs),
       .read_valid    (result_valid),
       .read_thread   (TW'(result_tag)),

@@ -13,10 +13,9 @@ module jm_engine_regs
     input logic clk,
     input logic rst_n,
 
-    // Thread start: F from a resumed context, else cleared with T and G0-G3
+    // Thread start: F from the context, T and G0-G3 cleared
     input logic                     load_valid,
     input logic [           TW-1:0] load_thread,
-    input logic                     load_resume,
     input reg_t [NUM_FLOW_REGS-1:0] load_flow_regs,
 
     // Operand reads, data in the cycle after the address
@@ -69,10 +68,8 @@ module jm_engine_regs
   always_ff @(posedge clk) begin
     for (int unsigned thread = 0; thread < T; thread++) begin
       if (load_valid && (load_thread == TW'(thread))) begin
-        held_q[thread] <= '0;
-        if (load_resume) begin
-          held_q[thread][NUM_FLOW_REGS-1:0] <= load_flow_regs;
-        end
+        held_q[thread]                    <= '0;
+        held_q[thread][NUM_FLOW_REGS-1:0] <= load_flow_regs;
       end else if (write_valid && (write_thread == TW'(thread)) && !is_thread_reg(
               write_index[RW-1:TRW]
           )) begin
