@@ -31,10 +31,17 @@ module jm_csr
     input  logic                    s_csr_rready,
 
     // Configuration
-    output block_cfg_t                            cfg,
-    output class_start_t [   CFG.num_classes-1:0] class_start,
-    output reg_t         [NUM_SHARED_GLOBALS-1:0] shared_globals,
-    output time_t                                 block_time,
+    output block_cfg_t                                                 cfg,
+    output class_start_t [     PROGRAM_BANKS-1:0][CFG.num_classes-1:0] class_start,
+    output program_cfg_t [     PROGRAM_BANKS-1:0]                      programs,
+    output reg_t         [NUM_SHARED_GLOBALS-1:0]                      shared_globals,
+    output time_t                                                      block_time,
+
+    // Program banks
+    output bank_t                                              active_bank,
+    input  bank_t [                       CFG.num_engines-1:0] engine_bank,
+    input  logic  [CFG.num_engines*CFG.threads_per_engine-1:0] thread_busy,
+    input  bank_t [CFG.num_engines*CFG.threads_per_engine-1:0] thread_bank,
 
     // Program store
     output logic    update_valid,
@@ -77,7 +84,6 @@ module jm_csr
 );
 
   localparam int unsigned NR = CFG.num_rings;
-  localparam int unsigned NC = CFG.num_classes;
   localparam int unsigned NG = NUM_SHARED_GLOBALS;
   localparam int unsigned DATA_W = CSR_DATA_W;
   localparam int unsigned STRB_W = CSR_DATA_W / 8;
@@ -100,7 +106,6 @@ module jm_csr
   localparam addr_t ADDR_COMMAND = 16'h000C;
   localparam addr_t ADDR_IRQ_STATUS = 16'h0010;
   localparam addr_t ADDR_IRQ_ENABLE = 16'h0014;
-  localparam addr_t ADDR_SEARCH_BUDGET = 16'h0018;
   localparam addr_t ADDR_RING_SELECT = 16'h001C;
   localparam addr_t ADDR_SCAN_INTERVAL = 16'h0020;
   localparam addr_t ADDR_BLOCK_IDLE = 16'h0024;
@@ -112,7 +117,6 @@ module jm_csr
   localparam addr_t ADDR_TABLE_BASE_LO = 16'h0040;
   localparam addr_t ADDR_TABLE_BASE_HI = 16'h0044;
   localparam addr_t ADDR_TABLE_SIZE = 16'h0048;
-  localparam addr_t ADDR_CLASS = 16'h0080;
   localparam addr_t ADDR_GLOBAL = 16'h0110;
   localparam addr_t ADDR_ENTRY_INDEX = 16'h0200;
   localparam addr_t ADDR_ENTRY_VALUE = 16'h0204;
@@ -128,20 +132,16 @@ module jm_csr
   localparam logic [4:0] TABLE_SIZE_MAX = 5'd22;
 
   // Writable bits
-  localparam word_t CTRL_BITS = 32'h0000_0003;
+  localparam word_t CTRL_BITS = 32'h0000_0001;
   localparam word_t TABLE_BASE_LO_BITS = 32'hFFFF_FF00;
-  localparam word_t IRQ_BITS = 32'h0000_007F;
-  localparam word_t BUDGET_BITS = 32'h0000_FFFF;
+  localparam word_t IRQ_BITS = 32'h0000_03FF;
   localparam word_t RING_SELECT_BITS = 32'h0000_0F0F;
   localparam word_t TIMEOUT_HI_BITS = 32'h0000_FFFF;
-  localparam word_t CLASS_BITS = 32'h00FF_FFFF;
-  localparam word_t ENTRY_INDEX_BITS = 32'h0000_01FF;
+  localparam word_t ENTRY_INDEX_BITS = 32'h0001_01FF;
   localparam word_t ENTRY_TOP_BITS = 32'h0000_FFFF;
 
   localparam int unsigned RING_BYTES = 64;
   localparam int unsigned ENTRY_STAGING_BYTES = 48;
-  localparam int unsigned CLASS_INDEX_W = $clog2(2 * NC);
-
 
   // Status, command and interrupt bits
   localparam int unsigned STATUS_READY = 0;
@@ -151,12 +151,17 @@ module jm_csr
   localparam int unsigned STATUS_ENTRY_BUSY = 4;
   localparam int unsigned STATUS_CLEAR_BUSY = 5;
   localparam int unsigned STATUS_FLUSH_BUSY = 6;
+  localparam int unsigned STATUS_SWAP_PENDING = 7;
+  localparam int unsigned STATUS_SWAP_DONE = 8;
+  localparam int unsigned STATUS_ACTIVE_BANK = 9;
   localparam int unsigned COMMAND_CLEAR = 0;
   localparam int unsigned COMMAND_FLUSH = 1;
   localparam int unsigned COMMAND_BARRIER = 2;
+  localparam int unsigned COMMAND_SWAP = 3;
   localparam int unsigned ENTRY_WRITE_BIT = 0;
   localparam int unsigned ENTRY_INVALIDATE_BIT = 1;
-  localparam int unsigned IRQ_W = 7;
+  localparam int unsigned ENTRY_INDEX_BANK = 16;
+  localparam int unsigned IRQ_W = 10;
 
   function automatic logic in_range(addr_t addr, addr_t base, int unsigned bytes);
     return (addr >= base) && (32'(addr) < 32'(base) + bytes);
@@ -170,15 +175,12 @@ module jm_csr
   // Registers that a write changes without further checks
   function automatic logic plain_register(addr_t addr);
     case (addr)
-      ADDR_CTRL, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_SEARCH_BUDGET, ADDR_RING_SELECT,
-      ADDR_SCAN_INTERVAL, ADDR_BLOCK_IDLE, ADDR_TIMEOUT_LO, ADDR_TIMEOUT_HI,
-      ADDR_TIME_INCREMENT, ADDR_TIME_LO, ADDR_TIME_HI, ADDR_TABLE_BASE_LO,
-      ADDR_TABLE_BASE_HI:
+      ADDR_CTRL, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_RING_SELECT, ADDR_SCAN_INTERVAL,
+      ADDR_BLOCK_IDLE, ADDR_TIMEOUT_LO, ADDR_TIMEOUT_HI, ADDR_TIME_INCREMENT, ADDR_TIME_LO,
+      ADDR_TIME_HI, ADDR_TABLE_BASE_LO, ADDR_TABLE_BASE_HI:
       return 1'b1;
       default:
       return in_range(
-          addr, ADDR_CLASS, 8 * NC
-      ) || in_range(
           addr, ADDR_GLOBAL, 4 * NG
       ) || in_range(
           addr, ADDR_ENTRY_INDEX, ENTRY_STAGING_BYTES
@@ -239,7 +241,6 @@ module jm_csr
   word_t ctrl_q;
   word_t irq_status_q;
   word_t irq_enable_q;
-  word_t search_budget_q;
   word_t ring_select_q;
   word_t scan_interval_q;
   word_t block_idle_q;
@@ -252,7 +253,6 @@ module jm_csr
   word_t table_base_high_q;
   word_t table_size_q;
   word_t entry_index_q;
-  word_t [2*NC-1:0] class_q;
   word_t [NG-1:0] global_q;
   word_t [3:0] entry_value_q;
   word_t [3:0] entry_mask_q;
@@ -276,6 +276,7 @@ module jm_csr
   logic [NR-1:0] ring_read_error;
   logic write_done;
   logic entry_command;
+  logic entry_write;
   logic [IRQ_W-1:0] irq_events;
   logic [NR-1:0] ring_idle;
   time_t time_now;
@@ -292,6 +293,20 @@ module jm_csr
   word_t ctrl_merged;
   logic counter_read_hit;
   word_t counter_data;
+  logic program_write_hit;
+  bank_t program_write_bank;
+  logic program_write_budget;
+  logic program_read_hit;
+  word_t program_read_data;
+  bank_t entry_bank;
+  logic entry_ordered;
+  logic entry_bank_refused;
+  logic program_bank_refused;
+  logic swap_rejected;
+  logic bank_rejected;
+  logic swap_pending;
+  logic swap_done_flag;
+  logic swap_done_event;
 
   for (genvar byte_index = 0; byte_index < STRB_W; byte_index++) begin : g_mask
     assign write_mask[8*byte_index+:8] = {8{w_strb[byte_index]}};
@@ -307,6 +322,7 @@ module jm_csr
 
   assign table_size_merged = merge(table_size_q, '1, write_bits);
   assign entry_command = (write_ones[ENTRY_WRITE_BIT] || write_ones[ENTRY_INVALIDATE_BIT]);
+  assign entry_write = write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command;
 
   // Write decode
   // The units report their quiet state a cycle late, and a frame or a
@@ -329,6 +345,8 @@ module jm_csr
   assign read_only_write = (aw_addr == ADDR_ID) || (aw_addr == ADDR_STATUS) || counter_write_hit;
   assign table_locked = !block_ready || clear_busy || flush_busy;
   assign aligned_write = (aw_addr[1:0] == 2'b00);
+
+  assign entry_bank = entry_index_q[ENTRY_INDEX_BANK];
 
   always_comb begin
     ring_write_hit = in_range(aw_addr, ADDR_RING, RING_BYTES * NR);
@@ -361,7 +379,10 @@ module jm_csr
     end else if (same_word(aw_addr, ADDR_ENTRY_COMMAND)) begin
       write_error = entry_command && (entry_busy
                   || (write_ones[ENTRY_WRITE_BIT] && write_ones[ENTRY_INVALIDATE_BIT])
-                  || (entry_index_q >= CFG.tcam_entries));
+                  || (32'(entry_index_q[ENTRY_W-1:0]) >= CFG.tcam_entries)
+                  || entry_bank_refused);
+    end else if (program_write_hit) begin
+      write_error = program_bank_refused;
     end else begin
       write_error = !plain_register(aw_addr);
     end
@@ -372,7 +393,6 @@ module jm_csr
     if (!rst_n) begin
       ctrl_q            <= '0;
       irq_enable_q      <= '0;
-      search_budget_q   <= '0;
       ring_select_q     <= '0;
       scan_interval_q   <= '0;
       block_idle_q      <= '0;
@@ -384,7 +404,6 @@ module jm_csr
       table_base_high_q <= '0;
       table_size_q      <= TABLE_SIZE_RESET;
       entry_index_q     <= '0;
-      class_q           <= '0;
       global_q          <= '0;
       entry_value_q     <= '0;
       entry_mask_q      <= '0;
@@ -393,9 +412,6 @@ module jm_csr
       if (same_word(aw_addr, ADDR_CTRL)) ctrl_q <= ctrl_merged;
       if (same_word(aw_addr, ADDR_IRQ_ENABLE))
         irq_enable_q <= merge(irq_enable_q, IRQ_BITS, write_bits);
-      if (same_word(aw_addr, ADDR_SEARCH_BUDGET)) begin
-        search_budget_q <= merge(search_budget_q, BUDGET_BITS, write_bits);
-      end
       if (same_word(aw_addr, ADDR_RING_SELECT)) begin
         ring_select_q <= merge(ring_select_q, RING_SELECT_BITS, write_bits);
       end
@@ -422,11 +438,6 @@ module jm_csr
       if (same_word(aw_addr, ADDR_ENTRY_INDEX)) begin
         entry_index_q <= merge(entry_index_q, ENTRY_INDEX_BITS, write_bits);
       end
-      for (int unsigned index = 0; index < 2 * NC; index++) begin
-        if (same_word(aw_addr, ADDR_CLASS + addr_t'(4 * index))) begin
-          class_q[index] <= merge(class_q[index], CLASS_BITS, write_bits);
-        end
-      end
       for (int unsigned index = 0; index < NG; index++) begin
         if (same_word(aw_addr, ADDR_GLOBAL + addr_t'(4 * index))) begin
           global_q[index] <= merge(global_q[index], '1, write_bits);
@@ -449,6 +460,58 @@ module jm_csr
       end
     end
   end
+
+  // ===========================================================================
+  // Program banks
+  // ===========================================================================
+
+  jm_csr_programs #(
+      .CFG(CFG)
+  ) u_programs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_addr  (aw_addr),
+      .write_hit   (program_write_hit),
+      .write_bank  (program_write_bank),
+      .write_budget(program_write_budget),
+      .write       (write_done),
+      .write_data  (w_data),
+      .write_mask  (write_mask),
+      .read_addr   (ar_addr),
+      .read_hit    (program_read_hit),
+      .read_data   (program_read_data),
+      .programs    (programs),
+      .class_start (class_start)
+  );
+
+  jm_csr_swap #(
+      .CFG(CFG)
+  ) u_swap (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_fire         (write_fire && aligned_write),
+      .command_swap       (same_word(aw_addr, ADDR_COMMAND) && write_ones[COMMAND_SWAP]),
+      .command_refused    (write_error),
+      .entry_command      (same_word(aw_addr, ADDR_ENTRY_COMMAND)),
+      .entry_write_op     (write_ones[ENTRY_WRITE_BIT]),
+      .entry_bank         (entry_bank),
+      .bank_register      (program_write_hit && !program_write_budget),
+      .register_bank      (program_write_bank),
+      .entry_ordered      (entry_ordered),
+      .entry_refused      (entry_bank_refused),
+      .register_refused   (program_bank_refused),
+      .entry_busy         (entry_busy),
+      .entry_start        (entry_write),
+      .engine_bank        (engine_bank),
+      .thread_busy        (thread_busy),
+      .thread_bank        (thread_bank),
+      .active_bank        (active_bank),
+      .swap_pending       (swap_pending),
+      .swap_done_flag     (swap_done_flag),
+      .swap_done_event    (swap_done_event),
+      .swap_rejected_event(swap_rejected),
+      .bank_rejected_event(bank_rejected)
+  );
 
   // ===========================================================================
   // Block time
@@ -474,6 +537,8 @@ module jm_csr
 
   assign staged_update = '{
           op: write_ones[ENTRY_WRITE_BIT] ? ENTRY_WRITE : ENTRY_INVALIDATE,
+          bank: entry_bank,
+          ordered: entry_ordered,
           index: entry_index_q[ENTRY_W-1:0],
           entry: '{
               value: {
@@ -493,7 +558,7 @@ module jm_csr
       .command_clear    (write_ones[COMMAND_CLEAR]),
       .command_flush    (write_ones[COMMAND_FLUSH]),
       .command_barrier  (write_ones[COMMAND_BARRIER]),
-      .entry_write      (write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command),
+      .entry_write      (entry_write),
       .staged_update    (staged_update),
       .table_clear      (table_clear),
       .cache_flush      (cache_flush),
@@ -520,6 +585,9 @@ module jm_csr
   end
 
   assign irq_events = {
+    bank_rejected,
+    swap_rejected,
+    swap_done_event,
     |(ring_idle & ~ring_idle_q),
     |ring_rejected_event,
     host_bus_error,
@@ -608,6 +676,9 @@ module jm_csr
     status_word[STATUS_ENTRY_BUSY]   = entry_busy;
     status_word[STATUS_CLEAR_BUSY]   = clear_busy;
     status_word[STATUS_FLUSH_BUSY]   = flush_busy;
+    status_word[STATUS_SWAP_PENDING] = swap_pending;
+    status_word[STATUS_SWAP_DONE]    = swap_done_flag;
+    status_word[STATUS_ACTIVE_BANK]  = active_bank;
   end
 
   always_comb begin
@@ -625,8 +696,8 @@ module jm_csr
       end
     end else if (counter_read_hit) begin
       read_data = counter_data;
-    end else if (in_range(ar_addr, ADDR_CLASS, 8 * NC)) begin
-      read_data = class_q[ar_addr[2+:CLASS_INDEX_W]];
+    end else if (program_read_hit) begin
+      read_data = program_read_data;
     end else if (in_range(ar_addr, ADDR_GLOBAL, 4 * NG)) begin
       for (int unsigned index = 0; index < NG; index++) begin
         if (ar_addr == ADDR_GLOBAL + addr_t'(4 * index)) read_data = global_q[index];
@@ -639,7 +710,6 @@ module jm_csr
         ADDR_COMMAND[CSR_ADDR_W-1:2]: read_data = '0;
         ADDR_IRQ_STATUS[CSR_ADDR_W-1:2]: read_data = irq_status_q;
         ADDR_IRQ_ENABLE[CSR_ADDR_W-1:2]: read_data = irq_enable_q;
-        ADDR_SEARCH_BUDGET[CSR_ADDR_W-1:2]: read_data = search_budget_q;
         ADDR_RING_SELECT[CSR_ADDR_W-1:2]: read_data = ring_select_q;
         ADDR_SCAN_INTERVAL[CSR_ADDR_W-1:2]: read_data = scan_interval_q;
         ADDR_BLOCK_IDLE[CSR_ADDR_W-1:2]: read_data = block_idle_q;
@@ -686,8 +756,6 @@ module jm_csr
 
   assign cfg = '{
           enable: ctrl_q[0],
-          default_keep: ctrl_q[1],
-          search_budget: search_budget_q[15:0],
           default_timeout: {timeout_high_q[15:0], timeout_low_q},
           table_base: {table_base_high_q, table_base_low_q},
           table_size_log2: table_size_q[4:0],
@@ -697,16 +765,9 @@ module jm_csr
           block_idle_cycles: block_idle_q
       };
 
-  for (genvar index = 0; index < NC; index++) begin : g_class
-    assign class_start[index] = '{
-            entry: class_q[2*index][23:0],
-            new_flow: class_q[2*index+1][23:0]
-        };
-  end
-
   assign shared_globals = global_q;
-  assign block_time     = time_now;
-  assign irq_block      = irq_block_q;
+  assign block_time = time_now;
+  assign irq_block = irq_block_q;
 
   // ===========================================================================
   // Assertions
