@@ -20,7 +20,6 @@
 #define JM_COMMAND                   0x000Cu
 #define JM_IRQ_STATUS                0x0010u
 #define JM_IRQ_ENABLE                0x0014u
-#define JM_SEARCH_BUDGET             0x0018u
 #define JM_RING_SELECT               0x001Cu
 #define JM_SCAN_INTERVAL             0x0020u
 #define JM_BLOCK_IDLE                0x0024u
@@ -40,7 +39,6 @@
 
 /* CTRL */
 #define JM_CTRL_ENABLE               (1u << 0)
-#define JM_CTRL_DEFAULT_KEEP         (1u << 1)
 
 /* STATUS */
 #define JM_STATUS_READY              (1u << 0)
@@ -50,11 +48,16 @@
 #define JM_STATUS_ENTRY_BUSY         (1u << 4)
 #define JM_STATUS_CLEAR_BUSY         (1u << 5)
 #define JM_STATUS_FLUSH_BUSY         (1u << 6)
+#define JM_STATUS_SWAP_PENDING       (1u << 7)
+#define JM_STATUS_SWAP_DONE          (1u << 8)
+#define JM_STATUS_ACTIVE_BANK        (1u << 9)
+#define JM_STATUS_ACTIVE_BANK_SHIFT  9u
 
 /* COMMAND, write 1 to start */
 #define JM_COMMAND_TABLE_CLEAR       (1u << 0)
 #define JM_COMMAND_CACHE_FLUSH       (1u << 1)
 #define JM_COMMAND_BARRIER           (1u << 2)
+#define JM_COMMAND_SWAP              (1u << 3)
 
 /* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define JM_IRQ_CLEAR_DONE            (1u << 0)
@@ -64,6 +67,9 @@
 #define JM_IRQ_HOST_BUS_ERROR        (1u << 4)
 #define JM_IRQ_CONFIG_REJECTED       (1u << 5)
 #define JM_IRQ_RING_IDLE             (1u << 6)
+#define JM_IRQ_SWAP_DONE             (1u << 7)
+#define JM_IRQ_SWAP_REJECTED         (1u << 8)
+#define JM_IRQ_BANK_REJECTED         (1u << 9)
 
 /* RING_SELECT */
 #define JM_RING_SELECT_EVENT_SHIFT     0u
@@ -71,15 +77,32 @@
 #define JM_RING_SELECT_RING_MASK       0xFu
 
 /* -----------------------------------------------------------------------------
- * Flow classes and shared globals
+ * Program banks: settings and class tables of bank b
  * -------------------------------------------------------------------------- */
 
+#define JM_BANKS                     2u
 #define JM_CLASSES                   16u
-#define JM_CLASS_ENTRY(c)            (0x0080u + 8u * (c))
-#define JM_CLASS_NEW_FLOW(c)         (0x0084u + 8u * (c))
+#define JM_BANK_BASE(b)              (0x0400u + 0x200u * (b))
+#define JM_PROGRAM(b)                (JM_BANK_BASE(b) + 0x000u)
+#define JM_SEARCH_BUDGET(b)          (JM_BANK_BASE(b) + 0x004u)
+#define JM_CLASS_ENTRY(b, c)         (JM_BANK_BASE(b) + 0x080u + 8u * (c))
+#define JM_CLASS_NEW_FLOW(b, c)      (JM_BANK_BASE(b) + 0x084u + 8u * (c))
+
+/* PROGRAM */
+#define JM_PROGRAM_NUMBER_MASK       0x0000000Fu
+#define JM_PROGRAM_DEFAULT_KEEP      (1u << 8)
+
+/* SEARCH_BUDGET, 0 for no limit */
+#define JM_SEARCH_BUDGET_MASK        0x0000FFFFu
+
+/* CLASS_ENTRY and CLASS_NEW_FLOW */
 #define JM_CLASS_STATE_MASK          0x00000FFFu
 #define JM_CLASS_CHANNEL_SHIFT       12u
 #define JM_CLASS_CHANNEL_MASK        0x00FFF000u
+
+/* -----------------------------------------------------------------------------
+ * Shared globals
+ * -------------------------------------------------------------------------- */
 
 #define JM_GLOBAL_FIRST              4u
 #define JM_GLOBAL_LAST               15u
@@ -94,6 +117,10 @@
 #define JM_ENTRY_MASK(w)             (0x0214u + 4u * (w))
 #define JM_ENTRY_ACTION(w)           (0x0224u + 4u * (w))
 #define JM_ENTRY_COMMAND             0x0230u
+
+#define JM_ENTRY_INDEX_MASK          0x000001FFu
+#define JM_ENTRY_INDEX_BANK          (1u << 16)
+#define JM_ENTRY_INDEX_BANK_SHIFT    16u
 
 #define JM_ENTRY_KEY_WORDS           4u
 #define JM_ENTRY_ACTION_WORDS        3u
