@@ -1957,34 +1957,31 @@ given in hexadecimal.
      - ``CTRL``
      - RW
      - 00000000
-     - [0] ENABLE, [1] DEFAULT_KEEP
+     - [0] ENABLE
    * - 0x0008
      - ``STATUS``
      - RO
      - 00000001
      - [0] READY, [1] CLEAR_DONE, [2] FLUSH_DONE, [3] BARRIER_DONE,
-       [4] ENTRY_BUSY, [5] CLEAR_BUSY, [6] FLUSH_BUSY
+       [4] ENTRY_BUSY, [5] CLEAR_BUSY, [6] FLUSH_BUSY, [7] SWAP_PENDING,
+       [8] SWAP_DONE, [9] ACTIVE_BANK
    * - 0x000C
      - ``COMMAND``
      - W1
      - n/a
-     - [0] TABLE_CLEAR, [1] CACHE_FLUSH, [2] BARRIER
+     - [0] TABLE_CLEAR, [1] CACHE_FLUSH, [2] BARRIER, [3] SWAP
    * - 0x0010
      - ``IRQ_STATUS``
      - W1C
      - 00000000
      - [0] CLEAR_DONE, [1] FLUSH_DONE, [2] BARRIER_DONE, [3] FLOW_BUS_ERROR,
-       [4] HOST_BUS_ERROR, [5] CONFIG_REJECTED, [6] RING_IDLE
+       [4] HOST_BUS_ERROR, [5] CONFIG_REJECTED, [6] RING_IDLE,
+       [7] SWAP_DONE, [8] SWAP_REJECTED, [9] BANK_REJECTED
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
      - 00000000
      - Same bits as ``IRQ_STATUS``
-   * - 0x0018
-     - ``SEARCH_BUDGET``
-     - RW
-     - 00000000
-     - [15:0] searches per packet, 0 for no limit
    * - 0x001C
      - ``RING_SELECT``
      - RW
@@ -2040,16 +2037,6 @@ given in hexadecimal.
      - RW
      - 00000010
      - [4:0] log2 of the records, 16 to 22
-   * - 0x0080 + 8\ *c*
-     - ``CLASS_ENTRY[c]``
-     - RW
-     - 00000000
-     - *c* = 0 to 15. [23:12] channel, [11:0] state at packet start
-   * - 0x0084 + 8\ *c*
-     - ``CLASS_NEW_FLOW[c]``
-     - RW
-     - 00000000
-     - [23:12] channel, [11:0] state of a new context
    * - 0x0110 + 4(\ *g* - 4)
      - ``GLOBAL[g]``
      - RW
@@ -2059,7 +2046,7 @@ given in hexadecimal.
      - ``ENTRY_INDEX``
      - RW
      - 00000000
-     - [8:0] entry to update
+     - [8:0] entry to update, [16] BANK of the entry
    * - 0x0204 + 4\ *i*
      - ``ENTRY_VALUE[i]``
      - RW
@@ -2081,6 +2068,30 @@ given in hexadecimal.
      - WO
      - n/a
      - [0] WRITE, [1] INVALIDATE
+   * - 0x0400 + 0x200\ *b*
+     - ``PROGRAM[b]``
+     - RW
+     - 00000000
+     - *b* = 0 or 1. [3:0] NUMBER, the program number of bank *b*.
+       [8] DEFAULT_KEEP, the verdict of a packet that ends without one.
+   * - 0x0404 + 0x200\ *b*
+     - ``SEARCH_BUDGET[b]``
+     - RW
+     - 00000000
+     - [15:0] searches per packet, 0 for no limit
+   * - 0x0480 + 0x200\ *b* + 8\ *c*
+     - ``CLASS_ENTRY[b][c]``
+     - RW
+     - 00000000
+     - *c* = 0 to 15. [23:12] channel, [11:0] state at packet start
+   * - 0x0484 + 0x200\ *b* + 8\ *c*
+     - ``CLASS_NEW_FLOW[b][c]``
+     - RW
+     - 00000000
+     - [23:12] channel, [11:0] state of a new context
+
+The last four rows are the settings of program bank *b* (section 5.7). The
+other addresses from 0x0400 to 0x07FC are not defined.
 
 9.3 Control, status and commands
 --------------------------------
@@ -2110,6 +2121,12 @@ The status bits have the meanings in the table below.
      - A table clear is in progress.
    * - FLUSH_BUSY
      - A cache flush is in progress.
+   * - SWAP_PENDING
+     - A swap has been accepted and has not completed.
+   * - SWAP_DONE
+     - The last swap has completed. Cleared when a swap is accepted.
+   * - ACTIVE_BANK
+     - The active program bank, 0 after reset.
 
 READY is 0 in the first two cycles in which ``CTRL.ENABLE`` is 0, because a
 frame or a scanner visit can still start in them. Otherwise it rises one cycle
@@ -2133,13 +2150,17 @@ table below.
      - READY is 0, or CLEAR_BUSY or FLUSH_BUSY is 1, or (``TABLE_SIZE``) the
        word is outside 16 to 22
    * - ``ENTRY_COMMAND``
-     - ENTRY_BUSY is 1, both bits are set, or ``ENTRY_INDEX`` is not below
-       the number of entries
+     - ENTRY_BUSY is 1, both bits are set, ``ENTRY_INDEX`` [8:0] is not
+       below the number of entries, or WRITE is set while a swap is pending
+       and ``ENTRY_INDEX.BANK`` is the old bank
+   * - ``PROGRAM[b]``, ``CLASS_ENTRY[b][c]``, ``CLASS_NEW_FLOW[b][c]``
+     - A swap is pending and *b* is the old bank
    * - ``DATA_SIZE``, ``DESC_SIZE``
      - The word is outside 12 to 30 (data) or 8 to 24 (descriptors)
 
-A BARRIER is never refused. A ``COMMAND`` or ``ENTRY_COMMAND`` write of 0
-has no effect and gets OKAY. ``IRQ_STATUS`` bits are set by the events in the
+A BARRIER is never refused. A SWAP never makes a write fail, and is handled
+as section 9.3.1 gives. A ``COMMAND`` or ``ENTRY_COMMAND`` write of 0 has no
+effect and gets OKAY. ``IRQ_STATUS`` bits are set by the events in the
 table below and stay set until software writes 1 to them.
 
 .. list-table::
@@ -2162,6 +2183,12 @@ table below and stay set until software writes 1 to them.
      - A ring register write is rejected (section 9.5)
    * - RING_IDLE
      - Any ring's ``IDLE`` bit rises
+   * - SWAP_DONE
+     - A swap completes
+   * - SWAP_REJECTED
+     - A ``COMMAND`` write sets SWAP while a swap is pending
+   * - BANK_REJECTED
+     - A write to the old bank of a pending swap is refused
 
 The block time counts in ns with 24 fraction bits. It is 0 after reset and
 grows by ``TIME_INCREMENT`` every cycle. Reads return its integer part. A
@@ -2170,13 +2197,88 @@ cycle for the next ``TIME_HI`` read. A ``TIME_HI`` write loads the block time
 with the written high word and the low word last written to ``TIME_LO``, all
 64 bits in one cycle, and clears the fraction.
 
+9.3.1 Bank swap
+~~~~~~~~~~~~~~~
+
+A swap makes the standby program bank active for the packets handed off after
+it, with traffic running (section 5.7). ``COMMAND.SWAP`` is accepted when
+SWAP_PENDING is 0. The accepted write sets SWAP_PENDING and clears SWAP_DONE,
+and the bank that was active is the old bank until SWAP_DONE rises. The swap
+then completes in two steps:
+
+1. The active bank flips in the first cycle, from the accepting write on, in
+   which ENTRY_BUSY is 0 and no ``ENTRY_COMMAND`` is accepted. ACTIVE_BANK
+   shows the new bank from the next cycle, which with no entry update in
+   progress is the cycle of the write's response.
+2. Each engine takes the new bank one or more cycles after the flip.
+   SWAP_DONE and ``IRQ_STATUS.SWAP_DONE`` are set, and SWAP_PENDING cleared,
+   in the cycle after the first one in which every engine holds the new bank
+   and no thread holds a packet on the old bank. The old bank is then the
+   standby bank.
+
+An entry update of the standby bank is written at once, without ordering
+against searches, because no thread searches that bank. An update of the
+active bank, or of the old bank of a pending swap, is ordered as section 5.6
+gives. Before the flip the new bank is still the standby bank, so its updates
+are not ordered, and the flip waits for them. A write of ``PROGRAM``,
+``SEARCH_BUDGET`` or a class register of either bank takes effect in the cycle
+of its response. The table below gives the writes that a pending swap changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Write while a swap is pending
+     - Outcome
+   * - ``PROGRAM``, ``CLASS_ENTRY`` or ``CLASS_NEW_FLOW`` of the old bank
+     - Refused with SLVERR, no effect, ``IRQ_STATUS.BANK_REJECTED`` set
+   * - ``ENTRY_COMMAND`` WRITE with ``ENTRY_INDEX.BANK`` the old bank
+     - Refused with SLVERR, no effect, ``IRQ_STATUS.BANK_REJECTED`` set
+   * - ``ENTRY_COMMAND`` INVALIDATE with ``ENTRY_INDEX.BANK`` the old bank
+     - Accepted, ordered against searches
+   * - ``SEARCH_BUDGET`` of the old bank
+     - Accepted, takes effect at once
+   * - ``COMMAND`` with SWAP set
+     - SWAP is ignored and ``IRQ_STATUS.SWAP_REJECTED`` set. The other bits
+       act as usual and give the response, also when they are refused.
+
+The table below gives what a swap does where it meets other activity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Swap meets
+     - Behaviour
+   * - Hand-off
+     - A thread takes its engine's bank in the cycle in which it takes its
+       packet. A packet handed off before the flip reaches its engine runs
+       on the old bank, one handed off later on the new bank.
+   * - Retirement
+     - A thread holds its bank until its packet's verdict. SWAP_DONE waits
+       for the last thread on the old bank, including one that a late engine
+       gave the old bank after the flip.
+   * - Entry update
+     - The flip waits for an update in progress, and no update starts in the
+       flip cycle. An ``ENTRY_COMMAND`` accepted in the cycle in which the
+       flip is due delays the flip until its update is done.
+   * - Barrier
+     - Independent. A barrier can be issued and complete while a swap is
+       pending, and its snapshot holds threads of either bank.
+   * - Reset
+     - Ends a pending swap. Bank 0 is active, SWAP_PENDING and SWAP_DONE
+       are 0, and the entries of both banks are invalid.
+
 9.4 Program store staging
 -------------------------
 
 The staging registers ``ENTRY_INDEX``, ``ENTRY_VALUE``, ``ENTRY_MASK`` and
 ``ENTRY_ACTION`` read back as written. They are copied when an
 ``ENTRY_COMMAND`` is accepted, so they may be rewritten while ENTRY_BUSY is 1.
-The program store itself cannot be read. Section 5.6 gives the update rule.
+They serve both banks, and ``ENTRY_INDEX.BANK`` selects the bank of the
+entry. One update of either bank is in progress at a time. The program store
+itself cannot be read. Section 5.6 gives the update rule, and section 9.3.1
+the ordering of each bank.
 
 9.5 Ring registers
 ------------------
@@ -2420,7 +2522,9 @@ each.
 The block has one clock domain and one reset. A reset clears all control
 state, discards every packet in the block, loses the cache contents, and
 returns every register to its reset value. Lines changed since their fill are
-lost, so software flushes the cache before a planned reset. The first cycle
+lost, so software flushes the cache before a planned reset. Reset makes
+program bank 0 active, ends a pending swap, invalidates every entry of both
+banks and clears the program registers of both banks. The first cycle
 after reset is the first cycle in which the synchronized reset is high. It
 starts at the second rising edge of ``clk`` after ``rst_n`` rises. The table
 below gives what each port does.
