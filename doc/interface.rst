@@ -1105,8 +1105,8 @@ reads the values that held before step 1.
 5. The state, channel, event and stack are updated (sections 6.3 and 6.4).
 
 After step 5 the packet ends with reason FINISH if the opcode is FINISH.
-Otherwise it ends with reason BUDGET if ``SEARCH_BUDGET`` is nonzero and the
-number of searches of the packet has reached it. Otherwise the next search
+Otherwise it ends with reason BUDGET if ``SEARCH_BUDGET[b]`` of the thread's
+bank *b* is nonzero and the number of searches of the packet has reached it. Otherwise the next search
 is issued.
 
 6.3 Channels and stack
@@ -1169,8 +1169,8 @@ the frame at depth *b* + 1 and *d* = *D* - *b*. When the packet ends without
 having entered the flow layer, the saved channel, state, depth and frames are
 left as they were.
 
-A null context behaves as a new context of the packet's class (section 7.2)
-that is never saved.
+A null context behaves as a new context of the packet's class in the
+thread's bank (section 6.1) that is never saved.
 
 6.5 Data control
 ----------------
@@ -2539,7 +2539,8 @@ The counters not defined elsewhere count the events in the table below.
    * - ``kept``, ``dropped``
      - Such a packet ends with keep or with drop
    * - ``default_verdict``
-     - Such a packet takes ``DEFAULT_KEEP`` as its verdict
+     - Such a packet takes ``PROGRAM[b].DEFAULT_KEEP`` of its bank as its
+       verdict
    * - ``no_match``, ``budget``, ``stack_error``
      - Such a packet ends with reason NO_MATCH, BUDGET or STACK
    * - ``event_record``
@@ -2808,7 +2809,7 @@ TABLE_SIZE   Records    Buckets      Per cycle      Interval 256
 12.5 Verdict bound
 ------------------
 
-With ``SEARCH_BUDGET`` = *B* > 0, every accepted packet reaches its verdict
+With ``SEARCH_BUDGET[b]`` = *B* > 0 in both banks, every accepted packet reaches its verdict
 within *T* cycles of its acceptance, where
 
    *T* = *T0* + 4\ *M* + *N* (*B* *S* + *H*)
