@@ -1001,42 +1001,14 @@ is taken as a new flow's, so a program with other state encodings restarts
 every flow cleanly on its first packet, and one with the same number
 continues them (section 6.1).
 
-A swap is written as ``COMMAND.SWAP``. From that write until
-``STATUS.SWAP_DONE`` rises the swap is pending, and the bank that was active
-is the old bank. The swap proceeds in the steps of the table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Step
-     - Condition and effect
-   * - Accept
-     - ``COMMAND.SWAP`` with no swap pending. ``STATUS.SWAP_PENDING`` is set
-       and ``STATUS.SWAP_DONE`` cleared.
-   * - Flip
-     - The first cycle from the accepting one in which no entry update of
-       either bank is in progress. ``STATUS.ACTIVE_BANK`` changes. No entry
-       update starts in this cycle, so none straddles the flip.
-   * - Done
-     - The flip has reached every engine, and no thread holds a packet on
-       the old bank. ``STATUS.SWAP_DONE`` and ``IRQ_STATUS.SWAP_DONE`` are
-       set in the next cycle and ``STATUS.SWAP_PENDING`` is cleared. The
-       old bank is then the standby bank.
-
-A packet handed to a thread before the flip reaches its engine runs on the
-old bank, and one handed over later runs on the new active bank. The time
-from the flip to its arrival at the engines is a few cycles and is not
-stated, so packets handed off around the flip may run on either bank, but a
+A swap is written as ``COMMAND.SWAP``. The active bank flips once no entry
+update is in progress, and the swap is done (``STATUS.SWAP_DONE``) once the
+flip has reached every engine and no thread holds a packet on the old bank.
+Section 9.3.1 gives the steps, the writes a pending swap refuses, and the
+outcome wherever a swap meets a hand-off, a retirement, an entry update, a
+barrier or a reset. Every engine takes the flip in the same cycle, and the
+packets of one flow are handed off one at a time in arrival order, so a
 flow's packets change bank once for each swap, in arrival order.
-
-Writes that meet a swap have the outcomes of section 9.3. In short, writes to
-the standby bank take effect at once, with no ordering against searches,
-because no thread reads that bank. Writes to the active bank follow section
-5.6. While a swap is pending, a second swap is refused and writes to the old
-bank are refused, except an entry INVALIDATE and a ``SEARCH_BUDGET`` write.
-These two can only end the old bank's packets sooner, so a program that runs
-away on the old bank can still be stopped and the swap completed.
 
 6 Execution
 ===========
@@ -2630,26 +2602,11 @@ each.
        that carries its record or an earlier one (section 8.6).
    * - Barrier and hand-off
      - Packets handed off after the barrier command are not waited for.
-   * - Swap and hand-off
-     - A packet handed off in the cycles around the flip may run on either
-       bank. A flow's packets change bank once per swap, in arrival order
-       (section 5.7).
-   * - Swap and retirement
-     - A thread that retires in the cycle of the flip or later still counts
-       as holding the old bank until its retirement. ``SWAP_DONE`` follows
-       the last of them.
-   * - Swap and entry update
-     - The flip waits for the update in progress and no update starts in the
-       flip cycle. An update written after the flip is of the bank that is
-       then active or standby (section 5.7).
-   * - Swap and barrier
-     - Independent. A barrier's snapshot holds threads of either bank.
-   * - Swap and reset
-     - Reset ends the swap with bank 0 active and every entry of both banks
-       invalid.
+   * - Swap and hand-off, retirement, entry update, barrier or reset
+     - Section 9.3.1.
    * - Standby bank writes and searches
      - No search reads the standby bank, so its writes are not ordered
-       against searches.
+       against searches (section 9.3.1).
 
 11 Reset and mode changes
 =========================
