@@ -16,6 +16,7 @@ module jm_tcam
     // Search ports, one per engine, one key per cycle each
     input  logic    [CFG.num_engines-1:0] search_valid,
     input  key_t    [CFG.num_engines-1:0] search_key,
+    input  bank_t   [CFG.num_engines-1:0] search_bank,
     input  thread_t [CFG.num_engines-1:0] search_tag,
     output logic                          search_hold,
 
@@ -44,6 +45,7 @@ module jm_tcam
   // ===========================================================================
 
   localparam int unsigned NE = CFG.num_engines;
+  localparam int unsigned BANKS = PROGRAM_BANKS;
   localparam int unsigned ENTRIES = CFG.tcam_entries;
   localparam int unsigned THREADS = CFG.num_engines * CFG.threads_per_engine;
   localparam int unsigned IW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
@@ -55,9 +57,9 @@ module jm_tcam
   // Entry storage
   // ===========================================================================
 
-  logic [ENTRIES-1:0]            entry_valid_q;
-  logic [ENTRIES-1:0][KEY_W-1:0] entry_value_q;
-  logic [ENTRIES-1:0][KEY_W-1:0] entry_mask_q;
+  logic [BANKS-1:0][ENTRIES-1:0]            entry_valid_q;
+  logic [BANKS-1:0][ENTRIES-1:0][KEY_W-1:0] entry_value_q;
+  logic [BANKS-1:0][ENTRIES-1:0][KEY_W-1:0] entry_mask_q;
 
   // ===========================================================================
   // Update sequence
@@ -69,21 +71,38 @@ module jm_tcam
     UPDATE_WRITE
   } update_state_e;
 
-  update_state_e          state_q;
-  update_t                pending_q;
-  logic                   hold_q;
-  logic                   done_q;
-  logic          [NE-1:0] port_busy;
-  logic                   drained;
-  logic                   entry_write;
-  logic          [IW-1:0] entry_index;
+  update_state_e                        state_q;
+  update_t                              pending_q;
+  logic                                 hold_q;
+  logic                                 done_q;
+  logic          [   NE-1:0][BANKS-1:0] port_busy;
+  logic          [BANKS-1:0]            bank_busy;
+  logic          [BANKS-1:0]            bank_searched;
+  logic                                 drained;
+  logic                                 entry_write;
+  logic          [   IW-1:0]            entry_index;
 
-  assign drained     = (port_busy == '0) && (search_valid == '0);
+  // Searches in flight per bank, and those issued this cycle
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      bank_busy[bank]     = 1'b0;
+      bank_searched[bank] = 1'b0;
+      for (int unsigned port = 0; port < NE; port++) begin
+        bank_busy[bank] |= port_busy[port][bank];
+        bank_searched[bank] |= search_valid[port] && (search_bank[port] == bank_t'(bank));
+      end
+    end
+  end
+
+  assign drained     = !bank_busy[pending_q.bank] && !bank_searched[pending_q.bank];
   assign entry_write = (state_q == UPDATE_WRITE);
   assign entry_index = pending_q.index[IW-1:0];
 
-  // The hold goes up the cycle after an update is taken and comes down
-  // after the write, so a search issued in the accepting cycle still drains.
+  // An ordered update raises the hold the cycle after it is taken and drops
+  // it after the write, so a search issued in the accepting cycle still
+  // drains. Only searches of the updated bank are waited for. An update of
+  // the standby bank raises no hold and spends its drain cycle decoding the
+  // row.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= UPDATE_IDLE;
@@ -95,11 +114,11 @@ module jm_tcam
         UPDATE_IDLE: begin
           if (update_valid) begin
             state_q <= UPDATE_DRAIN;
-            hold_q  <= 1'b1;
+            hold_q  <= update.ordered;
           end
         end
         UPDATE_DRAIN: begin
-          if (drained) begin
+          if (drained || !pending_q.ordered) begin
             state_q <= UPDATE_WRITE;
           end
         end
@@ -119,19 +138,21 @@ module jm_tcam
   end
 
   // Row select
-  // The row of the pending update is decoded into flops while the ports
-  // drain, so that the row load enables start at a register and a single
-  // write strobe instead of at the index decode.
-  logic [ENTRIES-1:0] row_q;
-  logic               row_write;
-  logic               row_clear;
+  // The bank and row of the pending update are decoded into flops during
+  // the drain cycle, so that the row load enables start at a register and a
+  // single write strobe instead of at the index decode.
+  logic [BANKS-1:0][ENTRIES-1:0] row_q;
+  logic                          row_write;
+  logic                          row_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       row_q <= '0;
     end else begin
-      for (int unsigned row = 0; row < ENTRIES; row++) begin
-        row_q[row] <= (entry_index == IW'(row));
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned row = 0; row < ENTRIES; row++) begin
+          row_q[bank][row] <= (pending_q.bank == bank_t'(bank)) && (entry_index == IW'(row));
+        end
       end
     end
   end
@@ -144,21 +165,25 @@ module jm_tcam
     if (!rst_n) begin
       entry_valid_q <= '0;
     end else begin
-      for (int unsigned row = 0; row < ENTRIES; row++) begin
-        if (row_q[row] && row_write) begin
-          entry_valid_q[row] <= 1'b1;
-        end else if (row_q[row] && row_clear) begin
-          entry_valid_q[row] <= 1'b0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        for (int unsigned row = 0; row < ENTRIES; row++) begin
+          if (row_q[bank][row] && row_write) begin
+            entry_valid_q[bank][row] <= 1'b1;
+          end else if (row_q[bank][row] && row_clear) begin
+            entry_valid_q[bank][row] <= 1'b0;
+          end
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned row = 0; row < ENTRIES; row++) begin
-      if (row_q[row] && row_write) begin
-        entry_value_q[row] <= pending_q.entry.value;
-        entry_mask_q[row]  <= pending_q.entry.mask;
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned row = 0; row < ENTRIES; row++) begin
+        if (row_q[bank][row] && row_write) begin
+          entry_value_q[bank][row] <= pending_q.entry.value;
+          entry_mask_q[bank][row]  <= pending_q.entry.mask;
+        end
       end
     end
   end
@@ -177,23 +202,24 @@ module jm_tcam
         .key_t   (key_t),
         .result_t(result_t)
     ) u_port (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .search_valid (search_valid[port]),
-        .search_key   (search_key[port]),
-        .search_tag   (search_tag[port]),
-        .entry_valid  (entry_valid_q),
-        .entry_value  (entry_value_q),
-        .entry_mask   (entry_mask_q),
-        .action_write (entry_write && (pending_q.op == ENTRY_WRITE)),
-        .action_index (entry_index),
-        .action_data  (result_t'(pending_q.action)),
-        .busy         (port_busy[port]),
-        .result_valid (result_valid[port]),
-        .result_tag   (result_tag[port]),
-        .result_hit   (result_hit[port]),
-        .result_index (result_index[port]),
-        .result_action(result_action[port])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .search_valid  (search_valid[port]),
+        .search_key    (search_key[port]),
+        .search_bank   (search_bank[port]),
+        .search_tag    (search_tag[port]),
+        .entry_valid   (entry_valid_q),
+        .entry_value   (entry_value_q),
+        .entry_mask    (entry_mask_q),
+        .action_write  (row_write),
+        .action_address({pending_q.bank, entry_index}),
+        .action_data   (result_t'(pending_q.action)),
+        .busy          (port_busy[port]),
+        .result_valid  (result_valid[port]),
+        .result_tag    (result_tag[port]),
+        .result_hit    (result_hit[port]),
+        .result_index  (result_index[port]),
+        .result_action (result_action[port])
     );
   end
 
@@ -239,17 +265,37 @@ module jm_tcam
   assert property (@(posedge clk) disable iff (!rst_n) search_hold |-> (search_valid == '0))
   else $error("%m: search issued while the hold is up");
 
-  write_only_when_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_write |-> (port_busy == '0))
-  else $error("%m: entry written with a search in flight");
+  ordered_write_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_write && pending_q.ordered |-> !bank_busy[pending_q.bank])
+  else $error("%m: entry of bank %0d written with a search of it in flight", pending_q.bank);
 
-  hold_through_update :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_q != UPDATE_IDLE) |-> search_hold)
+  // Nothing here orders a standby write against searches of its own bank,
+  // so none may be in flight: a swap ends only once the old bank is idle.
+  standby_bank_unsearched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_write && !pending_q.ordered |-> !bank_busy[pending_q.bank])
+  else $error("%m: standby bank %0d written while a search of it is in flight", pending_q.bank);
+
+  hold_through_ordered_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q != UPDATE_IDLE) && pending_q.ordered |-> search_hold)
   else $error("%m: hold dropped before the entry was written");
+
+  hold_only_for_ordered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_hold |-> (state_q != UPDATE_IDLE) && pending_q.ordered)
+  else $error("%m: hold up without an ordered update");
+
+  standby_update_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid && update_ready && !update.ordered |-> ##3 update_done)
+  else $error("%m: standby update not done three cycles after it was taken");
 
   row_select_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_write |-> (row_q == (ENTRIES'(1) << entry_index)))
+      entry_write |-> (row_q == ((BANKS * ENTRIES)'(1) << (32'(pending_q.bank) * ENTRIES
+          + 32'(entry_index)))))
   else $error("%m: row select not settled at the entry write");
 
   done_after_write :
