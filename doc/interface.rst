@@ -753,11 +753,14 @@ A search key is 112 bits, laid out as in the table below.
 5.2 Entries and matching
 ------------------------
 
-An entry holds a 112-bit value, a 112-bit mask, a 96-bit action and a valid
-bit. A mask bit of 1 compares the key bit with the value bit, and a mask bit
-of 0 matches either key bit. A search hits the lowest-numbered valid entry
-that matches, and returns its action. A search that matches no valid entry
-misses. Every entry is invalid after reset.
+The program store holds two banks, 0 and 1, of 512 entries each. An entry
+holds a 112-bit value, a 112-bit mask, a 96-bit action and a valid bit. A
+mask bit of 1 compares the key bit with the value bit, and a mask bit of 0
+matches either key bit. Every search names one bank and is matched against
+the entries of that bank alone. It hits the lowest-numbered valid entry of
+the bank that matches, and returns its action. A search that matches no
+valid entry of its bank misses. Every entry of both banks is invalid after
+reset.
 
 5.3 Action
 ----------
@@ -943,23 +946,61 @@ is a write to F0-F15 with a null context.
 5.6 Program updates
 -------------------
 
+One bank is active (``STATUS.ACTIVE_BANK``), and the other is the standby
+bank. A thread takes the active bank with its packet and names that bank in
+every search of the packet, so each packet runs one program from start to
+verdict. A swap (``COMMAND.SWAP``) makes the standby bank active. The bank that was active stays in use by the threads
+that took it until ``STATUS.SWAP_DONE`` is set, and is called the old bank
+until then.
+
 Software writes one entry at a time through the staging registers of section
-9.4. The ``ENTRY_COMMAND`` write copies the staged index, value, mask and
-action, and sets ``STATUS.ENTRY_BUSY`` until the update is done. A WRITE
-stores value, mask and action and sets the valid bit. An INVALIDATE clears the
-valid bit. Every search is ordered either wholly before or wholly after an
+9.4. The ``ENTRY_COMMAND`` write copies the staged bank (``ENTRY_INDEX.BANK``),
+index, value, mask and action, and sets ``STATUS.ENTRY_BUSY`` until the
+update is done. A WRITE stores value, mask and action and sets the valid bit.
+An INVALIDATE clears the valid bit. An update changes its own bank only.
+
+An update of the active bank, or of the old bank during a swap, is ordered.
+Every search of that bank is ordered either wholly before or wholly after the
 update. A search ordered before sees the old value, mask, action and valid
 bit, and one ordered after sees the new ones. No search sees an entry half
-written, and none misses an entry because it is being replaced.
+written, and none misses an entry because it is being replaced. Searches
+pause for a few cycles while an ordered update is written.
+
+Any other update is a standby update. It is written at once, and no search
+waits for it, so the standby bank can be loaded at full rate under traffic.
+No thread searches the standby bank, and a search of the other bank sees
+nothing of the update. The table below gives what the searches of each bank
+see of an update.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Update
+     - Searches of its bank
+     - Searches of the other bank
+     - Searches paused
+   * - Ordered
+     - The whole old or the whole new entry, in search order
+     - Nothing of the update
+     - A few cycles
+   * - Standby
+     - None run while it is written, and every later one sees the new entry
+     - Nothing of the update
+     - None
+
+A new program is loaded into the standby bank and made active by a swap, so
+no packet sees a mix of two programs. The threads that took the old bank
+finish their packets with it.
 
 The barrier (``COMMAND.BARRIER``) takes a snapshot of the threads that hold a
 packet in the cycle the command takes effect. ``STATUS.BARRIER_DONE`` and
 ``IRQ_STATUS.BARRIER_DONE`` are set once each of these threads has ended its
 packet. A barrier with no busy thread completes at once. A barrier written
 while another is pending replaces it with a new snapshot, and one completion
-is reported. A program is rewritten under traffic by invalidating the entries
-of the old program, issuing a barrier, waiting for it, and then writing the
-new entries.
+is reported. The active bank can also be rewritten in place under traffic, by
+invalidating the entries of the old program, issuing a barrier, waiting for
+it, and then writing the new entries.
 
 6 Execution
 ===========
