@@ -1604,6 +1604,8 @@ module tb_capdma;
           || bank_fields_checked[2] == 0)
         fail($sformatf("bank and program fields checked in %0d captures, %0d events, %0d flow ends",
                        bank_fields_checked[0], bank_fields_checked[1], bank_fields_checked[2]));
+      $display("bank and program fields checked in %0d captures, %0d events, %0d flow ends",
+               bank_fields_checked[0], bank_fields_checked[1], bank_fields_checked[2]);
       $display(
           "capdma: %0d records delivered, %0d captures, %0d full, %0d overload, %0d disabled, %0d for unknown rings, %0d reconfigurations, %0d error responses, %0d capture pauses",
           delivered_total, captures_sent, full, overload, disabled, unknown_counted, reconfigs,
