@@ -296,11 +296,11 @@ package jm_pkg;
 
   // 128-byte memory record, bits [511:0] at the lower address
   typedef struct packed {
-    logic       valid;
-    program_t   program;
-    flow_key_t  key;
-    time_t      last_seen;
-    flow_ctx_t  ctx;
+    logic      valid;
+    program_t  program_number;
+    flow_key_t key;
+    time_t     last_seen;
+    flow_ctx_t ctx;
   } flow_record_t;
 
   // ===========================================================================
@@ -462,7 +462,7 @@ package jm_pkg;
     state_t      state;
     channel_t    channel;
     event_t      event_code;
-    program_t    program;
+    program_t    program_number;
     pkt_id_t     packet;
     port_t       port;
     logic [1:0]  reserved_b;
@@ -481,7 +481,7 @@ package jm_pkg;
   typedef struct packed {
     flow_key_t        key;
     logic [2:0]       reserved_a;
-    program_t         program;
+    program_t         program_number;
     logic [31:0]      flow_index;
     time_t            last_seen;
     state_t           state;
@@ -587,7 +587,7 @@ package jm_pkg;
   // default timeout; the engine applies the new-flow table of its bank.
   typedef struct packed {
     flow_ctx_t   ctx;
-    program_t    program;
+    program_t    program_number;
     flow_index_t flow_index;
     logic        new_flow;
     logic        transient;
@@ -598,7 +598,7 @@ package jm_pkg;
     line_t     line;
     logic      release_only;
     time_t     last_seen;
-    program_t  program;
+    program_t  program_number;
     flow_ctx_t ctx;
   } context_write_t;
 
@@ -615,7 +615,7 @@ package jm_pkg;
     logic      has_flow;
     line_t     line;
     time_t     last_seen;
-    program_t  program;
+    program_t  program_number;
     flow_ctx_t ctx;
   } retire_t;
 
