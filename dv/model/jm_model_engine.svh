@@ -5,8 +5,6 @@
 // Block settings the model needs
 class jm_model_config;
   bit          enable;
-  bit          default_keep;
-  logic [15:0] search_budget;
   logic [47:0] default_timeout = 48'd1_000_000_000;
   reg_t        globals[16];
   ring_t       event_ring;
@@ -37,11 +35,19 @@ class jm_outcome;
 
   // The program did not end within the model's search limit
   bit              runaway;
+
+  // Bank of the thread, its program number, and the swap epoch it ran in
+  bank_t           bank;
+  program_t        program_number;
+  int              epoch;
+
+  // The context was restarted because its program number differs
+  bit              restarted;
+  flow_ctx_t       ctx_out;
 endclass
 
 class jm_engine_model;
   jm_model_config cfg;
-  jm_program      prog;
   bit             tracing;
 
   // Longest program run before the model gives up
@@ -64,10 +70,11 @@ class jm_engine_model;
   local int          searches;
   local jm_packet    packet;
   local logic [63:0] window;
+  local jm_program   prog;
+  local bank_t       bank;
 
-  function new(jm_model_config cfg, jm_program prog);
+  function new(jm_model_config cfg);
     this.cfg = cfg;
-    this.prog = prog;
   endfunction
 
   local function logic [63:0] window_at(int at);
@@ -187,6 +194,8 @@ class jm_engine_model;
     record.state = state;
     record.channel = channel;
     record.event_code = event_code;
+    record.program_number = prog.number;
+    record.bank = bank;
     record.packet = pkt_id_t'(packet.port) << LOCAL_ID_W;
     record.port = port_t'(packet.port);
     record.seq = seq_t'(packet.seq);
@@ -194,10 +203,12 @@ class jm_engine_model;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Run one packet; flow is the context handle (has_flow = 0 for a null context)
+  // Run one packet on one bank; flow is the context handle (has_flow = 0 for a
+  // null context). Nothing outside the outcome is changed.
   // ---------------------------------------------------------------------------
 
-  function jm_outcome run(jm_packet pkt, jm_flow_handle flow, output flow_ctx_t ctx_out);
+  function jm_outcome run(jm_packet pkt, jm_flow_handle flow, jm_program bank_program, bank_t thread_bank,
+                          output flow_ctx_t ctx_out);
     jm_outcome     outcome = new();
     class_start_t  start;
     logic [3:0]    class_index;
@@ -209,16 +220,31 @@ class jm_engine_model;
     bit            explicit_verdict = 0;
 
     packet = pkt;
+    prog = bank_program;
+    bank = thread_bank;
     outcome.packet = pkt;
     outcome.flow = flow;
+    outcome.bank = thread_bank;
+    outcome.program_number = prog.number;
     has_flow = flow.has_flow;
     class_index = pkt.parsed.parse.flow_class[9:6];
     start = prog.classes[class_index];
     ctx = flow.ctx;
+
+    // A new context, or one written by another program, starts from the
+    // bank's new-flow frame with stack and flow registers zero; the timeout
+    // stays as handed over
     if (!has_flow) begin
       ctx = '0;
       ctx.state = start.new_flow.state;
       ctx.channel = start.new_flow.channel;
+    end else if (flow.new_flow || flow.program_number != prog.number) begin
+      ctx.state = start.new_flow.state;
+      ctx.channel = start.new_flow.channel;
+      ctx.depth = '0;
+      ctx.frames = '0;
+      ctx.regs = '0;
+      outcome.restarted = !flow.new_flow;
     end
     foreach (flow_regs[i]) flow_regs[i] = ctx.regs[i];
 
@@ -358,7 +384,7 @@ class jm_engine_model;
         end
       endcase
 
-      if (!done && cfg.search_budget != 0 && searches >= cfg.search_budget) begin
+      if (!done && prog.budget != 0 && searches >= prog.budget) begin
         reason = END_BUDGET;
         done = 1;
       end
@@ -383,7 +409,7 @@ class jm_engine_model;
 
     verdict.reason = reason;
     verdict.explicit_verdict = explicit_verdict;
-    verdict.keep = explicit_verdict ? keep : cfg.default_keep;
+    verdict.keep = explicit_verdict ? keep : prog.default_keep;
     if (reason == END_STACK || reason == END_FILL) begin
       verdict.keep = 0;
       verdict.explicit_verdict = 0;
@@ -394,6 +420,7 @@ class jm_engine_model;
     outcome.searches = searches;
     outcome.saved.channel = ctx.channel;
     outcome.saved.state = ctx.state;
+    outcome.ctx_out = ctx;
     return outcome;
   endfunction
 endclass

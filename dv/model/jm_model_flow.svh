@@ -6,10 +6,12 @@ class jm_flow_record;
   flow_key_t key;
   time_t     last_seen;
   flow_ctx_t ctx;
+  program_t  program_number;
 
   function flow_record_t packed_record();
     flow_record_t record = '0;
     record.valid = 1'b1;
+    record.program_number = program_number;
     record.key = key;
     record.last_seen = last_seen;
     record.ctx = ctx;
@@ -25,6 +27,7 @@ class jm_flow_handle;
   int        flow_index;
   flow_key_t key;
   flow_ctx_t ctx;
+  program_t  program_number;
 endclass
 
 class jm_flow_table;
@@ -63,19 +66,19 @@ class jm_flow_table;
     record.channel = flow.ctx.channel;
     record.reason = reason;
     record.reg0 = flow.ctx.regs[0];
+    record.program_number = flow.program_number;
     return record;
   endfunction
 
-  function flow_ctx_t new_context(frame_t start, logic [47:0] timeout);
+  // The engine applies the new-flow frame of its bank
+  function flow_ctx_t new_context(logic [47:0] timeout);
     flow_ctx_t ctx = '0;
-    ctx.state = start.state;
-    ctx.channel = start.channel;
     ctx.timeout = timeout;
     return ctx;
   endfunction
 
   // Hand-off: hit, expiry, insertion or insert failure
-  function jm_flow_handle take(flow_key_t key, time_t arrival, frame_t start, logic [47:0] timeout);
+  function jm_flow_handle take(flow_key_t key, time_t arrival, logic [47:0] timeout);
     jm_flow_handle handle = new();
     int unsigned   bucket = bucket_of(key);
     int            free_way = -1;
@@ -89,10 +92,12 @@ class jm_flow_table;
         if (expired(arrival, records[index].last_seen, records[index].ctx.timeout)) begin
           ended.push_back(end_record(index, FLOW_END_HANDOFF));
           expired_count++;
-          records[index].ctx = new_context(start, timeout);
+          records[index].ctx = new_context(timeout);
+          records[index].program_number = '0;
           handle.new_flow = 1'b1;
         end
         handle.ctx = records[index].ctx;
+        handle.program_number = records[index].program_number;
         return handle;
       end
     end
@@ -112,7 +117,7 @@ class jm_flow_table;
     end
 
     handle.new_flow = 1'b1;
-    handle.ctx = new_context(start, timeout);
+    handle.ctx = new_context(timeout);
     if (free_way < 0) begin
       handle.transient = 1'b1;
       handle.flow_index = bucket * 2;
@@ -128,10 +133,18 @@ class jm_flow_table;
     return handle;
   endfunction
 
-  function void retire(jm_flow_handle handle, flow_ctx_t ctx, time_t arrival);
+  function void retire(jm_flow_handle handle, flow_ctx_t ctx, program_t number, time_t arrival);
     if (!handle.has_flow || handle.transient) return;
     records[handle.flow_index].ctx = ctx;
+    records[handle.flow_index].program_number = number;
     records[handle.flow_index].last_seen = arrival;
+  endfunction
+
+  // Context as the previous packet of the flow left it
+  function void refresh(jm_flow_handle handle);
+    if (!handle.has_flow || handle.transient || handle.new_flow || !records.exists(handle.flow_index)) return;
+    handle.ctx = records[handle.flow_index].ctx;
+    handle.program_number = records[handle.flow_index].program_number;
   endfunction
 
   // Scanner sweep against one reference time

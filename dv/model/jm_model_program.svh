@@ -1,12 +1,17 @@
 // =============================================================================
-// jm_model_program.svh : program store, class table and program files
+// jm_model_program.svh : one program bank and program files
 // =============================================================================
 
+// Everything one bank holds: entries, class table and the PROGRAM and
+// SEARCH_BUDGET registers
 class jm_program;
   tcam_entry_t  entry  [512];
   action_t      action [512];
   bit           valid  [512];
   class_start_t classes[16];
+  program_t     number;
+  bit           default_keep;
+  logic [15:0]  budget;
   string        name;
 
   // Entries and class frames in file order, for loading through registers
@@ -25,6 +30,9 @@ class jm_program;
       action[i] = '0;
     end
     foreach (classes[c]) classes[c] = '0;
+    number = '0;
+    default_keep = 0;
+    budget = '0;
     loaded_entries.delete();
     loaded_classes.delete();
   endfunction
@@ -35,6 +43,11 @@ class jm_program;
     other.action = action;
     other.valid = valid;
     other.classes = classes;
+    other.number = number;
+    other.default_keep = default_keep;
+    other.budget = budget;
+    other.loaded_entries = loaded_entries;
+    other.loaded_classes = loaded_classes;
     return other;
   endfunction
 

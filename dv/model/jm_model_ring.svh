@@ -69,6 +69,7 @@ function automatic jm_record capture_record(jm_outcome outcome);
   trailer.flags.explicit_verdict = outcome.verdict.explicit_verdict;
   trailer.flags.reason = outcome.verdict.reason;
   trailer.flags.ring_from_hash = outcome.verdict.ring_from_hash;
+  trailer.flags.bank = outcome.bank;
 
   record.kind = KIND_CAPTURE;
   record.ring = outcome.verdict.ring;

@@ -38,9 +38,57 @@ class jm_counts;
   string           cold_keys  [4][$];
 endclass
 
+// A packet whose bank the model takes from its records
+class jm_lazy_packet;
+  jm_packet      packet;
+  jm_flow_handle flow;
+  string         flow_name;
+
+  // Epochs the packet may have run in: swaps known done at its acceptance,
+  // and swaps written before its first record was seen (-1 while open)
+  int            lo;
+  int            hi = -1;
+
+  // Bank of its first record, -1 while none was seen
+  int            bank = -1;
+
+  // Records seen before the packet could be resolved
+  jm_record      stash[$];
+endclass
+
+// -----------------------------------------------------------------------------
+// Banks and swaps
+// -----------------------------------------------------------------------------
+//
+// Epoch e is the time between the flip of swap e and the flip of swap e + 1,
+// epoch 0 starting at reset; epoch_bank[e] is the bank active in it. A thread
+// takes its bank at hand-off, which the ports do not show, so with lazy set
+// the model takes the bank of each packet from the bank bit of its first
+// record (trailer or event record) and checks it against these rules:
+//
+//   1. A packet runs in an epoch no earlier than the swaps whose SWAP_DONE
+//      software had seen when the packet was accepted, so every packet
+//      accepted after SWAP_DONE runs on the new bank.
+//   2. It runs in an epoch no later than the swaps written before its first
+//      record was delivered, so a packet whose record came before a SWAP
+//      write ran on the bank that was active before it.
+//   3. The packets of one flow run one at a time in arrival order, so their
+//      epochs never decrease: a flow's records change bank once per swap at
+//      most, and never back unless a second swap was written.
+//
+// The epoch is the one of these that the bank bit names; when two do (two
+// swaps apart), the lowest whose program gives the observed record is taken.
+// The expected records are then computed exactly from that epoch's program,
+// in arrival order per flow. A packet without a record (dropped, or its
+// record dropped at admission) is resolved once the block is idle, when the
+// epochs it may have run in all give it the same verdict, events and context.
+//
+// Limits: while a flow has unresolved packets, the model does not follow a
+// TIMEOUT action of an earlier one into the expiry of a later one, nor a
+// flow-end record of that flow, nor GLOBAL writes; each is reported.
+
 class jm_model;
   jm_model_config cfg;
-  jm_program      prog;
   jm_flow_table   table_model;
   jm_engine_model engine;
   jm_counts       counts;
@@ -60,17 +108,116 @@ class jm_model;
   // Keys that a cache line may still hold, so that a lookup may hit
   bit             maybe_cached[string];
 
+  // Program banks as software wrote them, and the program of each epoch
+  jm_program      banks[PROGRAM_BANKS];
+  int             epoch_bank[$];
+  jm_program      epoch_prog[$];
+  int             swaps_done;
+
+  // Bank of each packet from its records
+  bit             lazy;
+  jm_lazy_packet  waiting[string][$];
+  int             last_epoch[string];
+  jm_lazy_packet  by_capture[string];
+  jm_lazy_packet  by_event[string];
+  int             null_flows;
+  int unsigned    lazy_resolved;
+
+  // Observed records to check again once their packet is resolved
+  jm_record       replay[$];
+
+  // G4 value of each epoch, which a packet copies to G1 at its end
+  bit             check_markers;
+  reg_t           markers[int];
+
+  // Failures found by the model, for the testbench to report
+  string          problems[$];
+
   function new();
     cfg = new();
-    prog = new("empty");
     table_model = new();
-    engine = new(cfg, prog);
+    engine = new(cfg);
     counts = new();
+    reset_banks();
+  endfunction
+
+  function void problem(string text);
+    problems.push_back(text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  // Reset: bank 0 active, every valid bit and program register cleared
+  function void reset_banks();
+    foreach (banks[b]) banks[b] = new($sformatf("bank %0d after reset", b));
+    epoch_bank.delete();
+    epoch_prog.delete();
+    epoch_bank.push_back(0);
+    epoch_prog.push_back(banks[0]);
+    swaps_done = 0;
+    waiting.delete();
+    last_epoch.delete();
+    by_capture.delete();
+    by_event.delete();
+    replay.delete();
+    markers.delete();
+  endfunction
+
+  function int swaps_written();
+    return epoch_bank.size() - 1;
+  endfunction
+
+  function bank_t active_bank();
+    return bank_t'(epoch_bank[epoch_bank.size()-1]);
+  endfunction
+
+  // Old bank of the last swap, or -1 before the first
+  function int old_bank();
+    return (epoch_bank.size() > 1) ? epoch_bank[epoch_bank.size()-2] : -1;
+  endfunction
+
+  function bit swap_maybe_pending();
+    return swaps_done < swaps_written();
+  endfunction
+
+  // The program a register write of bank b changes. The active bank and the
+  // old bank of a pending swap are changed in place; the standby bank is
+  // copied first, so that earlier epochs keep the program they ran.
+  function jm_program bank_for_write(int b);
+    int last = epoch_bank.size() - 1;
+    if (epoch_bank[last] == b) return banks[b];
+    if (swap_maybe_pending() && epoch_bank[last-1] == b) return banks[b];
+    banks[b] = banks[b].copy();
+    return banks[b];
+  endfunction
+
+  function void set_bank_program(int b, jm_program next);
+    int last = epoch_bank.size() - 1;
+    banks[b] = next;
+    if (epoch_bank[last] == b) epoch_prog[last] = next;
   endfunction
 
   function void set_program(jm_program next);
-    prog = next;
-    engine.prog = next;
+    set_bank_program(active_bank(), next);
+  endfunction
+
+  function jm_program active_program();
+    return epoch_prog[epoch_prog.size()-1];
+  endfunction
+
+  // An accepted SWAP: a new epoch on the other bank
+  function void swap_written();
+    int        next = 1 - epoch_bank[epoch_bank.size()-1];
+    jm_program prog = banks[next].copy();
+    banks[next] = prog;
+    epoch_bank.push_back(next);
+    epoch_prog.push_back(prog);
+  endfunction
+
+  function void swap_done_seen();
+    swaps_done = swaps_written();
   endfunction
 
   function void count_slice(int slice, slice_counter_e which);
@@ -83,6 +230,10 @@ class jm_model;
     while (table_model.ended.size() > 0) begin
       flow_end_record_t flow_end = table_model.ended.pop_front();
       int               slice = (flow_end.flow_index >> 1) & 3;
+      string            name = $sformatf("%h", flow_end.key);
+      if (waiting.exists(name) && waiting[name].size() > 0)
+        problem($sformatf("flow-end record of flow index %0d while the banks of %0d of its packets are unknown",
+                          flow_end.flow_index, waiting[name].size()));
       count_slice(slice, SLICE_FLOW_END);
       if (flow_end.reason == FLOW_END_HANDOFF) count_slice(slice, SLICE_EXPIRED);
       host_record(flow_end_host_record(flow_end, cfg.flow_end_ring));
@@ -109,6 +260,23 @@ class jm_model;
     expected[record.ring].push_back(record);
   endfunction
 
+  // Host records of one outcome, in the order the block makes them
+  function void records_of(jm_outcome outcome, ref jm_record list[$]);
+    list.delete();
+    foreach (outcome.events[i]) begin
+      jm_record record = event_host_record(outcome.events[i], cfg.event_ring);
+      record.index = i;
+      record.label = $sformatf("%s (event %0d of the packet)", record.label, i);
+      list.push_back(record);
+    end
+    if (outcome.verdict.keep) begin
+      jm_record record = capture_record(outcome);
+      // G1 holds the G4 marker the packet read, checked on its own
+      if (check_markers) for (int k = 0; k < 4; k++) record.care[record.bytes.size() - TRAILER_BYTES + 20 + k] = 8'h00;
+      list.push_back(record);
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // One accepted packet, in arrival order
   // ---------------------------------------------------------------------------
@@ -116,8 +284,7 @@ class jm_model;
   function jm_outcome process(jm_packet packet);
     jm_outcome     outcome;
     jm_flow_handle flow;
-    flow_ctx_t     ctx;
-    logic [3:0]    class_index = packet.parsed.parse.flow_class[9:6];
+    jm_lazy_packet pending;
 
     packet.order = packets++;
     counts.port[packet.port][PORT_ACCEPTED]++;
@@ -150,19 +317,62 @@ class jm_model;
     end
 
     if (packet.parsed.parse.flow_valid) begin
-      flow = table_model.take(packet.parsed.key, packet.arrival_time, prog.classes[class_index].new_flow,
-                              cfg.default_timeout);
+      flow = table_model.take(packet.parsed.key, packet.arrival_time, cfg.default_timeout);
       if (flow.transient) count_slice(table_model.bucket_of(packet.parsed.key) & 3, SLICE_INSERT_FAIL);
     end else begin
       flow = new();
       counts.misc[MISC_NO_FLOW]++;
     end
     drain_flow_ends();
-
-    outcome = engine.run(packet, flow, ctx);
-    table_model.retire(flow, ctx, packet.arrival_time);
-
     counts.engine[ENGINE_FINISHED]++;
+
+    pending = new();
+    pending.packet = packet;
+    pending.flow = flow;
+    pending.flow_name = flow.has_flow ? $sformatf("%h", packet.parsed.key) : $sformatf("null %0d", null_flows);
+    null_flows++;
+    pending.lo = swaps_done;
+    if (!lazy) return commit(pending, swaps_written());
+
+    waiting[pending.flow_name].push_back(pending);
+    by_capture[capture_name(packet.port, packet.mac_time)] = pending;
+    by_event[event_name(packet.port, packet.seq)] = pending;
+    return null;
+  endfunction
+
+  static function string capture_name(int port, time_t mac_time);
+    return $sformatf("%0d/%0d", port, mac_time);
+  endfunction
+
+  static function string event_name(int port, int seq);
+    return $sformatf("%0d/%0d", port, seq);
+  endfunction
+
+  // Outcome of a packet in one epoch, with the context its flow holds now
+  function jm_outcome evaluate(jm_lazy_packet pending, int epoch);
+    jm_outcome outcome;
+    flow_ctx_t ctx;
+    table_model.refresh(pending.flow);
+    outcome = engine.run(pending.packet, pending.flow, epoch_prog[epoch], bank_t'(epoch_bank[epoch]), ctx);
+    outcome.epoch = epoch;
+    return outcome;
+  endfunction
+
+  // Runs the packet in its epoch and applies everything it does
+  function jm_outcome commit(jm_lazy_packet pending, int epoch);
+    jm_outcome outcome = evaluate(pending, epoch);
+    jm_record  list[$];
+    jm_packet  packet = pending.packet;
+
+    if (lazy && pending.flow.has_flow && outcome.ctx_out.timeout != pending.flow.ctx.timeout &&
+        waiting.exists(pending.flow_name) && waiting[pending.flow_name].size() > 1)
+      problem($sformatf("port %0d seq %0d sets a flow timeout while later packets of its flow wait for their bank",
+                        packet.port, packet.seq));
+    if (outcome.runaway)
+      problem($sformatf("port %0d seq %0d: the program runs past %0d searches without budget", packet.port,
+                        packet.seq, engine.search_limit));
+    table_model.retire(pending.flow, outcome.ctx_out, outcome.program_number, packet.arrival_time);
+
     if (outcome.verdict.keep) counts.engine[ENGINE_KEPT]++;
     else counts.engine[ENGINE_DROPPED]++;
     if (!outcome.verdict.explicit_verdict && outcome.verdict.reason != END_STACK) counts.engine[ENGINE_DEFAULT]++;
@@ -174,15 +384,189 @@ class jm_model;
     endcase
     counts.engine[ENGINE_EVENT] += outcome.events.size();
 
-    foreach (outcome.events[i]) begin
-      jm_record record = event_host_record(outcome.events[i], cfg.event_ring);
-      record.index = i;
-      record.label = $sformatf("%s (event %0d of the packet)", record.label, i);
-      host_record(record);
-    end
-    if (outcome.verdict.keep) host_record(capture_record(outcome));
+    records_of(outcome, list);
+    foreach (list[i]) host_record(list[i]);
+    if (check_markers) check_marker(pending, outcome);
     outcomes.push_back(outcome);
     return outcome;
+  endfunction
+
+  // G1 is G4 as the packet read it: the marker of its epoch or of the one
+  // before, never one written after the SWAP_DONE that closed its epoch
+  function void check_marker(jm_lazy_packet pending, jm_outcome outcome);
+    foreach (pending.stash[i]) begin
+      trailer_t trailer;
+      jm_record seen = pending.stash[i];
+      bit       allowed;
+      if (seen.kind != KIND_CAPTURE || seen.bytes.size() < TRAILER_BYTES) continue;
+      trailer = trailer_t'(unpack_bytes(seen.bytes, seen.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
+      allowed = (markers.exists(outcome.epoch) && trailer.globals[1] == markers[outcome.epoch]) ||
+                (outcome.epoch > 0 && markers.exists(outcome.epoch - 1) &&
+                 trailer.globals[1] == markers[outcome.epoch - 1]);
+      if (!allowed)
+        problem($sformatf("port %0d seq %0d ran in epoch %0d on bank %0d but read G4 = %08h, written %s",
+                          pending.packet.port, pending.packet.seq, outcome.epoch, outcome.bank, trailer.globals[1],
+                          marker_epoch(trailer.globals[1])));
+    end
+  endfunction
+
+  function string marker_epoch(reg_t value);
+    foreach (markers[e]) if (markers[e] == value) return $sformatf("after SWAP_DONE of swap %0d", e);
+    return "by nobody";
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Banks from records
+  // ---------------------------------------------------------------------------
+
+  // Takes an observed record of a packet whose bank is not yet known, and
+  // resolves what it can. Records to check again are left in replay.
+  function bit claim(jm_record observed);
+    jm_lazy_packet pending;
+    int            bank;
+    if (!lazy) return 0;
+    case (observed.kind)
+      KIND_CAPTURE: begin
+        string name = capture_name(observed.port, observed.mac_time);
+        trailer_t trailer;
+        if (!by_capture.exists(name) || observed.bytes.size() < TRAILER_BYTES) return 0;
+        pending = by_capture[name];
+        trailer = trailer_t'(unpack_bytes(observed.bytes, observed.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
+        bank = trailer.flags.bank;
+      end
+      KIND_EVENT: begin
+        string name = event_name(observed.port, observed.seq);
+        event_record_t event_record;
+        if (!by_event.exists(name)) return 0;
+        pending = by_event[name];
+        event_record = event_record_t'(unpack_bytes(observed.bytes, 0, EVENT_BYTES));
+        bank = event_record.bank;
+      end
+      default: return 0;
+    endcase
+    if (pending.hi < 0) begin
+      pending.hi = swaps_written();
+      pending.bank = bank;
+    end else if (pending.bank < 0) begin
+      pending.bank = bank;
+    end else if (pending.bank != bank) begin
+      problem($sformatf("port %0d seq %0d: its records name bank %0d and bank %0d", pending.packet.port,
+                        pending.packet.seq, pending.bank, bank));
+    end
+    pending.stash.push_back(observed);
+    resolve_flow(pending.flow_name, 0);
+    return 1;
+  endfunction
+
+  // Latest epoch of a bank at or below a limit, or -1
+  function int latest_epoch(int bank, int limit);
+    for (int e = limit; e >= 0; e--) if (epoch_bank[e] == bank) return e;
+    return -1;
+  endfunction
+
+  // The outcome in another epoch does the same as far as counters, rings and
+  // the flow table can tell
+  function bit same_effect(jm_outcome first, jm_outcome other);
+    if (first.verdict.keep != other.verdict.keep || first.verdict.explicit_verdict != other.verdict.explicit_verdict ||
+        first.verdict.reason != other.verdict.reason || first.events.size() != other.events.size()) return 0;
+    if (first.verdict.keep && first.verdict.ring != other.verdict.ring) return 0;
+    if (first.ctx_out != other.ctx_out || first.program_number != other.program_number) return 0;
+    return 1;
+  endfunction
+
+  // Whether every stashed record is among the records of an outcome
+  function bit fits_records(jm_lazy_packet pending, jm_outcome outcome);
+    jm_record list[$];
+    records_of(outcome, list);
+    foreach (pending.stash[i]) begin
+      bit found = 0;
+      foreach (list[k]) if (list[k].kind == pending.stash[i].kind && list[k].differs(pending.stash[i]) < 0) found = 1;
+      if (!found) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Resolves the packets of one flow in arrival order, as far as their
+  // records allow. With idle set the block holds no packet, so a packet
+  // without records is resolved when its epochs cannot be told apart; with
+  // final set one that still can is reported.
+  function void resolve_flow(string name, bit idle, bit final_pass = 0);
+    while (waiting.exists(name) && waiting[name].size() > 0) begin
+      jm_lazy_packet pending = waiting[name][0];
+      int            first = pending.lo;
+      int            last = (pending.hi >= 0) ? pending.hi : swaps_written();
+      int            chosen = -1;
+      int            candidates[$];
+      if (last_epoch.exists(name) && last_epoch[name] > first) first = last_epoch[name];
+
+      // A later packet of the flow with a known bank bounds this one
+      for (int k = 1; k < waiting[name].size(); k++) begin
+        jm_lazy_packet later = waiting[name][k];
+        int            bound;
+        if (later.bank < 0) continue;
+        bound = latest_epoch(later.bank, later.hi);
+        if (bound >= first && bound < last) last = bound;
+      end
+
+      for (int e = first; e <= last; e++) if (pending.bank < 0 || epoch_bank[e] == pending.bank) candidates.push_back(e);
+
+      if (pending.bank >= 0) begin
+        if (candidates.size() == 0) begin
+          problem(bank_conflict(pending, first, last));
+          chosen = latest_epoch(pending.bank, pending.hi);
+          if (chosen < 0) chosen = first;
+        end else begin
+          foreach (candidates[i]) if (chosen < 0 && fits_records(pending, evaluate(pending, candidates[i]))) chosen = candidates[i];
+          if (chosen < 0) chosen = candidates[0];
+        end
+      end else begin
+        jm_outcome lowest;
+        bit        alike = 1;
+        if (!idle) break;
+        pending.hi = last;
+        lowest = evaluate(pending, candidates[0]);
+        for (int i = 1; i < candidates.size(); i++) if (!same_effect(lowest, evaluate(pending, candidates[i]))) alike = 0;
+        if (!alike && !final_pass) break;
+        if (!alike)
+          problem($sformatf("port %0d seq %0d: no record tells whether it ran in epoch %0d or %0d, which differ",
+                            pending.packet.port, pending.packet.seq, candidates[0], candidates[candidates.size()-1]));
+        chosen = candidates[0];
+      end
+
+      void'(commit(pending, chosen));
+      lazy_resolved++;
+      last_epoch[name] = chosen;
+      void'(waiting[name].pop_front());
+      by_capture.delete(capture_name(pending.packet.port, pending.packet.mac_time));
+      by_event.delete(event_name(pending.packet.port, pending.packet.seq));
+      foreach (pending.stash[i]) replay.push_back(pending.stash[i]);
+    end
+    if (waiting.exists(name) && waiting[name].size() == 0) waiting.delete(name);
+  endfunction
+
+  function string bank_conflict(jm_lazy_packet pending, int first, int last);
+    string text = $sformatf("port %0d seq %0d ran on bank %0d, which no epoch from %0d to %0d had", pending.packet.port,
+                            pending.packet.seq, pending.bank, first, last);
+    if (pending.lo > 0 && first == pending.lo)
+      text = {text, $sformatf(" (accepted after SWAP_DONE of swap %0d was seen)", pending.lo)};
+    if (first > pending.lo) text = {text, $sformatf(" (an earlier packet of its flow ran in epoch %0d)", first)};
+    if (last < pending.hi || (pending.hi >= 0 && last == pending.hi))
+      text = {text, $sformatf(" (%0d swaps written before its record or a later packet's)", last)};
+    return text;
+  endfunction
+
+  // With the block idle every packet has ended, so those without records
+  // can be resolved
+  function void settle(bit final_pass = 0);
+    string names[$];
+    foreach (waiting[name]) names.push_back(name);
+    foreach (names[i]) resolve_flow(names[i], 1, final_pass);
+  endfunction
+
+  function int unresolved();
+    int count = 0;
+    foreach (waiting[name]) count += waiting[name].size();
+    return count;
   endfunction
 
   // Scanner sweep with every flow unreferenced
