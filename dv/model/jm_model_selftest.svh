@@ -97,7 +97,7 @@ endfunction
 
 // Trailer of the capture record of packet n in a model's expectations
 function automatic bit expected_trailer(jm_model model, int n, output trailer_t trailer);
-  foreach (model.expected[3][i]) begin
+  for (int i = 0; i < model.expected[3].size(); i++) begin
     jm_record record = model.expected[3][i];
     if (record.kind == KIND_CAPTURE && record.mac_time == 1000 + n) begin
       trailer = trailer_t'(unpack_bytes(record.bytes, record.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
@@ -117,8 +117,8 @@ function automatic int deliver(jm_model model, jm_record observed);
   model.replay.delete();
   foreach (pending[k]) begin
     bit found = 0;
-    foreach (model.expected[3][i]) begin
-      if (!found && model.expected[3][i].mac_time == pending[k].mac_time && model.expected[3][i].differs(pending[k]) < 0) begin
+    for (int i = 0; i < model.expected[3].size() && !found; i++) begin
+      if (model.expected[3][i].mac_time == pending[k].mac_time && model.expected[3][i].differs(pending[k]) < 0) begin
         model.expected[3].delete(i);
         found = 1;
       end
