@@ -228,7 +228,7 @@ function automatic int bank_selftest();
   model = banked_model(2, 1);
   model.ring_enabled[3] = 0;
   void'(model.process(flow_packet(0)));
-  model.settle();
+  model.settle(2);
   if (model.unresolved() != 0 || model.counts.engine[ENGINE_KEPT] != 1) begin
     $display("MODEL SELFTEST: an idle block left %0d packets unresolved", model.unresolved());
     failures++;

@@ -487,10 +487,11 @@ class jm_model;
   endfunction
 
   // Resolves the packets of one flow in arrival order, as far as their
-  // records allow. With idle set the block holds no packet, so a packet
-  // without records is resolved when its epochs cannot be told apart; with
-  // final set one that still can is reported.
-  function void resolve_flow(string name, bit idle, bit final_pass = 0);
+  // records allow. A packet without records is resolved only once the block
+  // holds no packet (level 1 and up): at level 1 when one epoch is left, at
+  // level 2, when no record can still arrive, when its epochs cannot be told
+  // apart, and at level 3 a packet whose epochs still can is reported.
+  function void resolve_flow(string name, int level);
     while (waiting.exists(name) && waiting[name].size() > 0) begin
       jm_lazy_packet pending = waiting[name][0];
       int            first = pending.lo;
@@ -522,11 +523,12 @@ class jm_model;
       end else begin
         jm_outcome lowest;
         bit        alike = 1;
-        if (!idle) break;
+        if (level == 0 || candidates.size() == 0) break;
         pending.hi = last;
+        if (candidates.size() > 1 && level == 1) break;
         lowest = evaluate(pending, candidates[0]);
         for (int i = 1; i < candidates.size(); i++) if (!same_effect(lowest, evaluate(pending, candidates[i]))) alike = 0;
-        if (!alike && !final_pass) break;
+        if (!alike && level < 3) break;
         if (!alike)
           problem($sformatf("port %0d seq %0d: no record tells whether it ran in epoch %0d or %0d, which differ",
                             pending.packet.port, pending.packet.seq, candidates[0], candidates[candidates.size()-1]));
@@ -557,10 +559,11 @@ class jm_model;
 
   // With the block idle every packet has ended, so those without records
   // can be resolved
-  function void settle(bit final_pass = 0);
+  function void settle(int level);
     string names[$];
     foreach (waiting[name]) names.push_back(name);
-    foreach (names[i]) resolve_flow(names[i], 1, final_pass);
+    foreach (names[i]) resolve_flow(names[i], level);
+    if (level >= 3 && unresolved() > 0) problem($sformatf("%0d packets left unresolved", unresolved()));
   endfunction
 
   function int unresolved();

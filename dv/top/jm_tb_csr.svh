@@ -8,7 +8,6 @@ localparam logic [15:0] CSR_STATUS           = 16'h0008;
 localparam logic [15:0] CSR_COMMAND          = 16'h000C;
 localparam logic [15:0] CSR_IRQ_STATUS       = 16'h0010;
 localparam logic [15:0] CSR_IRQ_ENABLE       = 16'h0014;
-localparam logic [15:0] CSR_SEARCH_BUDGET    = 16'h0018;
 localparam logic [15:0] CSR_RING_SELECT      = 16'h001C;
 localparam logic [15:0] CSR_SCAN_INTERVAL    = 16'h0020;
 localparam logic [15:0] CSR_BLOCK_IDLE       = 16'h0024;
@@ -20,15 +19,25 @@ localparam logic [15:0] CSR_TIME_HI          = 16'h0038;
 localparam logic [15:0] CSR_TABLE_BASE_LO    = 16'h0040;
 localparam logic [15:0] CSR_TABLE_BASE_HI    = 16'h0044;
 localparam logic [15:0] CSR_TABLE_SIZE       = 16'h0048;
-localparam logic [15:0] CSR_CLASS_BASE       = 16'h0080;
 localparam logic [15:0] CSR_GLOBAL_BASE      = 16'h0110;
 localparam logic [15:0] CSR_ENTRY_INDEX      = 16'h0200;
 localparam logic [15:0] CSR_ENTRY_VALUE      = 16'h0204;
 localparam logic [15:0] CSR_ENTRY_MASK       = 16'h0214;
 localparam logic [15:0] CSR_ENTRY_ACTION     = 16'h0224;
 localparam logic [15:0] CSR_ENTRY_COMMAND    = 16'h0230;
+localparam logic [15:0] CSR_BANK_BASE        = 16'h0400;
+localparam logic [15:0] CSR_BANK_STRIDE      = 16'h0200;
 localparam logic [15:0] CSR_RING_BASE        = 16'h1000;
 localparam logic [15:0] CSR_COUNTER_BASE     = 16'h2000;
+
+// Bank register offsets
+localparam logic [15:0] BANK_PROGRAM         = 16'h00;
+localparam logic [15:0] BANK_SEARCH_BUDGET   = 16'h04;
+localparam logic [15:0] BANK_CLASS           = 16'h80;
+
+// Addresses that no register holds any longer
+localparam logic [15:0] CSR_FORMER_BUDGET    = 16'h0018;
+localparam logic [15:0] CSR_FORMER_CLASS     = 16'h0080;
 
 // Ring register offsets
 localparam logic [15:0] RING_CTRL            = 16'h00;
@@ -55,12 +64,47 @@ localparam int STATUS_BARRIER_DONE = 3;
 localparam int STATUS_ENTRY_BUSY   = 4;
 localparam int STATUS_CLEAR_BUSY   = 5;
 localparam int STATUS_FLUSH_BUSY   = 6;
+localparam int STATUS_SWAP_PENDING = 7;
+localparam int STATUS_SWAP_DONE    = 8;
+localparam int STATUS_ACTIVE_BANK  = 9;
+
+localparam int COMMAND_TABLE_CLEAR = 0;
+localparam int COMMAND_CACHE_FLUSH = 1;
+localparam int COMMAND_BARRIER     = 2;
+localparam int COMMAND_SWAP        = 3;
+
+localparam int IRQ_CLEAR_DONE      = 0;
+localparam int IRQ_FLUSH_DONE      = 1;
+localparam int IRQ_BARRIER_DONE    = 2;
+localparam int IRQ_FLOW_BUS_ERROR  = 3;
+localparam int IRQ_HOST_BUS_ERROR  = 4;
+localparam int IRQ_CONFIG_REJECTED = 5;
+localparam int IRQ_RING_IDLE       = 6;
+localparam int IRQ_SWAP_DONE       = 7;
+localparam int IRQ_SWAP_REJECTED   = 8;
+localparam int IRQ_BANK_REJECTED   = 9;
+
+localparam int ENTRY_INDEX_BANK    = 16;
+localparam int PROGRAM_DEFAULT_KEEP = 8;
 
 localparam logic [31:0] JM_ID_VALUE = 32'h4A4D_0100;
 localparam logic [31:0] TIME_INCREMENT_RESET = 32'h0215_5555;
 
 function automatic logic [15:0] ring_register(int ring, logic [15:0] offset);
   return CSR_RING_BASE + 16'(64 * ring) + offset;
+endfunction
+
+function automatic logic [15:0] bank_register(int bank, logic [15:0] offset);
+  return CSR_BANK_BASE + CSR_BANK_STRIDE * 16'(bank) + offset;
+endfunction
+
+// CLASS_ENTRY[b][c], or CLASS_NEW_FLOW[b][c] four bytes above it
+function automatic logic [15:0] class_register(int bank, int index, bit new_flow = 0);
+  return bank_register(bank, BANK_CLASS) + 16'(8 * index + (new_flow ? 4 : 0));
+endfunction
+
+function automatic logic [31:0] program_word(program_t number, bit default_keep);
+  return (32'(default_keep) << PROGRAM_DEFAULT_KEEP) | 32'(number);
 endfunction
 
 class jm_csr_driver;

@@ -129,11 +129,16 @@ class jm_env;
     join_none
   endtask
 
+  function void report_model_problems();
+    while (model.problems.size() > 0) jm_report::error({"model: ", model.problems.pop_front()});
+  endfunction
+
   task watchdog();
     forever begin
       @(ctrl.monitor);
       cycle++;
       jm_report::cycle = cycle;
+      report_model_problems();
       if (cycle >= max_cycles && cycle >= least_cycles) begin
         jm_report::error($sformatf("watchdog: test ran past %0d cycles", max_cycles));
         finish_now();
@@ -240,12 +245,8 @@ class jm_env;
     jm_report::debug($sformatf("port %0d seq %0d accepted, %0d bytes, bucket %0d", p, packet.seq, packet.data.size(),
                                model.table_model.bucket_of(packet.parsed.key)));
     accepted.push_back(packet);
-    begin
-      jm_outcome outcome = model.process(packet);
-      if (outcome.runaway)
-        jm_report::error($sformatf("port %0d seq %0d: the program runs past %0d searches without budget", p,
-                                   packet.seq, model.engine.search_limit));
-    end
+    void'(model.process(packet));
+    report_model_problems();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -424,8 +425,7 @@ class jm_env;
     config_rejected = 0;
     reset_cycle = cycle;
     model.table_model.clear();
-    model.cfg.default_keep = 0;
-    model.cfg.search_budget = 0;
+    model.reset_banks();
     model.cfg.event_ring = 0;
     model.cfg.flow_end_ring = 0;
     host.regions.delete();
@@ -483,9 +483,17 @@ class jm_env;
     end
   endtask
 
-  task write_entry(int index, tcam_entry_t entry, action_t action, bit valid = 1);
-    bit done;
-    csr.write_ok(CSR_ENTRY_INDEX, index);
+  // ---------------------------------------------------------------------------
+  // Program banks
+  // ---------------------------------------------------------------------------
+
+  // Bank -1 is the bank the model holds active
+  function int bank_or_active(int bank);
+    return (bank < 0) ? int'(model.active_bank()) : bank;
+  endfunction
+
+  task stage_entry(int index, tcam_entry_t entry, action_t action, int bank = -1);
+    csr.write_ok(CSR_ENTRY_INDEX, (32'(bank_or_active(bank)) << ENTRY_INDEX_BANK) | 32'(index));
     csr.write_ok(CSR_ENTRY_VALUE + 0, entry.value[31:0]);
     csr.write_ok(CSR_ENTRY_VALUE + 4, entry.value[63:32]);
     csr.write_ok(CSR_ENTRY_VALUE + 8, entry.value[95:64]);
@@ -497,30 +505,149 @@ class jm_env;
     csr.write_ok(CSR_ENTRY_ACTION + 0, action[31:0]);
     csr.write_ok(CSR_ENTRY_ACTION + 4, action[63:32]);
     csr.write_ok(CSR_ENTRY_ACTION + 8, action[95:64]);
-    csr.write_ok(CSR_ENTRY_COMMAND, valid ? 32'h1 : 32'h2);
+  endtask
+
+  task wait_entry_idle();
+    bit done;
     csr.wait_for(CSR_STATUS, 32'h1 << STATUS_ENTRY_BUSY, 32'h0, 1000, "entry update", done);
   endtask
 
-  task write_class(int index, class_start_t start);
-    csr.write_ok(CSR_CLASS_BASE + 16'(8 * index), {8'h0, start.entry.channel, start.entry.state});
-    csr.write_ok(CSR_CLASS_BASE + 16'(8 * index + 4), {8'h0, start.new_flow.channel, start.new_flow.state});
+  // Register writes only; the model follows through load_program or the test
+  task write_entry(int index, tcam_entry_t entry, action_t action, bit valid = 1, int bank = -1);
+    stage_entry(index, entry, action, bank);
+    csr.write_ok(CSR_ENTRY_COMMAND, valid ? 32'h1 : 32'h2);
+    wait_entry_idle();
   endtask
 
-  // Loads a program through the registers and hands it to the model
-  task load_program(jm_program prog);
-    for (int c = 0; c < 16; c++) write_class(c, prog.classes[c]);
-    for (int i = 0; i < 512; i++) if (prog.valid[i]) write_entry(i, prog.entry[i], prog.action[i]);
-    model.set_program(prog);
+  task invalidate_entry(int index, int bank = -1);
+    csr.write_ok(CSR_ENTRY_INDEX, (32'(bank_or_active(bank)) << ENTRY_INDEX_BANK) | 32'(index));
+    csr.write_ok(CSR_ENTRY_COMMAND, 32'h2);
+    wait_entry_idle();
   endtask
 
-  task load_program_file(string path, output jm_program prog);
+  task write_class(int index, class_start_t start, int bank = -1);
+    int b = bank_or_active(bank);
+    csr.write_ok(class_register(b, index), {8'h0, start.entry.channel, start.entry.state});
+    csr.write_ok(class_register(b, index, 1), {8'h0, start.new_flow.channel, start.new_flow.state});
+  endtask
+
+  // PROGRAM and SEARCH_BUDGET of a bank, model included
+  task write_program_settings(int bank, program_t number, bit default_keep, logic [15:0] budget);
+    jm_program prog;
+    csr.write_ok(bank_register(bank, BANK_PROGRAM), program_word(number, default_keep));
+    csr.write_ok(bank_register(bank, BANK_SEARCH_BUDGET), 32'(budget));
+    prog = model.bank_for_write(bank);
+    prog.number = number;
+    prog.default_keep = default_keep;
+    prog.budget = budget;
+  endtask
+
+  task set_budget(int bank, logic [15:0] budget);
+    jm_program prog;
+    csr.write_ok(bank_register(bank, BANK_SEARCH_BUDGET), 32'(budget));
+    prog = model.bank_for_write(bank);
+    prog.budget = budget;
+  endtask
+
+  // Loads a program into a bank through the registers and hands it to the
+  // model. Entries the bank held that the program does not use are
+  // invalidated first.
+  task load_program(jm_program prog, int bank = -1);
+    int        b = bank_or_active(bank);
+    jm_program held = model.banks[b];
+    for (int i = 0; i < 512; i++) if (held.valid[i] && !prog.valid[i]) invalidate_entry(i, b);
+    for (int c = 0; c < 16; c++) write_class(c, prog.classes[c], b);
+    for (int i = 0; i < 512; i++) if (prog.valid[i]) write_entry(i, prog.entry[i], prog.action[i], 1, b);
+    csr.write_ok(bank_register(b, BANK_PROGRAM), program_word(prog.number, prog.default_keep));
+    csr.write_ok(bank_register(b, BANK_SEARCH_BUDGET), 32'(prog.budget));
+    model.set_bank_program(b, prog);
+  endtask
+
+  task load_program_file(string path, output jm_program prog, input int bank = -1);
     string error;
     prog = new();
     if (!prog.load(path, error)) begin
       jm_report::error(error);
       return;
     end
-    load_program(prog);
+    load_program(prog, bank);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Swaps
+  // ---------------------------------------------------------------------------
+
+  // Register view of a swap, STATUS and IRQ_STATUS as software reads them
+  logic [31:0]       last_status;
+  longint unsigned   swaps_accepted;
+  longint unsigned   swap_done_cycles[$];
+
+  // COMMAND write with SWAP; accept says whether the model expects it taken.
+  // The bank of every packet in flight is then open, so the model must
+  // take banks from records.
+  task write_swap(bit accept = 1, logic [31:0] other_bits = '0, logic [1:0] response_expected = 2'b00);
+    logic [1:0] response;
+    if (!model.lazy) jm_report::error("a swap under a model that fixes each packet's bank at acceptance");
+    if (accept) begin
+      model.swap_written();
+      swaps_accepted++;
+    end
+    csr.write(CSR_COMMAND, other_bits | (32'h1 << COMMAND_SWAP), response);
+    jm_report::check(response == response_expected,
+                     $sformatf("COMMAND %08h with SWAP: response %0d, expected %0d", other_bits | (32'h1 << COMMAND_SWAP),
+                               response, response_expected));
+  endtask
+
+  task read_status(output logic [31:0] status);
+    csr.read_ok(CSR_STATUS, status);
+    last_status = status;
+  endtask
+
+  // Polls for SWAP_DONE of the last accepted swap and checks the status
+  // and interrupt bits around it
+  task wait_swap_done(int unsigned limit = 5000, output bit done);
+    logic [31:0] status;
+    logic [31:0] irq;
+    done = 0;
+    for (int unsigned n = 0; n < limit; n++) begin
+      read_status(status);
+      if (status[STATUS_SWAP_DONE]) begin
+        done = 1;
+        break;
+      end
+      jm_report::check(status[STATUS_SWAP_PENDING], $sformatf("STATUS %08h: neither SWAP_PENDING nor SWAP_DONE after a swap",
+                                                              status));
+      repeat (10) @(ctrl.monitor);
+    end
+    if (!done) begin
+      jm_report::error($sformatf("SWAP_DONE not set in %0d polls, STATUS %08h", limit, status));
+      return;
+    end
+    model.swap_done_seen();
+    swap_done_cycles.push_back(cycle);
+    jm_report::check(!status[STATUS_SWAP_PENDING] && status[STATUS_ACTIVE_BANK] == model.active_bank(),
+                     $sformatf("STATUS %08h with SWAP_DONE, expected bank %0d active and no swap pending", status,
+                               model.active_bank()));
+    csr.read_ok(CSR_IRQ_STATUS, irq);
+    jm_report::check(irq[IRQ_SWAP_DONE], $sformatf("IRQ_STATUS %08h without SWAP_DONE after STATUS showed it", irq));
+    csr.write_ok(CSR_IRQ_STATUS, 32'h1 << IRQ_SWAP_DONE);
+  endtask
+
+  // A swap that must be taken, and its completion
+  task swap_banks(int unsigned limit = 5000);
+    bit done;
+    write_swap(1);
+    wait_swap_done(limit, done);
+  endtask
+
+  // IRQ_STATUS bits expected set and clear, then cleared by software
+  task check_irq(logic [31:0] set_bits, logic [31:0] clear_bits, string what);
+    logic [31:0] irq;
+    csr.read_ok(CSR_IRQ_STATUS, irq);
+    jm_report::check((irq & set_bits) == set_bits && (irq & clear_bits) == 0,
+                     $sformatf("%s: IRQ_STATUS %08h, expected bits %08h set and %08h clear", what, irq, set_bits,
+                               clear_bits));
+    csr.write_ok(CSR_IRQ_STATUS, irq & (set_bits | clear_bits));
   endtask
 
   task set_global(int index, reg_t value);
@@ -547,19 +674,19 @@ class jm_env;
     model.ring_enabled[r] = 1;
   endtask
 
+  // The default verdict and the budget are those of the active bank
   task configure_block(bit default_keep, int budget = 0, logic [47:0] timeout = 48'd1_000_000_000,
                        int event_ring = 0, int flow_end_ring = 0, int block_idle = 64);
-    csr.write_ok(CSR_SEARCH_BUDGET, budget);
+    int active = model.active_bank();
+    write_program_settings(active, model.banks[active].number, default_keep, 16'(budget));
     csr.write_ok(CSR_TIMEOUT_LO, timeout[31:0]);
     csr.write_ok(CSR_TIMEOUT_HI, 32'(timeout[47:32]));
     csr.write_ok(CSR_RING_SELECT, {20'h0, 4'(flow_end_ring), 4'h0, 4'(event_ring)});
     csr.write_ok(CSR_BLOCK_IDLE, block_idle);
-    model.cfg.default_keep = default_keep;
-    model.cfg.search_budget = budget;
     model.cfg.default_timeout = timeout;
     model.cfg.event_ring = event_ring;
     model.cfg.flow_end_ring = flow_end_ring;
-    csr.write_ok(CSR_CTRL, {30'h0, default_keep, 1'b0});
+    csr.write_ok(CSR_CTRL, 32'h0);
   endtask
 
   // Ports resynchronize on every enable, so they must be idle around it
@@ -623,9 +750,10 @@ class jm_env;
 
   // Waits until every expected record has arrived or nothing moves
   // Polls the engine counters until every packet the model ran has finished
-  task wait_finished(int unsigned quiet_cycles = 20000);
+  task wait_finished_for(int unsigned quiet_cycles, output bit all_finished);
     longint unsigned previous = 0;
     longint unsigned quiet_since = cycle;
+    all_finished = 0;
     forever begin
       longint unsigned finished = 0;
       logic [31:0]     value;
@@ -633,7 +761,10 @@ class jm_env;
         csr.read_ok(CSR_COUNTER_BASE + 16'h80 + 16'(32 * e), value);
         finished += value;
       end
-      if (finished == model.counts.engine[ENGINE_FINISHED]) break;
+      if (finished == model.counts.engine[ENGINE_FINISHED]) begin
+        all_finished = 1;
+        break;
+      end
       if (finished != previous) begin
         previous = finished;
         quiet_since = cycle;
@@ -643,11 +774,21 @@ class jm_env;
     end
   endtask
 
+  // With every packet ended, the model resolves the banks of packets whose
+  // epoch is certain at once, and of those without a record once nothing
+  // more arrives
+  task wait_finished();
+    bit all_finished;
+    wait_finished_for(20000, all_finished);
+  endtask
+
   task wait_drained(int unsigned quiet_cycles = 20000);
     longint unsigned last_seen;
     longint unsigned quiet_since;
+    bit              all_finished;
     wait_ports_idle();
-    wait_finished();
+    wait_finished_for(20000, all_finished);
+    if (all_finished) model.settle(1);
     last_seen = rings.records_seen;
     quiet_since = cycle;
     while (scoreboard.outstanding() > 0 || cycle - quiet_since < 200) begin
@@ -660,6 +801,8 @@ class jm_env;
     end
     while (!memory.quiet() || !host.quiet()) @(ctrl.monitor);
     repeat (2 * rings.poll_interval + 50) @(ctrl.monitor);
+    if (all_finished) model.settle(2);
+    report_model_problems();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -978,6 +1121,11 @@ class jm_env;
     longint unsigned drops[16];
     logic [31:0]     value;
     wait_drained(final_quiet);
+    model.settle(3);
+    report_model_problems();
+    if (model.lazy)
+      jm_report::info($sformatf("banks of %0d packets taken from their records, records on bank 0: %0d, bank 1: %0d",
+                                model.lazy_resolved, scoreboard.bank_records[0], scoreboard.bank_records[1]));
     dump_rings();
     for (int r = 0; r < 16; r++) begin
       csr.read_ok(CSR_COUNTER_BASE + 16'h200 + 16'(16 * r + 4 * RING_FULL), value);

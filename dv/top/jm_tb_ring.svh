@@ -17,6 +17,9 @@ class jm_scoreboard;
   // Records that may arrive on any ring of a set (program rewritten under traffic)
   int              ring_alias[16];
 
+  // Capture and event records matched, by the bank in them
+  longint unsigned bank_records[2];
+
   function new(jm_model model);
     this.model = model;
     foreach (ring_alias[r]) ring_alias[r] = r;
@@ -36,12 +39,33 @@ class jm_scoreboard;
     return text;
   endfunction
 
+  // A record of a packet whose bank the model takes from its records is
+  // held by the model until the packet is resolved, and then checked here
   function void check(jm_record observed);
+    if (model.claim(observed)) begin
+      while (model.replay.size() > 0) check_record(model.replay.pop_front());
+      return;
+    end
+    check_record(observed);
+  endfunction
+
+  local function void count_bank(jm_record observed);
+    if (observed.kind == KIND_CAPTURE && observed.bytes.size() >= TRAILER_BYTES) begin
+      trailer_t trailer = trailer_t'(unpack_bytes(observed.bytes, observed.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
+      bank_records[trailer.flags.bank]++;
+    end else if (observed.kind == KIND_EVENT) begin
+      event_record_t event_record = event_record_t'(unpack_bytes(observed.bytes, 0, EVENT_BYTES));
+      bank_records[event_record.bank]++;
+    end
+  endfunction
+
+  local function void check_record(jm_record observed);
     int        ring = observed.ring;
     jm_record  candidates[$];
     int        positions[$];
     int        rings[$];
     observed_count[ring]++;
+    count_bank(observed);
     if (observed.kind == KIND_EVENT) begin
       check_event(observed);
       return;
@@ -164,7 +188,7 @@ class jm_scoreboard;
   endfunction
 
   function int outstanding();
-    int count = 0;
+    int count = model.unresolved();
     for (int r = 0; r < 16; r++) begin
       if (lossy[r]) continue;
       for (int i = 0; i < model.expected[r].size(); i++) if (!model.expected[r][i].optional) count++;

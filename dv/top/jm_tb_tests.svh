@@ -66,6 +66,7 @@ class jm_tests;
     jm_program    prog = new("keep-all");
     jm_pcap_frame frames[$];
     search_key_t  zero = '0;
+    logic [15:0]  former[2] = '{CSR_FORMER_BUDGET, CSR_FORMER_CLASS};
 
     env.wait_reset_done();
 
@@ -82,8 +83,19 @@ class jm_tests;
     jm_report::check(value == 0, $sformatf("IRQ_STATUS reads %08h after reset", value));
     env.csr.read_ok(CSR_IRQ_ENABLE, value);
     jm_report::check(value == 0, $sformatf("IRQ_ENABLE reads %08h after reset", value));
-    env.csr.read_ok(CSR_SEARCH_BUDGET, value);
-    jm_report::check(value == 0, $sformatf("SEARCH_BUDGET reads %08h after reset", value));
+    for (int b = 0; b < PROGRAM_BANKS; b++) begin
+      env.csr.read_ok(bank_register(b, BANK_SEARCH_BUDGET), value);
+      jm_report::check(value == 0, $sformatf("SEARCH_BUDGET[%0d] reads %08h after reset", b, value));
+      env.csr.read_ok(bank_register(b, BANK_PROGRAM), value);
+      jm_report::check(value == 0, $sformatf("PROGRAM[%0d] reads %08h after reset", b, value));
+      env.csr.read_ok(class_register(b, 15, 1), value);
+      jm_report::check(value == 0, $sformatf("CLASS_NEW_FLOW[%0d][15] reads %08h after reset", b, value));
+    end
+    foreach (former[i]) begin
+      env.csr.read(former[i], value, response);
+      jm_report::check(response == 2'b10 && value == 0,
+                       $sformatf("read of the former register %04h gave %08h response %0d", former[i], value, response));
+    end
     env.csr.read_ok(CSR_SCAN_INTERVAL, value);
     jm_report::check(value == 0, $sformatf("SCAN_INTERVAL reads %08h after reset", value));
     env.csr.read_ok(CSR_TIME_INCREMENT, value);
@@ -528,13 +540,15 @@ class jm_tests;
     logic [1:0]      read_response;
     logic [1:0]      write_response;
     bit              done;
-    logic [15:0]     changed[8] = '{CSR_CTRL, CSR_IRQ_ENABLE, CSR_SEARCH_BUDGET, CSR_RING_SELECT, CSR_BLOCK_IDLE,
-                                     CSR_GLOBAL_BASE, CSR_TIME_INCREMENT, CSR_SCAN_INTERVAL};
-    logic [31:0]     reset_values[8] = '{32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, TIME_INCREMENT_RESET, 32'h0};
+    logic [15:0]     changed[10] = '{CSR_CTRL, CSR_IRQ_ENABLE, CSR_BANK_BASE + BANK_SEARCH_BUDGET, CSR_RING_SELECT,
+                                      CSR_BLOCK_IDLE, CSR_GLOBAL_BASE, CSR_TIME_INCREMENT, CSR_SCAN_INTERVAL,
+                                      CSR_BANK_BASE + BANK_PROGRAM, CSR_BANK_BASE + BANK_CLASS};
+    logic [31:0]     reset_values[10] = '{32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, TIME_INCREMENT_RESET, 32'h0, 32'h0,
+                                         32'h0};
     bring_up();
     start_keep_all(0);
     env.csr.write_ok(CSR_IRQ_ENABLE, 32'h41);
-    env.csr.write_ok(CSR_SEARCH_BUDGET, 32'd500);
+    env.set_budget(0, 16'd500);
     env.csr.write_ok(CSR_GLOBAL_BASE, 32'hCAFE_0001);
     for (int n = 0; n < 24; n++) void'(env.send(n % 4, flow_frame(n, 100 + 40 * n), -1, 2));
     env.wait_drained();
@@ -1802,8 +1816,7 @@ class jm_tests;
     go();
     for (int k = 0; k < 2; k++) begin
       jm_tx_frame frame;
-      env.csr.write_ok(CSR_SEARCH_BUDGET, budgets[k]);
-      env.model.cfg.search_budget = budgets[k];
+      env.set_budget(0, 16'(budgets[k]));
       frame = env.send(0, udp_frame(32'h0a100001, 32'h0a100002, 1, 2, 20));
       env.wait_drained();
       if (!env.accept_cycle.exists(frame.mac_time) || !env.rings.descriptor_cycle.exists(frame.mac_time)) begin
