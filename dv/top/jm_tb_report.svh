@@ -103,3 +103,30 @@ class jm_bank_stats;
     run_max_cycle = cycle;
   endfunction
 endclass
+
+// Swap situations the tests reach, as the ports show them, for the cover
+// points of the program banks
+typedef enum int {
+  BANK_SWAP_LINE_RATE,
+  BANK_RESTART,
+  BANK_CONTINUE,
+  BANK_STANDBY_WRITE,
+  BANK_SWAP_REFUSED,
+  BANK_SWAP_WITH_COMMAND,
+  BANK_OLD_WRITE_REFUSED,
+  BANK_OLD_BUDGET_TAKEN,
+  BANK_OLD_INVALIDATE_TAKEN,
+  BANK_RUNAWAY_STOPPED,
+  BANK_SWAP_ENTRY_BUSY,
+  BANK_RESET_PENDING,
+  BANK_SWAP_AFTER_DONE,
+  BANK_SWAP_RING_FULL
+} bank_situation_e;
+
+class jm_bank_cover;
+  static bank_situation_e seen[$];
+
+  static function void note(bank_situation_e situation);
+    seen.push_back(situation);
+  endfunction
+endclass

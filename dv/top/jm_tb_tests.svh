@@ -1935,6 +1935,8 @@ class jm_tests;
                                jm_search_stats::far_count, longs));
   endtask
 
+  `include "jm_tb_bank_tests.svh"
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
@@ -1974,6 +1976,16 @@ class jm_tests;
       "alu_flush": alu_flush();
       "exhaustion": exhaustion();
       "bank_run": bank_run();
+      "bank_swap_line_rate": bank_swap_line_rate();
+      "bank_program_restart": bank_program_restart();
+      "bank_standby_junk": bank_standby_junk();
+      "bank_refusals": bank_refusals();
+      "bank_runaway": bank_runaway();
+      "bank_swap_handoff": bank_swap_handoff();
+      "bank_swap_update": bank_swap_update();
+      "bank_reset_pending": bank_reset_pending();
+      "bank_back_to_back": bank_back_to_back();
+      "bank_ring_full": bank_ring_full();
       default: begin
         jm_report::error($sformatf("unknown test '%s'", name));
         env.finish_now();
