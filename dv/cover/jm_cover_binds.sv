@@ -95,3 +95,21 @@ bind jm_flowctx_fill jm_cover_flowctx_fill #(
     .write_done_valid  (write_done_valid),
     .write_done_id     (write_done_id)
 );
+
+// -----------------------------------------------------------------------------
+// Program banks
+// -----------------------------------------------------------------------------
+
+bind jm_csr jm_cover_bank_csr #(
+    .CFG(CFG)
+) u_cover_bank (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .active_bank(active_bank),
+    .engine_bank(engine_bank),
+    .thread_busy(thread_busy),
+    .thread_bank(thread_bank),
+    .programs   (programs)
+);
+
+bind jm_top jm_cover_bank_tests u_cover_bank_tests (.clk(clk));
