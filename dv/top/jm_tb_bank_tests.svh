@@ -189,19 +189,22 @@
   // Program number: restart or continue across a swap
   // ---------------------------------------------------------------------------
 
-  // Flows first to first + count - 1 carry "abcdefgh" in three packets, the
-  // second packets sent around a swap
+  // A TCP frame of flow f whose payload is exactly the text, so that no
+  // padding follows it
+  function bytes_t text_frame(int flow, string text);
+    return tcp_frame(32'h0a300000 + flow, 32'h0a310001, 16'(2000 + flow), 16'd80, text.len(), text);
+  endfunction
+
+  // Flows first to first + count - 1 carry "abcdefgh" in three packets: the
+  // first ends on "a" before the swap, the second ("bcdefg") is sent around
+  // it and the third ("h") after SWAP_DONE
   task pattern_across_swap(int first, int count);
-    for (int f = first; f < first + count; f++) void'(env.send(f % 4, tcp_frame(32'h0a300000 + f, 32'h0a310001,
-                                                                            16'(2000 + f), 16'd80, 40, "xxabc"), -1, 2));
-    env.wait_ports_idle();
-    repeat (300) @(env.ctrl.monitor);
-    for (int f = first; f < first + count; f++) void'(env.send((f + 1) % 4, tcp_frame(32'h0a300000 + f, 32'h0a310001,
-                                                                                  16'(2000 + f), 16'd80, 40, "de"), -1, 6));
+    for (int f = first; f < first + count; f++) void'(env.send(f % 4, text_frame(f, "zzzzzzzzzzzzzzzza"), -1, 2));
+    env.wait_drained();
+    for (int f = first; f < first + count; f++) void'(env.send((f + 1) % 4, text_frame(f, "bcdefg"), -1, 6));
     while (env.macs[0].queue.size() > count / 8) @(env.ctrl.monitor);
     env.swap_banks();
-    for (int f = first; f < first + count; f++) void'(env.send((f + 2) % 4, tcp_frame(32'h0a300000 + f, 32'h0a310001,
-                                                                                  16'(2000 + f), 16'd80, 40, "fghyy"), -1, 2));
+    for (int f = first; f < first + count; f++) void'(env.send((f + 2) % 4, text_frame(f, "hzzzzz"), -1, 2));
     env.wait_drained();
   endtask
 
@@ -246,16 +249,17 @@
     go();
 
     // Other numbers: a flow that reaches bank 1 starts again there, so no
-    // match completes on bank 1
+    // match completes at all
     first_order = env.model.packets;
     pattern_across_swap(0, flows);
     count_restarts(first_order, restarted, continued);
-    jm_report::info($sformatf("bank_program_restart: numbers 1 and 2: %0d packets restarted, %0d continued, %0d matches on bank 0, %0d on bank 1",
-                              restarted, continued, captures_on(2), captures_on(4)));
-    jm_report::check(restarted > 0 && continued == 0,
+    jm_report::info($sformatf("bank_program_restart: numbers 1 and 2: %0d packets restarted, %0d continued, %0d matches",
+                              restarted, continued, captures_on(2) + captures_on(4)));
+    jm_report::check(restarted == flows && continued == 0,
                      $sformatf("bank_program_restart: %0d restarts and %0d continued contexts across numbers 1 and 2",
                                restarted, continued));
-    jm_report::check(captures_on(4) == 0, "bank_program_restart: a match completed on bank 1 after a restart");
+    jm_report::check(captures_on(2) + captures_on(4) == 0,
+                     $sformatf("bank_program_restart: %0d matches completed across a restart", captures_on(2) + captures_on(4)));
     if (restarted > 0) jm_bank_cover::note(BANK_RESTART);
 
     // Equal numbers: bank 0 takes the encoding of bank 1, and flows continue
@@ -264,14 +268,14 @@
     first_order = env.model.packets;
     pattern_across_swap(flows, flows);
     count_restarts(first_order, restarted, continued);
-    jm_report::info($sformatf("bank_program_restart: numbers 2 and 2: %0d packets restarted, %0d continued, %0d matches on bank 1, %0d on bank 0",
-                              restarted, continued, captures_on(4), captures_on(5)));
-    jm_report::check(restarted == 0 && continued > 0,
+    jm_report::info($sformatf("bank_program_restart: numbers 2 and 2: %0d packets restarted, %0d continued, %0d matches on bank 0",
+                              restarted, continued, captures_on(5)));
+    jm_report::check(restarted == 0 && continued == flows,
                      $sformatf("bank_program_restart: %0d restarts and %0d continued contexts across equal numbers",
                                restarted, continued));
-    jm_report::check(captures_on(4) + captures_on(5) == flows,
-                     $sformatf("bank_program_restart: %0d of %0d matches completed across equal numbers",
-                               captures_on(4) + captures_on(5), flows));
+    jm_report::check(captures_on(5) == flows,
+                     $sformatf("bank_program_restart: %0d of %0d matches completed on bank 0 across equal numbers",
+                               captures_on(5), flows));
     if (continued > 0) jm_bank_cover::note(BANK_CONTINUE);
     env.set_enable(0);
     env.flush_and_check_table();
@@ -542,7 +546,7 @@
     env.model.markers[0] = 32'h4D00_0000;
     fork
       begin
-        for (int n = 0; n < 1600; n++) void'(env.send(n % 4, mark_frame(n % 200, 60 + (n % 5) * 40), -1, n % 2));
+        for (int n = 0; n < 2400; n++) void'(env.send(n % 4, mark_frame(n % 200, 60 + (n % 5) * 40), -1, 2 + n % 3));
         env.wait_ports_idle();
         traffic_done = 1;
       end
