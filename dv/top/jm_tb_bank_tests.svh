@@ -107,18 +107,15 @@
     env.check_irq(0, 32'h1 << IRQ_BANK_REJECTED, what);
   endtask
 
-  // Records of a ring, by flow index in arrival order: G0 names the bank,
-  // and a flow's records change bank no more often than swaps were taken
+  // Records of a ring: G0 names the bank, and a flow's records, in the order
+  // of their MAC times, change bank no more often than swaps were taken
   function void check_marks(int ring, reg_t marks[2], int swaps, output longint unsigned on_bank[2]);
-    time_t           last_time[int];
-    int              last_bank[int];
-    int              changes[int];
-    int              worst = 0;
+    int bank_at[int][longint unsigned];
+    int worst = 0;
     on_bank = '{0, 0};
     foreach (env.rings.rings[ring].received[i]) begin
       jm_record record = env.rings.rings[ring].received[i];
       trailer_t trailer;
-      int       flow;
       if (record.kind != KIND_CAPTURE) continue;
       trailer = trailer_t'(unpack_bytes(record.bytes, record.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
       on_bank[trailer.flags.bank]++;
@@ -128,17 +125,20 @@
       if (trailer.globals[0] != marks[trailer.flags.bank])
         jm_report::error($sformatf("ring %0d: %s on bank %0d carries G0 %08h, expected %08h", ring, record.label,
                                    trailer.flags.bank, trailer.globals[0], marks[trailer.flags.bank]));
-      if (trailer.flags.transient) continue;
-      flow = trailer.flow_index;
-      if (last_time.exists(flow) && trailer.mac_time < last_time[flow]) continue;
-      if (last_bank.exists(flow) && last_bank[flow] != trailer.flags.bank) changes[flow]++;
-      if (!changes.exists(flow)) changes[flow] = 0;
-      last_time[flow] = trailer.mac_time;
-      last_bank[flow] = trailer.flags.bank;
+      if (!trailer.flags.transient) bank_at[int'(trailer.flow_index)][trailer.mac_time] = trailer.flags.bank;
     end
-    foreach (changes[flow]) if (changes[flow] > worst) worst = changes[flow];
+    foreach (bank_at[flow]) begin
+      int changes = 0;
+      int last = -1;
+      int row[longint unsigned] = bank_at[flow];
+      foreach (row[mac_time]) begin
+        if (last >= 0 && row[mac_time] != last) changes++;
+        last = row[mac_time];
+      end
+      if (changes > worst) worst = changes;
+    end
     jm_report::info($sformatf("ring %0d: %0d records on bank 0, %0d on bank 1, %0d flows, at most %0d bank changes a flow",
-                              ring, on_bank[0], on_bank[1], changes.num(), worst));
+                              ring, on_bank[0], on_bank[1], bank_at.num(), worst));
     if (worst > swaps)
       jm_report::error($sformatf("ring %0d: a flow changed bank %0d times over %0d swaps", ring, worst, swaps));
   endfunction
