@@ -418,13 +418,12 @@
     expect_status(32'h1 << STATUS_BARRIER_DONE, 0, "barrier written with a refused swap");
     jm_bank_cover::note(BANK_SWAP_WITH_COMMAND);
 
-    // With a table clear, refused while the block runs: the clear's answer
+    // With a table clear, refused while the block runs: the clear's answer,
+    // and the swap still flagged
     env.csr.write(CSR_COMMAND, (32'h1 << COMMAND_SWAP) | (32'h1 << COMMAND_TABLE_CLEAR), response);
     jm_report::check(response == 2'b10, $sformatf("swap with a table clear while enabled: response %0d, expected SLVERR",
                                                   response));
-    env.csr.read_ok(CSR_IRQ_STATUS, value);
-    jm_report::info($sformatf("swap with a refused table clear: IRQ_STATUS %08h", value));
-    env.csr.write_ok(CSR_IRQ_STATUS, value & (32'h1 << IRQ_SWAP_REJECTED));
+    env.check_irq(32'h1 << IRQ_SWAP_REJECTED, 0, "swap with a refused table clear");
     expect_status(32'h1 << STATUS_CLEAR_BUSY, 0, "table clear written with a swap");
     expect_pending("after a swap with a table clear");
 
