@@ -2387,6 +2387,20 @@ each.
        value throughout, or the old value up to some search and the new one
        after it. One operand read returns the whole old or the whole new
        32-bit value.
+   * - Flow cache settings
+     - The flow cache keeps its own copy of ``TABLE_BASE_LO``,
+       ``TABLE_BASE_HI``, ``TABLE_SIZE``, ``SCAN_INTERVAL``,
+       ``DEFAULT_TIMEOUT_LO``, ``DEFAULT_TIMEOUT_HI``, ``CLASS_NEW_FLOW`` and
+       ``CTRL.ENABLE``, loaded one cycle after the register. It uses a
+       written value from the cycle after the one in which the write's
+       response is first presented. A TABLE_CLEAR written in the next access
+       after a base or size write clears the new table. The scanner starts
+       and stops one cycle after ``CTRL.ENABLE`` changes, so a visit can start
+       in the second cycle in which ENABLE is 0, which READY allows for
+       (section 9.3). The row above holds unchanged for the timeout and the
+       class registers, because a packet accepted after the response reaches
+       the flow cache many cycles later. Commands, their busy and done bits
+       and the block time are not delayed.
    * - ``CTRL.ENABLE`` and frames
      - Section 3.1.
    * - Block time write and expiry

@@ -16,8 +16,10 @@ module jm_flowctx
     input logic rst_n,
 
     // Configuration and commands
+    /* verilator lint_off UNUSEDSIGNAL */  // flow cache settings only
     input  block_cfg_t                         cfg,
     input  class_start_t [CFG.num_classes-1:0] class_start,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  time_t                              block_time,
     input  logic                               table_clear,
     input  logic                               cache_flush,
@@ -108,6 +110,44 @@ module jm_flowctx
   localparam int unsigned WRITES = CFG.writeback_entries;
   localparam int unsigned WID_W = (WRITES > 1) ? $clog2(WRITES) : 1;
   localparam int unsigned SCAN_W = jm_flowctx_pkg::BUCKET_W + 1;
+  localparam logic [4:0] TABLE_SIZE_RESET = 5'd16;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  // The settings are copied into registers here, so that the paths from the
+  // register block end at this boundary and not deep in the slices. The copy
+  // holds the reset values of the register block, and the fields that this
+  // unit does not read stay zero.
+  block_cfg_t                         settings;
+  class_start_t [CFG.num_classes-1:0] class_settings;
+  block_cfg_t                         cfg_q;
+  class_start_t [CFG.num_classes-1:0] class_start_q;
+
+  always_comb begin
+    settings                 = '0;
+    settings.enable          = cfg.enable;
+    settings.default_timeout = cfg.default_timeout;
+    settings.table_base      = cfg.table_base;
+    settings.table_size_log2 = cfg.table_size_log2;
+    settings.scan_interval   = cfg.scan_interval;
+    class_settings           = '0;
+    for (int unsigned index = 0; index < CFG.num_classes; index++) begin
+      class_settings[index].new_flow = class_start[index].new_flow;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q                 <= '0;
+      cfg_q.table_size_log2 <= TABLE_SIZE_RESET;
+      class_start_q         <= '0;
+    end else begin
+      cfg_q         <= settings;
+      class_start_q <= class_settings;
+    end
+  end
 
   // ===========================================================================
   // Slices
@@ -144,8 +184,8 @@ module jm_flowctx
     ) u_slice (
         .clk                (clk),
         .rst_n              (rst_n),
-        .cfg                (cfg),
-        .class_start        (class_start),
+        .cfg                (cfg_q),
+        .class_start        (class_start_q),
         .block_time         (block_time),
         .lookup_valid       (lookup_valid[slice]),
         .lookup_ready       (lookup_ready[slice]),
@@ -205,7 +245,7 @@ module jm_flowctx
   ) u_mem (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg             (cfg),
+      .cfg             (cfg_q),
       .table_clear     (table_clear),
       .clear_busy      (clear_busy),
       .clear_done      (clear_done),
@@ -297,7 +337,7 @@ module jm_flowctx
   logic                scan_hold;
   logic                scan_taken;
 
-  assign scan_buckets = SCAN_W'(1) << (cfg.table_size_log2 - 5'd1);
+  assign scan_buckets = SCAN_W'(1) << (cfg_q.table_size_log2 - 5'd1);
   assign scan_bucket  = jm_flowctx_pkg::bucket_t'(scan_next_q);
   assign scan_slice   = (NS > 1) ? scan_next_q[SLICE_IW-1:0] : '0;
   assign scan_hold    = flush_busy_q || clear_busy;
@@ -312,8 +352,8 @@ module jm_flowctx
       if (!scan_request_q && (scan_wait_q != '1)) begin
         scan_wait_q <= scan_wait_q + 1'b1;
       end
-      if (!scan_request_q && !scan_hold && cfg.enable && (cfg.scan_interval != '0)
-          && (scan_wait_q >= cfg.scan_interval - 1'b1)) begin
+      if (!scan_request_q && !scan_hold && cfg_q.enable && (cfg_q.scan_interval != '0)
+          && (scan_wait_q >= cfg_q.scan_interval - 1'b1)) begin
         scan_request_q <= 1'b1;
         scan_wait_q    <= '0;
       end

@@ -370,6 +370,26 @@ module jm_flowctx_port_fv
   end
 
   // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  // The unit's copy of the settings resets to the values that the constant
+  // settings above hold, and then copies them in every cycle. The copy of
+  // ENABLE is left free, because the scanner stays off with an interval of 0.
+  logic settings_copied;
+
+  always_comb begin
+    settings_copied = (u_flowctx.cfg_q.table_base == cfg.table_base)
+        && (u_flowctx.cfg_q.table_size_log2 == cfg.table_size_log2)
+        && (u_flowctx.cfg_q.scan_interval == cfg.scan_interval)
+        && (u_flowctx.cfg_q.default_timeout == cfg.default_timeout)
+        && (u_flowctx.class_start_q == class_start);
+    if (rst_n) begin
+      settings_copied_inv : assert (settings_copied);
+    end
+  end
+
+  // ===========================================================================
   // Invariants
   // ===========================================================================
 

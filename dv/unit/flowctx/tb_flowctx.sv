@@ -2141,11 +2141,13 @@ module tb_flowctx;
   string meet_names[5] = '{"T3 fill", "T3 fill error", "T3 retirement", "T3 scanner", "T5"};
   int unsigned meet_number = 0;
 
-  // Waits until the scanner is parked before a bucket of set 0 of slice 0
+  // Waits until the scanner is parked before a bucket of set 0 of slice 0.
+  // The unit takes the interval a cycle late, and with an interval of 8 no
+  // visit is requested in the cycles after the stop.
   task automatic park_scanner();
     int unsigned waited;
     waited = 0;
-    cfg.scan_interval = 32'd1;
+    cfg.scan_interval = 32'd8;
     while (((u_flowctx.scan_next_q % 4) != 3) && waited < 5000) begin
       @(posedge clk);
       waited++;
