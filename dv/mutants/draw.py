@@ -13,6 +13,9 @@ SEED = "jember-mutants-1"
 CONTROL_COUNT = 15
 DATAPATH_COUNT = 15
 
+# Later draws over the lines that a change adds
+ADDED_SEED = "jember-mutants-added"
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 TESTS = ROOT / "dv/unit/tests.txt"
@@ -235,10 +238,12 @@ def unit_test(unit, listed):
 # =============================================================================
 
 
-def main():
-    if TABLE.exists():
-        sys.exit(f"draw: {TABLE.relative_to(ROOT)} exists; the draw is made once")
-    listed = [t for t in re.sub(r"#.*", "", TESTS.read_text()).split()]
+def listed_tests():
+    return [t for t in re.sub(r"#.*", "", TESTS.read_text()).split()]
+
+
+def candidate_pool(accept=lambda key: True):
+    """Candidate lines by unit and class, each as file:line -> (line, faults)."""
     pool = {}
     for unit_dir in sorted(p for p in (ROOT / "rtl").iterdir() if p.is_dir()):
         for path in sorted(unit_dir.glob("*.sv")):
@@ -246,7 +251,20 @@ def main():
                 continue
             for number, line, kind, faults in candidates(path):
                 key = f"{path.relative_to(ROOT)}:{number}"
-                pool.setdefault(unit_dir.name, {}).setdefault(kind, {})[key] = (line, faults)
+                if accept(key):
+                    pool.setdefault(unit_dir.name, {}).setdefault(kind, {})[key] = (line, faults)
+    return pool
+
+
+def by_place(key):
+    return (key.split(":")[0], int(key.split(":")[1]))
+
+
+def draw_all():
+    if TABLE.exists():
+        sys.exit(f"draw: {TABLE.relative_to(ROOT)} exists; the draw is made once")
+    listed = listed_tests()
+    pool = candidate_pool()
 
     sizes = {unit: sum(len(v) for v in kinds.values()) for unit, kinds in pool.items()}
     units = share(sizes, CONTROL_COUNT + DATAPATH_COUNT)
@@ -267,8 +285,7 @@ def main():
         counts = {"control": control[unit], "datapath": units[unit] - control[unit]}
         for kind, count in counts.items():
             lines = pool[unit].get(kind, {})
-            for key in sorted(shuf(list(lines), count, f"{SEED} {unit} {kind}"),
-                              key=lambda k: (k.split(":")[0], int(k.split(":")[1]))):
+            for key in sorted(shuf(list(lines), count, f"{SEED} {unit} {kind}"), key=by_place):
                 line, faults = lines[key]
                 operator = choice.choice(sorted(faults))
                 start, end, new = choice.choice(faults[operator])
@@ -288,6 +305,109 @@ def main():
     for unit in sorted(pool):
         print(f"{unit:10s} candidates {sizes[unit]:5d}  drawn {units[unit]:2d}"
               f"  control {control[unit]:2d}")
+
+
+# =============================================================================
+# Later draws over added lines
+# =============================================================================
+
+
+def git(*args):
+    done = subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True)
+    if done.returncode != 0:
+        sys.exit(f"draw: git {' '.join(args)} failed: {done.stderr.strip()}")
+    return done.stdout
+
+
+def added_lines(base):
+    """file:line of every line of rtl/ that HEAD adds to base."""
+    added = set()
+    path = None
+    for text in git("diff", "-U0", "--no-color", "--no-ext-diff", base, "HEAD", "--", "rtl/").splitlines():
+        if text.startswith("+++ "):
+            path = None if text == "+++ /dev/null" else text[6:]
+            continue
+        hunk = re.match(r"@@ -\S+ \+(\d+)(,(\d+))? @@", text)
+        if hunk and path:
+            first, count = int(hunk.group(1)), int(hunk.group(3) or "1")
+            added.update(f"{path}:{number}" for number in range(first, first + count))
+    return added
+
+
+def table_rows():
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        fields = line.split("\t")
+        if re.match(r"^m\d+$", fields[0]):
+            if len(fields) != 8:
+                sys.exit(f"draw: row {fields[0]} has {len(fields)} fields, not 8")
+            rows.append(fields)
+    return rows
+
+
+def draw_added(base, count):
+    """Append count rows over the lines added since base, half of them control."""
+    if not TABLE.exists():
+        sys.exit(f"draw: {TABLE.relative_to(ROOT)} missing; make the first draw")
+    if git("status", "--porcelain", "--", "rtl/", str(TABLE.relative_to(ROOT))).strip():
+        sys.exit("draw: rtl/ or the table differs from HEAD; commit first")
+    commit = git("rev-parse", "--verify", f"{base}^{{commit}}").strip()
+    marker = f"# Rows drawn by dv/mutants/draw.py --added {commit[:7]} "
+    if marker in TABLE.read_text():
+        sys.exit(f"draw: the lines added since {commit[:7]} are drawn already")
+
+    rows = table_rows()
+    taken = {f"{row[1]}:{row[2]}" for row in rows}
+    added = added_lines(commit)
+    pool = candidate_pool(lambda key: key in added and key not in taken)
+
+    counts = {"control": count // 2, "datapath": count - count // 2}
+    drawn = {}
+    for kind, number in counts.items():
+        lines = {k: v for unit in pool.values() for k, v in unit.get(kind, {}).items()}
+        if len(lines) < number:
+            sys.exit(f"draw: {len(lines)} added {kind} lines, {number} wanted")
+        drawn[kind] = sorted(shuf(sorted(lines, key=by_place), number,
+                                  f"{ADDED_SEED} {commit} {kind}"), key=by_place)
+        drawn[kind] = [(key, lines[key]) for key in drawn[kind]]
+
+    listed = listed_tests()
+    choice = random.Random(f"{ADDED_SEED} {commit}")
+    first = max(int(row[0][1:]) for row in rows) + 1
+    new_rows = []
+    for kind in counts:
+        for key, (line, faults) in drawn[kind]:
+            operator = choice.choice(sorted(faults))
+            start, end, new = choice.choice(faults[operator])
+            path, number = key.split(":")
+            unit = Path(path).parts[1]
+            new_rows.append([f"m{first + len(new_rows):02d}", path, number, line,
+                             line[:start] + new + line[end:], kind, operator,
+                             unit_test(unit, listed)])
+
+    text = TABLE.read_text()
+    if not text.endswith("\n"):
+        text += "\n"
+    text += (f"{marker}{count}, seed \"{ADDED_SEED}\", over the lines\n"
+             f"# of rtl/ added since that commit: {new_rows[0][0]} to {new_rows[-1][0]}.\n")
+    text += "".join("\t".join(row) + "\n" for row in new_rows)
+    TABLE.write_text(text)
+
+    for unit in sorted(pool):
+        sizes = {kind: len(pool[unit].get(kind, {})) for kind in counts}
+        print(f"{unit:10s} added candidates  control {sizes['control']:4d}"
+              f"  datapath {sizes['datapath']:4d}")
+    for row in new_rows:
+        print(f"{row[0]} {row[1]}:{row[2]} {row[5]} {row[6]} {row[7]}")
+
+
+def main():
+    if len(sys.argv) == 1:
+        draw_all()
+    elif len(sys.argv) == 4 and sys.argv[1] == "--added" and sys.argv[3].isdigit():
+        draw_added(sys.argv[2], int(sys.argv[3]))
+    else:
+        sys.exit("usage: draw.py [--added BASE COUNT]")
 
 
 if __name__ == "__main__":
