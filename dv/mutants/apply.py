@@ -26,22 +26,23 @@ def matches(path, old):
     return [n for n, text in enumerate(lines, 1) if text.rstrip("\r\n").strip() == old.strip()]
 
 
-def drawn_lines(file):
-    """The file's lines as the table was drawn from, or None without history."""
+def drawn_lines(ident, file):
+    """The file's lines as the row was drawn from, or None without history."""
     def git(*args):
         done = subprocess.run(["git", "-C", str(ROOT), *args], capture_output=True, text=True)
         return done.stdout if done.returncode == 0 else None
 
-    commit = git("log", "--diff-filter=A", "--format=%H", "-1", "--", str(TABLE.relative_to(ROOT)))
-    if not commit or not commit.strip():
+    # Oldest commit that adds or changes the row, which is the one that added it
+    commits = git("log", "--format=%H", "-G", f"^{ident}\t", "--", str(TABLE.relative_to(ROOT)))
+    if not commits or not commits.split():
         return None
-    text = git("show", f"{commit.strip()}:{file}")
+    text = git("show", f"{commits.split()[-1]}:{file}")
     return text.splitlines() if text is not None else None
 
 
-def closest(candidates, file, number, old):
+def closest(candidates, ident, file, number, old):
     """The one candidate whose neighbouring lines match the drawn file best."""
-    drawn = drawn_lines(file)
+    drawn = drawn_lines(ident, file)
     if drawn is None or not (0 < number <= len(drawn)) or drawn[number - 1] != old:
         return None
     scores = []
@@ -59,7 +60,7 @@ def closest(candidates, file, number, old):
     return candidates[scores.index(best)]
 
 
-def locate(file, number, old):
+def locate(ident, file, number, old):
     """Where the old text is now, as (path, line), or the reason it is not."""
     path = ROOT / file
     if path.is_file():
@@ -70,7 +71,7 @@ def locate(file, number, old):
         if len(found) == 1:
             return path, found[0], None
         if len(found) > 1:
-            pick = closest([(path, line) for line in found], file, number, old)
+            pick = closest([(path, line) for line in found], ident, file, number, old)
             if pick:
                 return pick[0], pick[1], None
             return None, None, f"ambiguous: old text on {len(found)} lines of {file}"
@@ -84,7 +85,7 @@ def locate(file, number, old):
     if len(found) == 1:
         return found[0][0], found[0][1], None
     if len(found) > 1:
-        pick = closest(found, file, number, old)
+        pick = closest(found, ident, file, number, old)
         if pick:
             return pick[0], pick[1], None
         places = ", ".join(f"{p.relative_to(ROOT)}:{n}" for p, n in found)
@@ -96,7 +97,7 @@ def main():
     if len(sys.argv) not in (2, 3):
         sys.exit("usage: apply.py ID [COPY_ROOT]")
     ident, file, number, old, new = row(sys.argv[1])[:5]
-    path, line, reason = locate(file, int(number), old)
+    path, line, reason = locate(ident, file, int(number), old)
     if reason:
         print(reason)
         sys.exit(2 if reason.startswith("gone") else 3)
