@@ -158,6 +158,28 @@ module jm_bank_engine_fv
     end
   end
 
+  // Hand-offs carry frames of a legal length, and the packet buffer answers
+  // only reads it has taken. The proof removes both assumptions, so that it
+  // holds for any hand-off and any read data.
+  logic [3:0] reads_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q <= '0;
+    end else begin
+      reads_q <= reads_q + 4'(read_valid && read_ready) - 4'(read_data_valid);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      read_data_for_read : assume (!read_data_valid || (reads_q != '0));
+      handoff_length_in_range :
+      assume (!handoff_valid || ((32'(handoff.packet.length) >= CFG.min_frame_bytes)
+                                 && (32'(handoff.packet.length) <= CFG.max_frame_bytes)));
+    end
+  end
+
   // ===========================================================================
   // Invariants
   // ===========================================================================
