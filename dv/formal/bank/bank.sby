@@ -4,6 +4,7 @@ enginecover engine_unit cover
 csr csr_unit
 csrcover csr_unit cover
 tcam tcam_unit
+timing tcam_unit
 tcamcover tcam_unit cover
 
 [options]
@@ -17,6 +18,8 @@ csrcover: mode cover
 csrcover: depth 24
 tcam: mode prove
 tcam: depth 6
+timing: mode prove
+timing: depth 6
 tcamcover: mode cover
 tcamcover: depth 16
 
@@ -26,6 +29,7 @@ enginecover: smtbmc bitwuzla
 csr: smtbmc bitwuzla
 csrcover: smtbmc bitwuzla
 tcam: smtbmc bitwuzla
+timing: smtbmc bitwuzla
 tcamcover: smtbmc bitwuzla
 
 [script]
@@ -36,6 +40,7 @@ csr_unit: read_slang -D FORMAL jm_pkg.sv jm_reg_slice.sv jm_fifo.sv jm_csr_time.
 csr_unit: prep -top jm_bank_csr_fv
 tcam_unit: read_slang -D FORMAL fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv jm_pkg.sv jm_ram_pkg.sv jm_ram_1r1w.sv jm_tcam_port.sv jm_tcam.sv jm_bank_update_shadow.sv jm_bank_store_shadow.sv jm_bank_tcam_fv.sv --top jm_bank_tcam_fv
 tcam_unit: prep -top jm_bank_tcam_fv
+timing: chformal -remove c:*no_search_under_hold c:*update_index_in_range c:*search_sees_whole_entries c:*ordered_update_after_searches_of_its_bank c:*store_matches_reference c:*actions_match_reference
 flatten
 cover: chformal -remove -assert
 memory_map
