@@ -16,15 +16,16 @@ FORMAL_JOBS       ?= $(JOBS)
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2 boolector bitwuzla
 # The longest proofs come first, so that they start first under -j
 FORMAL_PROOFS  := dispatch.place dispatch.order parse.bound parse.waitqueue0 parse.waitqueue1 \
-                  verdict.bound parse.order parse.waitstage \
+                  verdict.bound parse.order parse.waitstage bank.tcam \
                   parse.known parse.cover parse.bmc parse.stamps parse.waitout \
                   verdict.known verdict.cover \
                   cells.unique cells.starve \
                   release.prove release.cover \
                   dispatch.handoff dispatch.lock dispatch.cover dispatch.bmc \
                   flowctx.rules flowctx.rulescover flowctx.portcover \
-                  flowctx.cover
-FORMAL_SIMS    := parse verdict cells release dispatch flowctx
+                  flowctx.cover \
+                  bank.engine bank.csr bank.tcamcover bank.enginecover bank.csrcover
+FORMAL_SIMS    := parse verdict cells release dispatch flowctx bank
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
                   $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)
 
