@@ -60,3 +60,29 @@ bind jm_verdict jm_verdict_sva #(
 ) u_verdict_sva (
     .*
 );
+
+// -----------------------------------------------------------------------------
+// Program banks
+// -----------------------------------------------------------------------------
+
+bind jm_engine jm_bank_engine_sva #(
+    .CFG(CFG)
+) u_bank_engine_sva (
+    .*
+);
+
+bind jm_csr jm_bank_csr_sva #(
+    .CFG(CFG)
+) u_bank_csr_sva (
+    .*
+);
+
+// Each hit is checked against its own entry only. The search for a lower
+// match runs over every entry of the bank for each result, which is too slow
+// at full size.
+bind jm_tcam jm_bank_tcam_sva #(
+    .CFG        (CFG),
+    .FULL_LOOKUP(1'b0)
+) u_bank_tcam_sva (
+    .*
+);
