@@ -24,7 +24,7 @@ FORMAL_PROOFS  := dispatch.place dispatch.order parse.bound parse.waitqueue0 par
                   dispatch.handoff dispatch.lock dispatch.cover dispatch.bmc \
                   flowctx.rules flowctx.rulescover flowctx.portcover \
                   flowctx.cover \
-                  bank.engine bank.csr bank.tcamcover bank.enginecover bank.csrcover
+                  bank.engine bank.csr bank.timing bank.tcamcover bank.enginecover bank.csrcover
 FORMAL_SIMS    := parse verdict cells release dispatch flowctx bank
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/results/proof/%.result) \
                   $(FORMAL_SIMS:%=$(FORMAL_BUILD)/results/sim/%.result)
