@@ -1042,42 +1042,14 @@ is taken as a new flow's, so a program with other state encodings restarts
 every flow cleanly on its first packet, and one with the same number
 continues them (section 6.1).
 
-A swap is written as ``COMMAND.SWAP``. From that write until
-``STATUS.SWAP_DONE`` rises the swap is pending, and the bank that was active
-is the old bank. The swap proceeds in the steps of the table below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Step
-     - Condition and effect
-   * - Accept
-     - ``COMMAND.SWAP`` with no swap pending. ``STATUS.SWAP_PENDING`` is set
-       and ``STATUS.SWAP_DONE`` cleared.
-   * - Flip
-     - The first cycle from the accepting one in which no entry update of
-       either bank is in progress. ``STATUS.ACTIVE_BANK`` changes. No entry
-       update starts in this cycle, so none straddles the flip.
-   * - Done
-     - The flip has reached every engine, and no thread holds a packet on
-       the old bank. ``STATUS.SWAP_DONE`` and ``IRQ_STATUS.SWAP_DONE`` are
-       set in the next cycle and ``STATUS.SWAP_PENDING`` is cleared. The
-       old bank is then the standby bank.
-
-A packet handed to a thread before the flip reaches its engine runs on the
-old bank, and one handed over later runs on the new active bank. The time
-from the flip to its arrival at the engines is a few cycles and is not
-stated, so packets handed off around the flip may run on either bank, but a
+A swap is written as ``COMMAND.SWAP``. The active bank flips once no entry
+update is in progress, and the swap is done (``STATUS.SWAP_DONE``) once the
+flip has reached every engine and no thread holds a packet on the old bank.
+Section 9.3.1 gives the steps, the writes a pending swap refuses, and the
+outcome wherever a swap meets a hand-off, a retirement, an entry update, a
+barrier or a reset. Every engine takes the flip in the same cycle, and the
+packets of one flow are handed off one at a time in arrival order, so a
 flow's packets change bank once for each swap, in arrival order.
-
-Writes that meet a swap have the outcomes of section 9.3. In short, writes to
-the standby bank take effect at once, with no ordering against searches,
-because no thread reads that bank. Writes to the active bank follow section
-5.6. While a swap is pending, a second swap is refused and writes to the old
-bank are refused, except an entry INVALIDATE and a ``SEARCH_BUDGET`` write.
-These two can only end the old bank's packets sooner, so a program that runs
-away on the old bank can still be stopped and the swap completed.
 
 6 Execution
 ===========
@@ -1146,8 +1118,8 @@ reads the values that held before step 1.
 5. The state, channel, event and stack are updated (sections 6.3 and 6.4).
 
 After step 5 the packet ends with reason FINISH if the opcode is FINISH.
-Otherwise it ends with reason BUDGET if ``SEARCH_BUDGET`` is nonzero and the
-number of searches of the packet has reached it. Otherwise the next search
+Otherwise it ends with reason BUDGET if ``SEARCH_BUDGET[b]`` of the thread's
+bank *b* is nonzero and the number of searches of the packet has reached it. Otherwise the next search
 is issued.
 
 6.3 Channels and stack
@@ -1210,8 +1182,8 @@ the frame at depth *b* + 1 and *d* = *D* - *b*. When the packet ends without
 having entered the flow layer, the saved channel, state, depth and frames are
 left as they were.
 
-A null context behaves as a new context of the packet's class (section 7.2)
-that is never saved.
+A null context behaves as a new context of the packet's class in the
+thread's bank (section 6.1) that is never saved.
 
 6.5 Data control
 ----------------
@@ -2580,7 +2552,8 @@ The counters not defined elsewhere count the events in the table below.
    * - ``kept``, ``dropped``
      - Such a packet ends with keep or with drop
    * - ``default_verdict``
-     - Such a packet takes ``DEFAULT_KEEP`` as its verdict
+     - Such a packet takes ``PROGRAM[b].DEFAULT_KEEP`` of its bank as its
+       verdict
    * - ``no_match``, ``budget``, ``stack_error``
      - Such a packet ends with reason NO_MATCH, BUDGET or STACK
    * - ``event_record``
@@ -2647,6 +2620,19 @@ each.
        value throughout, or the old value up to some search and the new one
        after it. One operand read returns the whole old or the whole new
        32-bit value.
+   * - Flow cache settings
+     - The flow cache keeps its own copy of ``TABLE_BASE_LO``,
+       ``TABLE_BASE_HI``, ``TABLE_SIZE``, ``SCAN_INTERVAL``,
+       ``DEFAULT_TIMEOUT_LO``, ``DEFAULT_TIMEOUT_HI`` and ``CTRL.ENABLE``,
+       loaded one cycle after the register. It uses a
+       written value from the cycle after the one in which the write's
+       response is first presented. A TABLE_CLEAR written in the next access
+       after a base or size write clears the new table. The scanner starts
+       and stops one cycle after ``CTRL.ENABLE`` changes, so a visit can start
+       in the second cycle in which ENABLE is 0, which READY allows for
+       (section 9.3). The row above holds unchanged for the timeout, because a packet accepted after the response reaches
+       the flow cache many cycles later. Commands, their busy and done bits
+       and the block time are not delayed.
    * - ``CTRL.ENABLE`` and frames
      - Section 3.1.
    * - Block time write and expiry
@@ -2670,26 +2656,11 @@ each.
        that carries its record or an earlier one (section 8.6).
    * - Barrier and hand-off
      - Packets handed off after the barrier command are not waited for.
-   * - Swap and hand-off
-     - A packet handed off in the cycles around the flip may run on either
-       bank. A flow's packets change bank once per swap, in arrival order
-       (section 5.7).
-   * - Swap and retirement
-     - A thread that retires in the cycle of the flip or later still counts
-       as holding the old bank until its retirement. ``SWAP_DONE`` follows
-       the last of them.
-   * - Swap and entry update
-     - The flip waits for the update in progress and no update starts in the
-       flip cycle. An update written after the flip is of the bank that is
-       then active or standby (section 5.7).
-   * - Swap and barrier
-     - Independent. A barrier's snapshot holds threads of either bank.
-   * - Swap and reset
-     - Reset ends the swap with bank 0 active and every entry of both banks
-       invalid.
+   * - Swap and hand-off, retirement, entry update, barrier or reset
+     - Section 9.3.1.
    * - Standby bank writes and searches
      - No search reads the standby bank, so its writes are not ordered
-       against searches.
+       against searches (section 9.3.1).
 
 11 Reset and mode changes
 =========================
@@ -2849,7 +2820,7 @@ TABLE_SIZE   Records    Buckets      Per cycle      Interval 256
 12.5 Verdict bound
 ------------------
 
-With ``SEARCH_BUDGET`` = *B* > 0, every accepted packet reaches its verdict
+With ``SEARCH_BUDGET[b]`` = *B* > 0 in both banks, every accepted packet reaches its verdict
 within *T* cycles of its acceptance, where
 
    *T* = *T0* + 4\ *M* + *N* (*B* *S* + *H*)
