@@ -5,7 +5,7 @@ Jember-DPI formal proofs
 1 Design
 ========
 
-The five properties that the requirements name are proved with SymbiYosys
+The six properties that the requirements name are proved with SymbiYosys
 on the units that carry them, at the proof size of the interface
 specification (section 1.2), which has two ports, sixteen cells, one engine
 of four threads, eight program store entries and one cache slice of two
@@ -30,7 +30,7 @@ instantiates it and holds the same properties and assumptions as concurrent
 assertions. A testbench per harness binds the checker into the unit and
 drives it with random traffic that keeps the contracts, so every property
 also runs in the simulator, where a broken assumption is reported as an
-assertion failure. Three checkers are also bound into the units of the
+assertion failure. Six checkers are also bound into the units of the
 top-level testbench (section 7.2).
 
 A proof is named by its harness and its task, as ``make formal`` reports it
@@ -100,6 +100,21 @@ unproved.
        45 counted cycles (section 4.7). The tighter figure of 24 cycles is
        checked by ``parse.bound`` only for waits in which every output
        stays ready (section 9).
+   * - Every search of a packet names the bank its thread took at hand-off,
+       and program writes meet no packet of another bank
+     - ``bank.engine``, ``bank.csr``, ``bank.tcam``, ``bank.timing``
+     - ``jm_engine`` sends every search on the bank of its thread, which
+       keeps that bank from hand-off until the search results are back.
+       ``jm_csr`` never runs an unordered update on the active bank or on
+       a bank that a busy thread holds, runs no entry WRITE and changes no
+       program number, default verdict or class table of a bank other than
+       the active one while a busy thread holds it, never flips the active
+       bank while an update is offered or in progress, and never shows
+       SWAP_DONE while a busy thread holds a bank other than the active
+       one. ``jm_tcam`` returns for every search the entries of its bank
+       as a reference store holds them, each update applied whole, and
+       completes an ordered update only with no search of its bank in
+       flight. Section 4.8 joins the parts.
 
 Cycles in a bound are counted only while every output of the unit is
 ready, so the bound holds under any back-pressure. A bound is checked on one
@@ -107,8 +122,9 @@ watched packet slot, loaded from free inputs in the first cycle only, so
 it takes every value in the proof. The simulation checkers watch every slot.
 
 The cover tasks (``parse.cover``, ``verdict.cover``, ``release.cover``,
-``dispatch.cover``, ``flowctx.rulescover``, ``flowctx.portcover`` and
-``flowctx.cover``) show that the antecedents of the properties are reached
+``dispatch.cover``, ``flowctx.rulescover``, ``flowctx.portcover``,
+``flowctx.cover``, ``bank.enginecover``, ``bank.csrcover`` and
+``bank.tcamcover``) show that the antecedents of the properties are reached
 under the same assumptions (section 5).
 
 3 Environment
@@ -207,6 +223,10 @@ the unit's port list unless the table calls it a restriction.
        and a sequence number within 8 of the oldest packet of the port
        without an outcome. Each packet gets one verdict, and the two
        sources never offer the same packet at once.
+   * - ``bank``
+     - Three harnesses, one for each unit, whose assumptions are properties of
+       the other two (section 4.8). Search keys, entries, actions, hand-off
+       contents, register writes and bus inputs are free, not tied to zero.
 
 Before the engines run, the parse, dispatch, flow cache and verdict proof
 scripts map the memories to registers, split wide cells and multiplexers,
@@ -613,6 +633,162 @@ arrived, and takes those invariants as assumptions in every cycle. Every
 reachable state is such a state, so the check holds from every reachable
 state for its depth (section 5).
 
+4.8 Program banks
+-----------------
+
+Property 6 spans three units, so it is split into parts that are each
+proved on one unit at the proof size, in the three harnesses of the
+``bank`` proof: ``jm_bank_engine_fv`` on ``jm_engine``, ``jm_bank_csr_fv``
+on ``jm_csr`` and ``jm_bank_tcam_fv`` on ``jm_tcam``. The parts meet at the
+unit ports as ``jm_top`` connects them, with no register stage between the
+register block, the engines and the program store. Each part takes what it
+needs of its neighbours as assumptions, and each of these is a property of
+another part, as the table at the end of this section gives. Every part is
+an unbounded proof by induction.
+
+``bank.engine`` proves the following properties of ``jm_engine``. The
+hand-offs, the hit and action of each result, the read data, every ready
+input, the active bank, the programs and the class tables are free.
+
+- Every search names the bank of the thread it serves, and that thread is
+  busy (``search_names_thread_bank``).
+- A thread keeps its bank while it is busy (``bank_kept_while_busy``), and
+  a thread that becomes busy holds the engine's bank of the cycle before
+  (``bank_taken_from_engine``).
+- The engine's bank is the active bank of the cycle before
+  (``engine_bank_one_cycle_behind``), so it only ever moves to the active
+  bank (``engine_bank_follows_active``).
+- From the cycle after a search to the cycle of its result, the thread of
+  the search is busy on the search's bank
+  (``thread_holds_bank_in_flight``).
+- No search is sent under the hold (``no_search_under_hold``), and in reset
+  no thread is busy and the engine's bank is 0 (``reset_idle_on_bank_0``).
+
+The program store is modelled by a line of five stages that returns each
+search's tag at the store's fixed latency. The invariants place the search
+of each searching thread in exactly one place: the issue register, a stage
+of that line, or the result, operand or write-back register. A searching
+thread is busy and not done, a done thread is busy, and the retirement
+pick and output stages hold done threads, never the same one, in one-hot
+masks that match them. The induction has two steps, because the clocked
+properties compare with the cycle before. The proof takes any hand-off and
+any read data. The cover task ``bank.enginecover`` keeps two assumptions
+that the proof script removes (frames of a legal length, and read data only
+for reads taken), so that its traces are ones the block can produce.
+
+``bank.csr`` proves the following properties of ``jm_csr``. The bus inputs
+are free, with no bus rule assumed, and so are the inputs from the flow
+table, rings and statistics.
+
+- An update that is not ordered names neither the active bank nor a bank
+  that a busy thread holds, in every cycle from its offer to its done pulse
+  (``unordered_update_on_unheld_standby``). Updates of the active bank are
+  therefore ordered, and so is an INVALIDATE of the old bank while its
+  threads run.
+- No entry WRITE is offered or in progress for a bank other than the active
+  one while a busy thread holds it (``no_write_to_held_inactive_bank``),
+  and the program number, default verdict and class table of such a bank
+  keep their values (``held_inactive_settings_kept``). Its search budget may
+  change, as section 9.3.1 of the interface specification allows.
+- The active bank changes only after a cycle with no update offered or in
+  progress and ENTRY_BUSY 0, and no update is offered in the cycle after
+  the flip (``flip_outside_update``).
+- While SWAP_DONE is set, every busy thread holds the active bank
+  (``swap_done_after_old_threads``). After a flip the old bank is the other
+  bank, so SWAP_DONE is never set while a thread holds the old bank.
+- Every update names an entry below the number of entries
+  (``update_index_in_range``).
+
+The invariants follow the swap. With no swap pending, and from the accepting
+write to the flip, every engine and every busy thread is on the active
+bank. The old bank is the active bank until the flip and the other bank
+after it. A flip waits only while a swap is pending, and a swap is never
+pending and done at once. ENTRY_BUSY is set exactly while an update is
+offered or in progress, and the update in progress is the one offered. An
+unordered update runs only before the flip, and after the flip an entry
+WRITE names the active bank. The induction has two steps, as in
+``bank.engine``.
+
+``bank.tcam`` proves the following properties of ``jm_tcam``, with the
+searches (key, bank and tag) and the updates free.
+
+- Every result comes five cycles after its search, with its tag
+  (``result_at_fixed_latency``).
+- Every search returns the lowest valid entry of its bank that matches its
+  key in a reference store, with that entry's index and action, or a miss
+  when none matches (``search_sees_whole_entries``). The reference applies
+  each update whole, in the cycle of its done pulse. A search is set apart,
+  and not checked, when an unordered update of its own bank is offered or
+  in progress in any cycle from the search to its result.
+- An ordered update ends only when no search of its bank has been issued in
+  the five cycles before its done pulse
+  (``ordered_update_after_searches_of_its_bank``). With the property above,
+  every search sees each entry wholly before or wholly after an ordered
+  update. An unordered update of the other bank changes nothing that a
+  search sees, because the reference of the searched bank stays as it was.
+- The done pulse comes only for an update taken
+  (``update_done_for_taken_update``).
+
+The invariants hold the stored entries and the action copy of every search
+port equal to the reference with the update of the cycle applied, the update
+sequence on the update taken, the row select decoded in the write cycle, and
+the hold up exactly while an ordered update runs. The search pipeline needs
+no invariant, because the induction length of six covers its five stages.
+``bank.timing`` proves the first and the last of these properties again with
+no assumption, so that the engine proof, which takes them, does not rest on
+an engine property that ``bank.tcam`` assumes.
+
+The assumptions of each part and the properties that discharge them are
+given in the following table. No chain of assumptions leads back to the
+proof that takes it: ``bank.timing`` assumes nothing, ``bank.engine`` rests
+on it, ``bank.csr`` on both, and ``bank.tcam`` on ``bank.engine`` and
+``bank.csr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Assumption
+     - Taken by
+     - Proved by
+   * - Results return five cycles after their search, with its tag (the
+       program store model of the harness)
+     - ``bank.engine``
+     - ``result_at_fixed_latency`` in ``bank.timing``
+   * - ``engines_reset_idle``
+     - ``bank.csr``
+     - ``reset_idle_on_bank_0`` in ``bank.engine``
+   * - ``thread_keeps_bank``
+     - ``bank.csr``
+     - ``bank_kept_while_busy`` in ``bank.engine``
+   * - ``thread_takes_engine_bank``, for thread *t* of engine *t* / 4, as
+       ``jm_top`` orders the thread buses engine by engine
+     - ``bank.csr``
+     - ``bank_taken_from_engine`` in ``bank.engine``
+   * - ``engine_follows_active``
+     - ``bank.csr``
+     - ``engine_bank_follows_active`` in ``bank.engine``
+   * - ``done_for_taken_update``
+     - ``bank.csr``
+     - ``update_done_for_taken_update`` in ``bank.timing``
+   * - ``no_search_under_hold``
+     - ``bank.tcam``
+     - ``no_search_under_hold`` in ``bank.engine``
+   * - ``update_index_in_range``
+     - ``bank.tcam``
+     - ``update_index_in_range`` in ``bank.csr``
+
+The parts give property 6 for the three units together as follows. A search
+is sent by a busy thread on its own bank, and that thread holds the bank
+until the result (``bank.engine``). While a thread holds a bank, no
+unordered update of it is offered or in progress (``bank.csr``). No search
+is then set apart, so every search sees the entries of its bank whole
+(``bank.tcam``). Both harnesses define an update offered or in progress with
+the same shadow (``jm_bank_update_shadow``) on the same port signals. This
+last step is an argument on the proved properties, not a proof of its own.
+The checker of ``jm_tcam`` asserts it (``no_search_beside_unordered_update``)
+in ``tb_bank_sva`` and in every top-level test.
+
 5 Bounded checks and covers
 ===========================
 
@@ -696,6 +872,20 @@ gives each depth and what it covers.
        of the line and a further miss in the set, which lies past the depth
        that completes on the whole unit. ``flowctx.portcover`` reaches them
        on the cut.
+   * - ``bank.enginecover``
+     - 16
+     - Busy threads on both banks at once, and a search on the bank that
+       the engine has left.
+   * - ``bank.csrcover``
+     - 24
+     - A flip held back by an entry update, a swap done after a thread on
+       the old bank ended, an unordered update of the standby bank, and an
+       ordered update of the old bank after the flip.
+   * - ``bank.tcamcover``
+     - 16
+     - An ordered update waiting for a search of its bank, an unordered
+       update taken beside a search of the other bank, checked hits on both
+       banks, and a checked hit in the done cycle of an unordered update.
 
 6 Results
 =========
@@ -752,6 +942,34 @@ those processes.
      - 36
    * - ``parse.cover``
      - 128
+
+The bank rows come from one run of their seven targets with two jobs
+(``make -j2 build/formal/results/proof/bank.engine.result`` and the same for
+the other bank tasks), after the last change of the bank harnesses, while
+other work held the load average of the machine between 36 and 50. They
+took the processor seconds in the following table, summed over each proof's
+model build and solvers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Proof
+     - Processor time (s)
+   * - ``bank.engine``
+     - 35
+   * - ``bank.csr``
+     - 7
+   * - ``bank.tcam``
+     - 153
+   * - ``bank.timing``
+     - 5
+   * - ``bank.enginecover``
+     - 142
+   * - ``bank.csrcover``
+     - 13
+   * - ``bank.tcamcover``
+     - 54
 
 The next table gives each proof's result and its wall-clock time.
 
@@ -899,6 +1117,41 @@ The next table gives each proof's result and its wall-clock time.
      - 12
      - Every cover reached
      - 61
+   * - ``bank.engine``
+     - ``smtbmc bitwuzla``
+     - 2
+     - Proved
+     - 51
+   * - ``bank.csr``
+     - ``smtbmc bitwuzla``
+     - 2
+     - Proved
+     - 11
+   * - ``bank.tcam``
+     - ``smtbmc bitwuzla``
+     - 6
+     - Proved
+     - 220
+   * - ``bank.timing``
+     - ``smtbmc bitwuzla``
+     - 6
+     - Proved
+     - 8
+   * - ``bank.enginecover``
+     - ``smtbmc bitwuzla``
+     - 16
+     - Every cover reached
+     - 178
+   * - ``bank.csrcover``
+     - ``smtbmc bitwuzla``
+     - 24
+     - Every cover reached
+     - 19
+   * - ``bank.tcamcover``
+     - ``smtbmc bitwuzla``
+     - 16
+     - Every cover reached
+     - 75
 
 7 Assertion checks in simulation
 ================================
@@ -913,6 +1166,20 @@ and fails unless every packet, cell or reference it started has left and
 both kinds of outcome were seen. The checkers hold every property of their
 harness, the parse order in its relation form (section 4.7), and every
 assumption as an assertion on the stimulus.
+
+The ``bank`` proof has one checker for each of its three harnesses
+(``jm_bank_engine_sva``, ``jm_bank_csr_sva`` and ``jm_bank_tcam_sva``) and
+one testbench, ``tb_bank_sva``, which connects ``jm_csr``, one
+``jm_engine`` and ``jm_tcam`` at the proof size as ``jm_top`` does, so each
+unit's assumptions are checked against the real neighbours. It loads both
+banks through the register bus, then writes swaps, entry updates and bank
+settings at random for 20,000 cycles while hand-offs arrive and the packet
+buffer answers reads in order after 2 to 6 cycles. The search budgets stay
+between 2 and 6, so every packet ends whatever its program does. It fails
+unless the threads, the swap and the updates drain, and unless it saw a swap
+with a thread on the old bank after the flip, a flip after an update, an
+unordered update, an ordered update of the old bank and checked hits on
+both banks.
 
 The same run of ``make formal`` ran every testbench with seed 1, with the
 traffic and results in the following table.
@@ -939,6 +1206,12 @@ traffic and results in the following table.
    * - ``tb_dispatch_sva``
      - 3,594 hand-offs, 50 error verdicts
      - PASS
+   * - ``tb_bank_sva``
+     - 1,734 packets, 73 swaps done, each with a thread on the old bank
+       after the flip, 41 flips after an update, 213 ordered updates (4 of
+       the old bank) and 190 unordered, 819 and 1,212 checked hits on banks
+       0 and 1 (own target, seed 1)
+     - PASS
    * - ``tb_flowctx_sva``
      - 2,690 results, 1,097 fills, 1,093 of them of a fill ID read before,
        619 writes, 522 reads of a bucket after a write to it
@@ -947,7 +1220,7 @@ traffic and results in the following table.
 7.2 Top level
 -------------
 
-Three checkers are bound into every instance of their unit in the top-level
+Six checkers are bound into every instance of their unit in the top-level
 testbench (``dv/formal/top/jm_top_bind.sv``, listed in ``dv/top/tb.f``), so
 that every top-level test runs them at full size in both simulators. They
 are given in the following table.
@@ -971,6 +1244,19 @@ are given in the following table.
      - The release bound is watched on one packet slot per port
        (``WATCHED_SLOTS``), because a shadow per slot of the 512 slots of a
        port is too slow at full size.
+   * - ``jm_bank_engine_sva``
+     - ``jm_engine``
+     - Every assertion of the unit checker, on each of the four engines.
+   * - ``jm_bank_csr_sva``
+     - ``jm_csr``
+     - Every assertion of the unit checker, over the threads of all four
+       engines.
+   * - ``jm_bank_tcam_sva``
+     - ``jm_tcam``
+     - A hit is checked against its own entry of the reference store, and
+       a miss is not checked (``FULL_LOOKUP`` 0), because the search for a
+       lower match over the 512 entries of a bank for every result is too
+       slow at full size.
 
 The parse, release and flow cache checkers are not bound at the top level.
 The parse and flow cache checkers take the lookups of one slice only, and
@@ -1041,5 +1327,19 @@ the units not named in section 2 are not proved. In particular:
   in simulation.
 - The verdict invariants take one port per lane, as at the proof size, so
   the full-size release bound is not proved.
+- Property 6 is proved in three parts on ``jm_engine``, ``jm_csr`` and
+  ``jm_tcam``, and joined by the argument of section 4.8, which the
+  simulation checkers test but no proof covers. The register block proof
+  has one engine of four threads, as at the proof size, so engines that
+  take a flip in different cycles are checked only in the top-level tests.
+- That an update carries the value, mask and action that software staged
+  is not proved. The register block proof reads only the bank, operation,
+  ordering and index of an update, and the program store proof takes the
+  update as it comes.
+- That a thread takes its class entry, new-flow state, default verdict,
+  search budget and program number from its own bank is not proved. The
+  engine proof covers the bank of its searches only.
+- At full size the program store checker does not check misses (section
+  7.2).
 - Reset is applied only at the start. Resets in mid-traffic are not
-  explored.
+  explored, so the end of a pending swap by reset is not proved.
