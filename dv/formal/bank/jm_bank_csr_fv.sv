@@ -172,8 +172,8 @@ module jm_bank_csr_fv
       .write_in_progress    (write_in_progress)
   );
 
-  // Banks that a busy thread holds, and the settings of each bank that a
-  // thread reads after its hand-off (all but the search budget)
+  // Banks that busy threads hold, and whether every busy thread and engine
+  // is on the active bank
   logic [PROGRAM_BANKS-1:0] held;
   logic                     threads_on_active;
   logic                     engines_on_active;
