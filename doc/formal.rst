@@ -945,7 +945,7 @@ those processes.
 
 The bank rows come from one run of their seven targets with two jobs
 (``make -j2 build/formal/results/proof/bank.engine.result`` and the same for
-the other bank tasks), after the last change of the bank harnesses, while
+the other bank tasks), after the last change to the logic of the bank harnesses, while
 other work held the load average of the machine between 36 and 50. They
 took the processor seconds in the following table, summed over each proof's
 model build and solvers.
