@@ -31,13 +31,15 @@
   endtask
 
   // Both mark programs, the captures to MARK_RING and the events to the
-  // given ring (a disabled one drops them)
+  // given ring (a disabled one drops them). Ring 0 takes the packets that end
+  // with the default verdict, the runaways.
   task start_marks(int number_a, int number_b, int event_ring = 15, int data_log2 = 18, int desc_log2 = 14);
     jm_program prog;
     bring_up();
     env.model.lazy = 1;
     load_bank("mark_a", 0, number_a, 1, prog);
     load_bank("mark_b", 1, number_b, 1, prog);
+    env.configure_ring(0);
     env.configure_ring(MARK_RING, data_log2, desc_log2);
     if (event_ring != 15) env.configure_ring(event_ring);
     env.configure_block(1, 0, 48'd1_000_000_000, event_ring, 15);

@@ -49,6 +49,14 @@ class jm_scoreboard;
     check_record(observed);
   endfunction
 
+  // Sequence numbers of one port, modulo 2^16. The model may expect the
+  // records of a port out of sequence order when it takes their banks from
+  // other records.
+  static function bit sequence_before(int first, int second);
+    int distance = (second - first) & 16'hFFFF;
+    return distance != 0 && distance < 32768;
+  endfunction
+
   local function void count_bank(jm_record observed);
     if (observed.kind == KIND_CAPTURE && observed.bytes.size() >= TRAILER_BYTES) begin
       trailer_t trailer = trailer_t'(unpack_bytes(observed.bytes, observed.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
@@ -101,9 +109,11 @@ class jm_scoreboard;
           if (candidates[c].skipped)
             jm_report::error($sformatf("ring %0d: %s delivered after a later capture of its port", ring,
                                        candidates[c].label));
-          for (int i = 0; i < positions[c]; i++) begin
+          for (int i = 0; i < model.expected[rings[c]].size(); i++) begin
             jm_record earlier = model.expected[rings[c]][i];
-            if (earlier.kind == KIND_CAPTURE && earlier.port == observed.port) earlier.skipped = 1;
+            if (earlier.kind == KIND_CAPTURE && earlier.port == observed.port &&
+                sequence_before(earlier.seq, candidates[c].seq))
+              earlier.skipped = 1;
           end
         end
         model.expected[rings[c]].delete(positions[c]);
