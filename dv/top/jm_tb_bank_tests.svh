@@ -668,6 +668,7 @@
     env.scoreboard.make_optional(MARK_RING);
     env.apply_reset(16);
     env.wait_reset_done();
+    foreach (env.rings.rings[r]) env.rings.rings[r].received.delete();
     jm_bank_cover::note(BANK_RESET_PENDING);
     env.read_status(value);
     jm_report::check(value == 32'h1, $sformatf("STATUS reads %08h after a reset with a swap pending", value));
@@ -681,13 +682,13 @@
     end
 
     // Up again without loading: every packet misses and takes the default
-    // verdict, kept here so that its bank shows
+    // verdict, kept here (to ring 0) so that its bank shows
     env.memory.store.delete();
     env.memory.garbage = 0;
     env.set_time(env.block_time);
     env.csr.write64(CSR_TABLE_BASE_LO, TABLE_BASE);
     env.csr.write_ok(CSR_TABLE_SIZE, env.table_log2);
-    env.configure_ring(MARK_RING);
+    env.configure_ring(0);
     env.configure_block(1);
     env.write_program_settings(1, 0, 1, 0);
     go();
@@ -696,7 +697,7 @@
     env.swap_banks();
     for (int n = 0; n < 24; n++) void'(env.send(n % 4, mark_frame(n, 100), -1, 2));
     env.wait_drained();
-    check_marks(MARK_RING, '{32'h0, 32'h0}, 1, on_bank);
+    check_marks(0, '{32'h0, 32'h0}, 1, on_bank);
     jm_report::check(env.model.counts.engine[ENGINE_NO_MATCH] == 48 && on_bank[0] == 24 && on_bank[1] == 24,
                      $sformatf("bank_reset_pending: %0d packets missed, %0d kept on bank 0 and %0d on bank 1, expected 48, 24 and 24",
                                env.model.counts.engine[ENGINE_NO_MATCH], on_bank[0], on_bank[1]));
