@@ -605,7 +605,7 @@
     env.invalidate_entry(MARK_ENTRY, 1);
     fork
       begin
-        for (int n = 0; n < 1200; n++) void'(env.send(n % 4, mark_frame(n % 120, 100 + (n % 3) * 150), -1, n % 2));
+        for (int n = 0; n < 1200; n++) void'(env.send(n % 4, mark_frame(n % 120, 100 + (n % 3) * 150), -1, 4 + n % 3));
         env.wait_ports_idle();
         traffic_done = 1;
       end

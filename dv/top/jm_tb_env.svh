@@ -789,6 +789,7 @@ class jm_env;
     wait_ports_idle();
     wait_finished_for(20000, all_finished);
     if (all_finished) model.settle(1);
+    scoreboard.check_replays();
     last_seen = rings.records_seen;
     quiet_since = cycle;
     while (scoreboard.outstanding() > 0 || cycle - quiet_since < 200) begin
@@ -802,6 +803,7 @@ class jm_env;
     while (!memory.quiet() || !host.quiet()) @(ctrl.monitor);
     repeat (2 * rings.poll_interval + 50) @(ctrl.monitor);
     if (all_finished) model.settle(2);
+    scoreboard.check_replays();
     report_model_problems();
   endtask
 
@@ -1122,6 +1124,7 @@ class jm_env;
     logic [31:0]     value;
     wait_drained(final_quiet);
     model.settle(3);
+    scoreboard.check_replays();
     report_model_problems();
     if (model.lazy)
       jm_report::info($sformatf("banks of %0d packets taken from their records, records on bank 0: %0d, bank 1: %0d",

@@ -43,7 +43,7 @@ class jm_scoreboard;
   // held by the model until the packet is resolved, and then checked here
   function void check(jm_record observed);
     if (model.claim(observed)) begin
-      while (model.replay.size() > 0) check_record(model.replay.pop_front());
+      check_replays();
       return;
     end
     check_record(observed);
@@ -55,6 +55,11 @@ class jm_scoreboard;
   static function bit sequence_before(int first, int second);
     int distance = (second - first) & 16'hFFFF;
     return distance != 0 && distance < 32768;
+  endfunction
+
+  // Records the model resolved on its own, once the block was idle
+  function void check_replays();
+    while (model.replay.size() > 0) check_record(model.replay.pop_front());
   endfunction
 
   local function void count_bank(jm_record observed);
