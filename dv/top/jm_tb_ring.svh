@@ -58,8 +58,10 @@ class jm_scoreboard;
   endfunction
 
   // Records the model resolved on its own, once the block was idle
+  // They were delivered before records already checked, so port order is
+  // not checked on them.
   function void check_replays();
-    while (model.replay.size() > 0) check_record(model.replay.pop_front());
+    while (model.replay.size() > 0) check_record(model.replay.pop_front(), 0);
   endfunction
 
   local function void count_bank(jm_record observed);
@@ -72,7 +74,7 @@ class jm_scoreboard;
     end
   endfunction
 
-  local function void check_record(jm_record observed);
+  local function void check_record(jm_record observed, bit in_order = 1);
     int        ring = observed.ring;
     jm_record  candidates[$];
     int        positions[$];
@@ -110,7 +112,7 @@ class jm_scoreboard;
       if (candidates[c].differs(observed) < 0) begin
         // Captures of one port keep sequence order within a ring; an earlier
         // one still missing can only have been dropped at admission
-        if (observed.kind == KIND_CAPTURE && !lossy[ring] && ring_alias[ring] == ring) begin
+        if (observed.kind == KIND_CAPTURE && !lossy[ring] && ring_alias[ring] == ring && in_order) begin
           if (candidates[c].skipped)
             jm_report::error($sformatf("ring %0d: %s delivered after a later capture of its port", ring,
                                        candidates[c].label));
