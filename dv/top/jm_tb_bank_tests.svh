@@ -31,13 +31,15 @@
   endtask
 
   // Both mark programs, the captures to MARK_RING and the events to the
-  // given ring (a disabled one drops them)
+  // given ring (a disabled one drops them). Ring 0 takes the packets that end
+  // with the default verdict, the runaways.
   task start_marks(int number_a, int number_b, int event_ring = 15, int data_log2 = 18, int desc_log2 = 14);
     jm_program prog;
     bring_up();
     env.model.lazy = 1;
     load_bank("mark_a", 0, number_a, 1, prog);
     load_bank("mark_b", 1, number_b, 1, prog);
+    env.configure_ring(0);
     env.configure_ring(MARK_RING, data_log2, desc_log2);
     if (event_ring != 15) env.configure_ring(event_ring);
     env.configure_block(1, 0, 48'd1_000_000_000, event_ring, 15);
@@ -603,7 +605,7 @@
     env.invalidate_entry(MARK_ENTRY, 1);
     fork
       begin
-        for (int n = 0; n < 1200; n++) void'(env.send(n % 4, mark_frame(n % 120, 100 + (n % 3) * 150), -1, n % 2));
+        for (int n = 0; n < 1200; n++) void'(env.send(n % 4, mark_frame(n % 120, 100 + (n % 3) * 150), -1, 4 + n % 3));
         env.wait_ports_idle();
         traffic_done = 1;
       end
@@ -666,6 +668,7 @@
     env.scoreboard.make_optional(MARK_RING);
     env.apply_reset(16);
     env.wait_reset_done();
+    foreach (env.rings.rings[r]) env.rings.rings[r].received.delete();
     jm_bank_cover::note(BANK_RESET_PENDING);
     env.read_status(value);
     jm_report::check(value == 32'h1, $sformatf("STATUS reads %08h after a reset with a swap pending", value));
@@ -679,13 +682,13 @@
     end
 
     // Up again without loading: every packet misses and takes the default
-    // verdict, kept here so that its bank shows
+    // verdict, kept here (to ring 0) so that its bank shows
     env.memory.store.delete();
     env.memory.garbage = 0;
     env.set_time(env.block_time);
     env.csr.write64(CSR_TABLE_BASE_LO, TABLE_BASE);
     env.csr.write_ok(CSR_TABLE_SIZE, env.table_log2);
-    env.configure_ring(MARK_RING);
+    env.configure_ring(0);
     env.configure_block(1);
     env.write_program_settings(1, 0, 1, 0);
     go();
@@ -694,7 +697,7 @@
     env.swap_banks();
     for (int n = 0; n < 24; n++) void'(env.send(n % 4, mark_frame(n, 100), -1, 2));
     env.wait_drained();
-    check_marks(MARK_RING, '{32'h0, 32'h0}, 1, on_bank);
+    check_marks(0, '{32'h0, 32'h0}, 1, on_bank);
     jm_report::check(env.model.counts.engine[ENGINE_NO_MATCH] == 48 && on_bank[0] == 24 && on_bank[1] == 24,
                      $sformatf("bank_reset_pending: %0d packets missed, %0d kept on bank 0 and %0d on bank 1, expected 48, 24 and 24",
                                env.model.counts.engine[ENGINE_NO_MATCH], on_bank[0], on_bank[1]));

@@ -43,10 +43,25 @@ class jm_scoreboard;
   // held by the model until the packet is resolved, and then checked here
   function void check(jm_record observed);
     if (model.claim(observed)) begin
-      while (model.replay.size() > 0) check_record(model.replay.pop_front());
+      check_replays();
       return;
     end
     check_record(observed);
+  endfunction
+
+  // Sequence numbers of one port, modulo 2^16. The model may expect the
+  // records of a port out of sequence order when it takes their banks from
+  // other records.
+  static function bit sequence_before(int first, int second);
+    int distance = (second - first) & 16'hFFFF;
+    return distance != 0 && distance < 32768;
+  endfunction
+
+  // Records the model resolved on its own, once the block was idle
+  // They were delivered before records already checked, so port order is
+  // not checked on them.
+  function void check_replays();
+    while (model.replay.size() > 0) check_record(model.replay.pop_front(), 0);
   endfunction
 
   local function void count_bank(jm_record observed);
@@ -59,7 +74,7 @@ class jm_scoreboard;
     end
   endfunction
 
-  local function void check_record(jm_record observed);
+  local function void check_record(jm_record observed, bit in_order = 1);
     int        ring = observed.ring;
     jm_record  candidates[$];
     int        positions[$];
@@ -97,13 +112,15 @@ class jm_scoreboard;
       if (candidates[c].differs(observed) < 0) begin
         // Captures of one port keep sequence order within a ring; an earlier
         // one still missing can only have been dropped at admission
-        if (observed.kind == KIND_CAPTURE && !lossy[ring] && ring_alias[ring] == ring) begin
+        if (observed.kind == KIND_CAPTURE && !lossy[ring] && ring_alias[ring] == ring && in_order) begin
           if (candidates[c].skipped)
             jm_report::error($sformatf("ring %0d: %s delivered after a later capture of its port", ring,
                                        candidates[c].label));
-          for (int i = 0; i < positions[c]; i++) begin
+          for (int i = 0; i < model.expected[rings[c]].size(); i++) begin
             jm_record earlier = model.expected[rings[c]][i];
-            if (earlier.kind == KIND_CAPTURE && earlier.port == observed.port) earlier.skipped = 1;
+            if (earlier.kind == KIND_CAPTURE && earlier.port == observed.port &&
+                sequence_before(earlier.seq, candidates[c].seq))
+              earlier.skipped = 1;
           end
         end
         model.expected[rings[c]].delete(positions[c]);
