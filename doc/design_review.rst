@@ -300,3 +300,79 @@ table below. Each changed the design or a stated bound.
      - ``make elab`` (no such path, passes), unit tests of ``jm_flowctx``
        and ``jm_dispatch`` (pass), ``unit/common_macro`` (RAM wrappers in
        their macro form, passes).
+
+5 Review of the second program bank
+===================================
+
+The plan of the second program bank was reviewed on the same terms before its
+design, against the requirements and the whole plan. The table below holds
+its five cases, each with the fix adopted. Property 6 is given in
+*Jember-DPI formal proofs*, section 4.8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - B1
+     - A packet ends in program A's flow layer and saves A's channel, state
+       and stack frames. After a swap to program B, which numbers its layers
+       differently, the flow's next packet resumes at A's channel and ends in
+       NO_MATCH. The new-flow table was applied in the flow cache before any
+       bank was known, and clearing the table needs the block disabled.
+     - high
+     - Each bank has a program number, written into every context and
+       flow-end record. A context with another number restarts from the
+       thread's bank's new-flow table, keeping its key and times. The
+       new-flow table is held per bank and applied at hand-off (sections
+       5.7 and 6.1).
+     - ``top/bank_program_restart``, unit tests of ``jm_engine`` (restart
+       rule) and ``jm_flowctx`` (program number through write-back and
+       refill).
+   * - B2
+     - Bank 0 has a search budget of 0 and an entry that loops. After a swap
+       its thread never ends, SWAP_DONE never comes, and every write that
+       could stop it is refused because bank 0 is the old bank. The port's
+       packet IDs run out and every later frame is dropped.
+     - medium
+     - An INVALIDATE and a ``SEARCH_BUDGET`` write of the old bank are
+       accepted while a swap is pending, through the update rules of
+       section 5.6 (section 9.3.1).
+     - ``top/bank_runaway``, unit test of ``jm_csr`` (the two exceptions).
+   * - B3
+     - A thread takes a packet in the cycle the swap takes effect but
+       latches the old bank, because the flip reaches its engine a cycle
+       late, and it is missing from a snapshot of busy threads. SWAP_DONE is
+       set, software rewrites bank 0, and the thread matches half-written
+       entries.
+     - medium
+     - SWAP_DONE follows the bank each busy thread holds, which the engines
+       report with the same delay as their busy bits, and is tested only
+       once every engine holds the new bank (section 9.3.1).
+     - ``top/bank_swap_handoff``, ``make formal`` (``bank.engine`` and
+       ``bank.csr``), unit test of ``jm_csr`` (a late engine).
+   * - B4
+     - An entry write accepted just before a swap lands after the flip on
+       the bank that has become old, unordered against its threads, and a
+       standby write in progress lands on the new active bank. Property 6
+       as first written was false for every allowed write to the active
+       bank.
+     - medium
+     - A swap takes effect only in a cycle with no entry update in progress
+       and none starting. Property 6 is stated over writes to banks other
+       than the active one, with active writes whole.
+     - ``top/bank_swap_update``, ``make formal`` (``bank.csr`` and
+       ``bank.tcam``), unit tests of ``jm_csr`` and ``jm_tcam``.
+   * - B5
+     - The search could grow to six cycles for the bank select. The loop
+       measures exactly 12 cycles with a five-cycle search, so a sixth
+       cycle breaks the 12-cycle loop.
+     - medium
+     - The search keeps five cycles. The bank select is an and-or in the
+       stage after the match lines, the shortest of the search pipeline.
+     - ``unit/engine`` and ``top/search_loop`` with both banks in use,
+       ``unit/tcam`` (latency of 5 cycles with mixed banks).
