@@ -12,7 +12,9 @@ packet buffer of 8,192 cells of 256 bytes. Each accepted frame is parsed and
 looked up in a flow table of 64K to 4M records. The table is held in external
 memory behind a 4,096-entry cache. A packet is then inspected by one of 64
 threads, which runs the flow's state machine by searching a 512-entry ternary
-program store and applying the action of each matching entry. Every accepted
+program store and applying the action of each matching entry. The program
+store holds two banks, so that a whole new program can be loaded under
+traffic and made active by one command. Every accepted
 packet ends with exactly one verdict. Kept packets are written with a 32-byte
 trailer into one of 16 host capture rings, which also carry event records and
 flow-end records.

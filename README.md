@@ -51,6 +51,10 @@ form and in simulation.
   time, each starting from the context its predecessor left.
 - 512 x 112-bit ternary program store with four search ports, lowest-index
   priority, 96-bit actions and updates that never leave a gap.
+- Two program banks, each a whole program with its class table, default
+  verdict, search budget and program number, loaded under traffic and
+  swapped by one command with no gap in service. Each packet runs wholly on
+  one bank, and flows restart or continue across a swap by program number.
 - Four engines of 16 threads: three-address ALU over flow, thread and global
   registers, call stack four deep with a resumable flow layer, keep, drop,
   snap length, event record and timeout actions, search budget.
