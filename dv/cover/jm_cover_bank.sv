@@ -97,6 +97,7 @@ module jm_cover_bank_tests
       bins reset_pending       = {BANK_RESET_PENDING};
       bins swap_after_done     = {BANK_SWAP_AFTER_DONE};
       bins swap_ring_full      = {BANK_SWAP_RING_FULL};
+      bins loop_mixed          = {BANK_LOOP_MIXED};
     }
   endgroup
 

@@ -120,7 +120,8 @@ typedef enum int {
   BANK_SWAP_ENTRY_BUSY,
   BANK_RESET_PENDING,
   BANK_SWAP_AFTER_DONE,
-  BANK_SWAP_RING_FULL
+  BANK_SWAP_RING_FULL,
+  BANK_LOOP_MIXED
 } bank_situation_e;
 
 class jm_bank_cover;

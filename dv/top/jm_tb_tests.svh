@@ -1804,34 +1804,82 @@ class jm_tests;
   endtask
 
   // Loop time from the latency difference of two packets alone in the block
+  // Latency from acceptance to descriptor of one frame, 0 when either is
+  // missing
+  function longint unsigned frame_latency(string name, jm_tx_frame frame);
+    if (!env.accept_cycle.exists(frame.mac_time) || !env.rings.descriptor_cycle.exists(frame.mac_time)) begin
+      jm_report::error($sformatf("%s: packet at %0d accepted %0d, descriptor seen %0d", name, frame.mac_time,
+                                 env.accept_cycle.exists(frame.mac_time),
+                                 env.rings.descriptor_cycle.exists(frame.mac_time)));
+      return 0;
+    end
+    return env.rings.descriptor_cycle[frame.mac_time] - env.accept_cycle[frame.mac_time];
+  endfunction
+
+  // The loop program in both banks. Each bank's loop is measured alone, from
+  // two packets of 10 and 410 searches, and then with a 410-search packet on
+  // each bank running at once across a swap.
   task search_loop();
     jm_program       prog;
-    longint unsigned latency[2];
     int              budgets[2] = '{10, 410};
-    real             loop;
+    longint unsigned latency[2][2];
+    longint unsigned overlap[2];
+    jm_tx_frame      frame;
+    jm_tx_frame      long_frames[2];
+    logic     [31:0] status;
+    bit              done;
+    real             loop[2];
+    real             mixed[2];
+    real             worst;
     bring_up();
-    load_program_named("loop", prog);
+    env.model.lazy = 1;
+    for (int bank = 1; bank >= 0; bank--) load_bank("loop", bank, 1, 1, prog);
     env.configure_ring(0);
     env.configure_block(1, 10, 48'd1_000_000_000, 0, 0, 4);
     go();
-    for (int k = 0; k < 2; k++) begin
-      jm_tx_frame frame;
-      env.set_budget(0, 16'(budgets[k]));
-      frame = env.send(0, udp_frame(32'h0a100001, 32'h0a100002, 1, 2, 20));
-      env.wait_drained();
-      if (!env.accept_cycle.exists(frame.mac_time) || !env.rings.descriptor_cycle.exists(frame.mac_time)) begin
-        jm_report::error($sformatf("search_loop: packet at %0d accepted %0d, descriptor seen %0d", frame.mac_time,
-                                   env.accept_cycle.exists(frame.mac_time),
-                                   env.rings.descriptor_cycle.exists(frame.mac_time)));
-        target_line("search_loop", 0, "cycles", 0);
-        return;
+
+    // Each bank alone
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int k = 0; k < 2; k++) begin
+        env.set_budget(bank, 16'(budgets[k]));
+        frame = env.send(0, udp_frame(32'h0a100001, 32'h0a100002, 1, 2, 20));
+        env.wait_drained();
+        latency[bank][k] = frame_latency("search_loop", frame);
       end
-      latency[k] = env.rings.descriptor_cycle[frame.mac_time] - env.accept_cycle[frame.mac_time];
+      loop[bank] = real'(latency[bank][1] - latency[bank][0]) / (budgets[1] - budgets[0]);
+      jm_report::info($sformatf("search_loop: bank %0d latency %0d cycles at %0d searches, %0d at %0d", bank,
+                                latency[bank][0], budgets[0], latency[bank][1], budgets[1]));
+      if (bank == 0) env.swap_banks();
     end
-    loop = real'(latency[1] - latency[0]) / (budgets[1] - budgets[0]);
-    jm_report::info($sformatf("search_loop: latency %0d cycles at %0d searches, %0d at %0d", latency[0], budgets[0],
-                              latency[1], budgets[1]));
-    target_line("search_loop", loop, "cycles", loop <= 12.0);
+
+    // Both banks at once: a packet on bank 1, the swap back to bank 0 while
+    // it runs, and a packet on bank 0 once the flip is seen
+    env.set_budget(0, 16'(budgets[1]));
+    long_frames[1] = env.send(0, udp_frame(32'h0a100001, 32'h0a100002, 1, 2, 20));
+    while (!env.accept_cycle.exists(long_frames[1].mac_time)) @(env.ctrl.monitor);
+    env.write_swap(1);
+    do env.read_status(status); while (status[STATUS_ACTIVE_BANK] != 1'b0);
+    long_frames[0] = env.send(1, udp_frame(32'h0a100003, 32'h0a100004, 3, 4, 20));
+    env.wait_swap_done(20000, done);
+    jm_report::check(done, "search_loop: no SWAP_DONE after the packet on the old bank ended");
+    env.wait_drained();
+    for (int bank = 0; bank < 2; bank++) begin
+      overlap[bank] = frame_latency("search_loop", long_frames[bank]);
+      mixed[bank]   = real'(overlap[bank] - latency[bank][0]) / (budgets[1] - budgets[0]);
+    end
+    if (env.rings.descriptor_cycle.exists(long_frames[1].mac_time) && env.accept_cycle.exists(long_frames[0].mac_time)
+        && env.rings.descriptor_cycle[long_frames[1].mac_time] > env.accept_cycle[long_frames[0].mac_time] + 400)
+      jm_bank_cover::note(BANK_LOOP_MIXED);
+    else jm_report::error("search_loop: the packets of the two banks did not run at once");
+    jm_report::info($sformatf("search_loop: both banks at once, %0d cycles on bank 1 and %0d on bank 0 at %0d searches",
+                              overlap[1], overlap[0], budgets[1]));
+
+    worst = loop[0];
+    foreach (loop[bank]) if (loop[bank] > worst) worst = loop[bank];
+    foreach (mixed[bank]) if (mixed[bank] > worst) worst = mixed[bank];
+    jm_report::info($sformatf("search_loop: loop %0.2f and %0.2f cycles alone, %0.2f and %0.2f with both banks busy",
+                              loop[0], loop[1], mixed[0], mixed[1]));
+    target_line("search_loop", worst, "cycles", worst <= 12.0);
   endtask
 
   // ---------------------------------------------------------------------------
