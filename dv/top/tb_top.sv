@@ -178,6 +178,22 @@ module tb_top;
   // Test
   // ===========================================================================
 
+  // Reset check
+  // The units' registers take reset only on a falling edge of the
+  // synchronized reset. Without one they keep their start values up to the
+  // first clock edge, which passes unseen unless an assertion happens to
+  // sample an out-of-range value there.
+`ifndef JM_NETLIST
+  bit reset_fell = 1'b0;
+
+  always @(negedge u_dut.block_rst_n) reset_fell = 1'b1;
+
+  initial begin
+    @(posedge clk);
+    jm_report::check(reset_fell, "synchronized reset did not fall before the first clock edge");
+  end
+`endif
+
   initial begin
     virtual jm_axis_if ports[4];
     jm_env             env;

@@ -51,7 +51,7 @@ module tb_capdma;
   // ===========================================================================
 
   logic                                 clk = 1'b0;
-  logic                                 rst_n = 1'b0;
+  logic                                 rst_n = 1'b1;
 
   block_cfg_t                           cfg;
   ring_cfg_t        [           NR-1:0] ring_cfg;
@@ -96,6 +96,11 @@ module tb_capdma;
   logic                                 bus_error;
 
   always #1 clk = !clk;
+
+  // Reset falls after time zero and before the first clock edge, so that
+  // every register sees the edge instead of keeping its start value until
+  // that clock edge, where the assertions would sample it.
+  initial #0.5 rst_n = 1'b0;
 
   // The host model writes the ring registers from the start-up sequence and
   // from its clocked process, as software would. Each field is an array of

@@ -39,9 +39,14 @@ module tb_dispatch;
   localparam real LINE_RATE = 1.24;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
+
+  // Reset falls after time zero and before the first clock edge, so that
+  // every register sees the edge instead of keeping its start value until
+  // that clock edge, where the assertions would sample it.
+  initial #0.5 rst_n = 1'b0;
 
   // ===========================================================================
   // Device under test

@@ -50,10 +50,15 @@ module tb_engine;
   // ===========================================================================
 
   logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
+  logic            rst_n = 1'b1;
   longint unsigned cycle = 0;
 
   always #1 clk = ~clk;
+
+  // Reset falls after time zero and before the first clock edge, so that
+  // every register sees the edge instead of keeping its start value until
+  // that clock edge, where the assertions would sample it.
+  initial #0.5 rst_n = 1'b0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

@@ -36,7 +36,7 @@ module tb_parse;
   // ===========================================================================
 
   logic                  clk = 1'b0;
-  logic                  rst_n = 1'b0;
+  logic                  rst_n = 1'b1;
 
   logic         [NP-1:0] header_valid;
   header_beat_t [NP-1:0] header;
@@ -52,6 +52,11 @@ module tb_parse;
   time_t        [NS-1:0] oldest_time;
 
   always #1 clk = !clk;
+
+  // Reset falls after time zero and before the first clock edge, so that
+  // every register sees the edge instead of keeping its start value until
+  // that clock edge, where the assertions would sample it.
+  initial #0.5 rst_n = 1'b0;
 
   jm_parse #(
       .CFG(CFG)
