@@ -20,7 +20,8 @@ include tools/synth.mk
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all lint test test-results test-summary elab coverage ci ci-results clean FORCE
+.PHONY: all lint test test-results test-summary test-seeds seeds-summary elab coverage ci ci-results \
+        clean FORCE
 
 # Build status files are kept for the next run to read
 .SECONDARY:
@@ -238,6 +239,55 @@ test-summary:
 	echo "$$known of the failures are known issues"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq $$known ]
+
+# =============================================================================
+# Seeds
+# =============================================================================
+
+# make test-seeds runs every test of make test on each seed of SEEDS in both
+# simulators, one seed after the other with SEED_JOBS jobs. A seed has a
+# build folder of its own, so that make test's results stay, and shares the
+# compiler cache and the simulator's compiled models. The Verilator models
+# are built without coverage, which adds cover points but no check. A test
+# that fails on one seed only is listed in the known issues as NAME@SEED.
+SEEDS      ?= 1 2 3 4 5 6 7 8 9 10
+SEED_JOBS  ?= 3
+SEED_BUILD := $(BUILD)/seeds
+SEED_MAKE   = $(MAKE) --no-print-directory BUILD=$(SEED_BUILD)/$(1) SEED=$(1) COVERAGE=0 \
+              CCACHE_DIR=$(abspath $(BUILD))/ccache SIM_CACHE=$(abspath $(BUILD))/sim/cache
+
+test-seeds:
+	@mkdir -p $(SEED_BUILD); \
+	for seed in $(SEEDS); do \
+	  rm -rf $(SEED_BUILD)/$$seed/results; \
+	  { $(timed) $(call SEED_MAKE,$$seed) -j$(SEED_JOBS) --output-sync=target test-results \
+	      > $(SEED_BUILD)/$$seed.log 2>&1; } 2> $(SEED_BUILD)/$$seed.time; \
+	  $(MAKE) --no-print-directory seeds-summary SEEDS=$$seed; \
+	done; \
+	$(MAKE) --no-print-directory seeds-summary | tee $(SEED_BUILD)/summary.txt
+
+# One line a seed and simulator, with the failing tests. A seed without
+# results is reported as not run and fails the target.
+seeds-summary:
+	@status=0; \
+	for seed in $(SEEDS); do \
+	  for simulator in $(SIMULATORS); do \
+	    if [ ! -d $(SEED_BUILD)/$$seed/results/$$simulator ]; then \
+	      printf 'seed %-3s %-9s not run\n' $$seed $$simulator; status=1; continue; \
+	    fi; \
+	    passed=0; failed=0; names=""; \
+	    for test in $(TESTS); do \
+	      verdict=$$(cat $(SEED_BUILD)/$$seed/results/$$simulator/$$test.result 2>/dev/null || echo "FAIL: no result"); \
+	      if [ "$$verdict" = PASS ]; then passed=$$((passed + 1)); continue; fi; \
+	      failed=$$((failed + 1)); \
+	      if $(call known_issue,$$test@$$seed) || $(call known_issue,$$test) || $(call known_issue,$${test#*/}); then \
+	        names="$$names $$test (known issue)"; \
+	      else names="$$names $$test"; status=1; fi; \
+	    done; \
+	    printf 'seed %-3s %-9s %d passed, %d failed%s\n' $$seed $$simulator $$passed $$failed "$${names:+:$$names}"; \
+	  done; \
+	done; \
+	exit $$status
 
 # =============================================================================
 # Coverage
