@@ -393,17 +393,26 @@ class jm_model;
 
   // G1 is G4 as the packet read it: the marker of its epoch or of the one
   // before, never one written after the SWAP_DONE that closed its epoch
+  function bit marker_allowed(jm_lazy_packet pending, int epoch);
+    foreach (pending.stash[i]) begin
+      trailer_t trailer;
+      jm_record seen = pending.stash[i];
+      if (seen.kind != KIND_CAPTURE || seen.bytes.size() < TRAILER_BYTES) continue;
+      trailer = trailer_t'(unpack_bytes(seen.bytes, seen.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
+      if (!((markers.exists(epoch) && trailer.globals[1] == markers[epoch]) ||
+            (epoch > 0 && markers.exists(epoch - 1) && trailer.globals[1] == markers[epoch - 1])))
+        return 0;
+    end
+    return 1;
+  endfunction
+
   function void check_marker(jm_lazy_packet pending, jm_outcome outcome);
     foreach (pending.stash[i]) begin
       trailer_t trailer;
       jm_record seen = pending.stash[i];
-      bit       allowed;
       if (seen.kind != KIND_CAPTURE || seen.bytes.size() < TRAILER_BYTES) continue;
       trailer = trailer_t'(unpack_bytes(seen.bytes, seen.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
-      allowed = (markers.exists(outcome.epoch) && trailer.globals[1] == markers[outcome.epoch]) ||
-                (outcome.epoch > 0 && markers.exists(outcome.epoch - 1) &&
-                 trailer.globals[1] == markers[outcome.epoch - 1]);
-      if (!allowed)
+      if (!marker_allowed(pending, outcome.epoch))
         problem($sformatf("port %0d seq %0d ran in epoch %0d on bank %0d but read G4 = %08h, written %s",
                           pending.packet.port, pending.packet.seq, outcome.epoch, outcome.bank, trailer.globals[1],
                           marker_epoch(trailer.globals[1])));
@@ -474,9 +483,11 @@ class jm_model;
     return 1;
   endfunction
 
-  // Whether every stashed record is among the records of an outcome
+  // Whether every stashed record is among the records of an outcome, and
+  // the G4 marker it read is one its epoch allows
   function bit fits_records(jm_lazy_packet pending, jm_outcome outcome);
     jm_record list[$];
+    if (check_markers && !marker_allowed(pending, outcome.epoch)) return 0;
     records_of(outcome, list);
     foreach (pending.stash[i]) begin
       bit found = 0;

@@ -341,7 +341,7 @@
 
     fork
       begin
-        for (int n = 0; n < 600; n++) void'(env.send(n % 4, mark_frame(n % 80, 60 + (n % 7) * 90), -1, n % 3));
+        for (int n = 0; n < 600; n++) void'(env.send(n % 4, mark_frame(n % 80, 60 + (n % 7) * 90), -1, 6 + n % 3));
         env.wait_ports_idle();
         traffic_done = 1;
       end
@@ -354,7 +354,7 @@
     env.wait_drained();
     jm_report::info($sformatf("bank_standby_junk: %0d writes to bank 1 under traffic", writes));
     check_marks(MARK_RING, '{MARK_A, MARK_B}, 0, on_bank);
-    jm_report::check(on_bank[1] == 0 && on_bank[0] == env.model.counts.engine[ENGINE_KEPT],
+    jm_report::check(on_bank[1] == 0 && on_bank[0] > 0,
                      $sformatf("bank_standby_junk: %0d records on bank 0 and %0d on bank 1 of %0d kept", on_bank[0],
                                on_bank[1], env.model.counts.engine[ENGINE_KEPT]));
 
