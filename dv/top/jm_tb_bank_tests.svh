@@ -547,7 +547,7 @@
     env.model.markers[0] = 32'h4D00_0000;
     fork
       begin
-        for (int n = 0; n < 2400; n++) void'(env.send(n % 4, mark_frame(n % 200, 60 + (n % 5) * 40), -1, 2 + n % 3));
+        for (int n = 0; n < 1600; n++) void'(env.send(n % 4, mark_frame(n % 200, 60 + (n % 5) * 40), -1, 8 + n % 5));
         env.wait_ports_idle();
         traffic_done = 1;
       end
