@@ -153,6 +153,7 @@
     int              frames = 2400;
     int              flows = 96;
     longint unsigned first_cycle;
+    longint unsigned wire_bytes = 0;
     longint unsigned on_bank[2];
     longint unsigned no_cell;
     longint unsigned no_id;
@@ -162,17 +163,21 @@
     for (int f = 0; f < flows; f++) void'(env.send(f % 4, mark_frame(f, 466), -1, 2));
     env.wait_drained();
 
-    // 512-byte frames paced at 100 Gb/s on every port; the swap a third in
+    // Frames of 512 and 524 bytes paced at 100 Gb/s on every port; the swap
+    // a third in
     foreach (env.macs[p]) env.macs[p].pace = 1;
     first_cycle = env.cycle;
-    for (int n = 0; n < frames; n++) void'(env.send(n % 4, mark_frame(n % flows, 466)));
+    for (int n = 0; n < frames; n++) begin
+      jm_tx_frame frame = env.send(n % 4, mark_frame(n % flows, 466));
+      wire_bytes += frame.data.size() + WIRE_OVERHEAD_BYTES;
+    end
     while (env.macs[0].sent < frames / 12) @(env.ctrl.monitor);
     env.swap_banks();
     jm_report::check(env.macs[0].queue.size() > 0, "bank_swap_line_rate: the swap ended after the traffic");
     if (env.macs[0].queue.size() > 0) jm_bank_cover::note(BANK_SWAP_LINE_RATE);
     env.wait_ports_idle();
     foreach (env.macs[p]) env.macs[p].pace = 0;
-    offered = frames * (512 + 20) * 8.0 / ((env.cycle - first_cycle) * 2.083);
+    offered = wire_bytes * 8.0 / ((env.cycle - first_cycle) * 2.083);
     jm_report::info($sformatf("bank_swap_line_rate: %0d frames offered in %0d cycles (%0.1f Gb/s), swap done at cycle %0d",
                               frames, env.cycle - first_cycle, offered, env.swap_done_cycles[0]));
     if (offered < 396.0) jm_report::error($sformatf("bank_swap_line_rate: offered only %0.1f Gb/s", offered));
