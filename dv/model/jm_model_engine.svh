@@ -6,7 +6,7 @@
 class jm_model_config;
   bit          enable;
   logic [47:0] default_timeout = 48'd1_000_000_000;
-  reg_t        globals[16];
+  reg_t        globals[16] = '{default: '0};
   ring_t       event_ring;
   ring_t       flow_end_ring;
 endclass
