@@ -429,7 +429,6 @@ class jm_env;
     model.cfg.event_ring = 0;
     foreach (model.cfg.globals[g]) model.cfg.globals[g] = '0;
     model.cfg.flow_end_ring = 0;
-    foreach (model.cfg.globals[g]) model.cfg.globals[g] = '0;
     host.regions.delete();
   endfunction
 
