@@ -185,6 +185,7 @@ module jm_capdma
   logic    [   NR-1:0]               ring_bursts_busy;
   logic    [   NR-1:0]               ring_restart;
   logic    [   NR-1:0]               ring_draining;
+  logic    [   NR-1:0]               ring_running;
   logic    [   NR-1:0]               ring_has_records;
 
   jm_capdma_admit #(
@@ -222,6 +223,7 @@ module jm_capdma
       .ring_bursts_busy (ring_bursts_busy),
       .ring_restart     (ring_restart),
       .ring_draining    (ring_draining),
+      .ring_running     (ring_running),
       .ring_has_records (ring_has_records),
       .ring_status      (ring_status)
   );
@@ -249,6 +251,7 @@ module jm_capdma
       .flow_end_lost   (flow_end_lost),
       .event_ring      (event_ring_q),
       .flow_end_ring   (flow_end_ring_q),
+      .ring_running    (ring_running),
       .stats           (stats),
       .ring_unknown    (ring_unknown)
   );

@@ -54,6 +54,7 @@ module jm_capdma_admit
     // Ring state
     output logic         [NR-1:0] ring_restart,
     output logic         [NR-1:0] ring_draining,
+    output logic         [NR-1:0] ring_running,
     output logic         [NR-1:0] ring_has_records,
     output ring_status_t [NR-1:0] ring_status
 );
@@ -195,7 +196,7 @@ module jm_capdma_admit
           area: data_area[ring],
           desc_area: desc_area[ring],
           pending: pending_q[ring],
-          run: enable[ring] && (ring_state_q[ring] == RING_RUN),
+          run: ring_running[ring],
           settle: 1'b0,
           settle_skip: 1'b0,
           settle_size: '0,
@@ -521,6 +522,7 @@ module jm_capdma_admit
     for (int unsigned index = 0; index < NR; index++) begin
       ring_restart[index] = (ring_state_q[index] == RING_IDLE) && enable[index];
       ring_draining[index] = (ring_state_q[index] == RING_DRAIN);
+      ring_running[index] = enable[index] && (ring_state_q[index] == RING_RUN);
       ring_has_records[index] = (in_copy_q[index] != '0);
       ring_settling[index] = 1'b0;
       ring_place[index] = '{

@@ -28,6 +28,9 @@ module jm_capdma_stats
     input ring_t          event_ring,
     input ring_t          flow_end_ring,
 
+    // Rings that admit records
+    input logic [NR-1:0] ring_running,
+
     // Counts of the cycle
     output ring_stats_t [NR-1:0] stats,
     output stat_count_t          ring_unknown
@@ -77,13 +80,24 @@ module jm_capdma_stats
             add.disabled  = add.disabled + stat_count_t'(decided_disabled[lane_index]);
           end
         end
+
+        // A record lost at its input is counted as admission would count
+        // it, and admission tests the ring's enable before its room.
         for (int unsigned engine = 0; engine < NE; engine++) begin
           if (event_lost[engine] && (32'(event_ring) == index)) begin
-            add.overload = add.overload + 1'b1;
+            if (ring_running[index]) begin
+              add.overload = add.overload + 1'b1;
+            end else begin
+              add.disabled = add.disabled + 1'b1;
+            end
           end
         end
         if (flow_end_lost && (32'(flow_end_ring) == index)) begin
-          add.overload = add.overload + 1'b1;
+          if (ring_running[index]) begin
+            add.overload = add.overload + 1'b1;
+          end else begin
+            add.disabled = add.disabled + 1'b1;
+          end
         end
         stats[index] <= add;
       end
