@@ -250,6 +250,8 @@ test-summary:
 # compiler cache and the simulator's compiled models. The Verilator models
 # are built without coverage, which adds cover points but no check. A test
 # that fails on one seed only is listed in the known issues as NAME@SEED.
+# A seed's Verilator models, about 2 GB with their precompiled headers, are
+# removed once its tests have run, and their build logs are kept.
 SEEDS      ?= 1 2 3 4 5 6 7 8 9 10
 SEED_JOBS  ?= 3
 SEED_BUILD := $(BUILD)/seeds
@@ -262,6 +264,7 @@ test-seeds:
 	  rm -rf $(SEED_BUILD)/$$seed/results; \
 	  { $(timed) $(call SEED_MAKE,$$seed) -j$(SEED_JOBS) --output-sync=target test-results \
 	      > $(SEED_BUILD)/$$seed.log 2>&1; } 2> $(SEED_BUILD)/$$seed.time; \
+	  rm -rf $(SEED_BUILD)/$$seed/verilator/top/obj $(SEED_BUILD)/$$seed/verilator/unit/*/obj; \
 	  $(MAKE) --no-print-directory seeds-summary SEEDS=$$seed; \
 	done; \
 	$(MAKE) --no-print-directory seeds-summary | tee $(SEED_BUILD)/summary.txt
