@@ -36,6 +36,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 export POST_MACRO_PLACE_TCL = $(PROJECT_ROOT)/syn/jm_macro_snap.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_ROOT)/syn/jm_macro_block.tcl
 
+# Port delays counted from the unit's own clock tree once it is built
+export PRE_CTS_TCL          = $(PROJECT_ROOT)/syn/jm_port_clock.tcl
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
@@ -55,31 +58,15 @@ export NUM_CORES        ?= 4
 
 # Hold is repaired with estimated wires, and the routed wires of a register
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
-# 5 ps past the hold time. In jm_verdict and jm_flowctx a path into that
-# write data still missed by 5.1 ps and 3.0 ps after routing, and in
-# jm_parse a register to register path by 5.0 ps, so repair aims 20 ps past
-# the hold time there.
+# 5 ps past the hold time. In jm_verdict and jm_flowctx a register to that
+# write data through one inverter still missed by 5.1 ps and 3.0 ps after
+# routing, and in jm_parse a register to register path by 5.0 ps, so repair
+# aims 20 ps past the hold time there. These paths lie inside the unit.
 HOLD_MARGIN_UNITS := jm_verdict jm_parse jm_flowctx
 ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
 export HOLD_SLACK_MARGIN ?= 20
 endif
 export HOLD_SLACK_MARGIN ?= 5
-
-# Hold buffers at register inputs that long paths share made these units
-# miss setup after routing, so repair keeps 100 ps of setup slack there
-SETUP_MARGIN_UNITS := jm_verdict jm_engine jm_parse
-ifneq ($(filter $(DESIGN_NAME),$(SETUP_MARGIN_UNITS)),)
-export SETUP_SLACK_MARGIN ?= 100
-endif
-
-# The inputs of these units take more hold buffers than one repair adds, so
-# a second repair follows the clock tree with the unit's buffer limit (%)
-HOLD_REPAIR_LIMITS := jm_capdma:40 jm_dispatch:50
-HOLD_REPAIR_LIMIT  := $(patsubst $(DESIGN_NAME):%,%,$(filter $(DESIGN_NAME):%,$(HOLD_REPAIR_LIMITS)))
-ifneq ($(HOLD_REPAIR_LIMIT),)
-export POST_CTS_TCL        = $(PROJECT_ROOT)/syn/jm_hold_repair.tcl
-export HOLD_BUFFER_PERCENT = $(HOLD_REPAIR_LIMIT)
-endif
 
 # The RAM wrappers tie every write mask pin of the register file macros
 # high. One tie cell per pin would put 64 tie cells at the pin edge of each

@@ -3,6 +3,7 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] jm_port_clock.tcl]
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
@@ -13,6 +14,19 @@ if {[file exists $spef]} {
   puts "signoff: no extracted parasitics, global route estimate used"
   estimate_parasitics -global_routing
 }
+
+# Port clock of the routed tree, beside the pin that the ports count from
+jm_port_clock_pin
+set sdc_file [open $::env(RESULTS_DIR)/6_final.sdc]
+set sdc_text [read $sdc_file]
+close $sdc_file
+if {![regexp {\-reference_pin \[get_pins \{([^\}]*)\}\]} $sdc_text -> reference]} {
+  error "signoff: the port delays count from no pin of the tree"
+}
+set reference [get_pins $reference]
+puts [format "signoff: ports count from %s at %.1f ps (BC) and %.1f ps (WC)" \
+        [get_full_name $reference] [get_property $reference arrival_min_rise] \
+        [get_property $reference arrival_max_rise]]
 
 # -----------------------------------------------------------------------------
 # Timing
@@ -29,6 +43,17 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay max -corner $corner -format full_clock_expanded
   puts "signoff: worst hold path at $corner"
   report_checks -path_delay min -corner $corner -format full_clock_expanded
+}
+
+# Port paths, which count from clk_ports
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    puts "signoff: worst $check path from an input at $corner"
+    report_checks -path_delay $delay -corner $corner -from [all_inputs -no_clocks] \
+      -format full_clock_expanded
+    puts "signoff: worst $check path to an output at $corner"
+    report_checks -path_delay $delay -corner $corner -to [all_outputs] -format full_clock_expanded
+  }
 }
 
 # -----------------------------------------------------------------------------
