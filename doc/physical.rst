@@ -53,7 +53,10 @@ each unit alone. They are listed in the table below.
 Constraint          Value      Note
 ==================  =========  ==================================================
 Clock period        2,083 ps   480 MHz
-Clock uncertainty   20 ps
+Clock uncertainty   20 ps      on ``clk`` and on the port clock
+Port clock          ideal      ``clk_ports``, the registers outside the unit,
+                               from a register of the unit after the clock tree
+                               (section 2.1)
 Input delay, max    625 ps     30 % of the period outside the block
 Input delay, min    50 ps      keeps hold checks on the input registers
 Output delay, max   625 ps
@@ -72,6 +75,47 @@ which recovery and removal at those pins are timed. A unit alone sees the
 port budgets at every port. In the block a port between two units has no
 budget, and the path is timed from the register in one unit to the register
 in the other.
+
+2.1 Port clock
+--------------
+
+The port delays count from the clock of the registers outside the unit,
+which launch its inputs and capture its outputs. In the block the top-level
+clock tree balances the units' trees, so these registers see the clock about
+as late as the unit's own. Before the clock tree every clock is ideal and
+the port clock ``clk_ports`` is an ideal virtual clock with the period of
+``clk``. Once the tree is built, ``syn/jm_port_clock.tcl`` counts every port
+delay from the arrival of ``clk`` at one register clock pin of the unit, and
+the timer takes that arrival at each corner from the unit's own tree. The
+pin is the one whose arrival lies nearest the mean arrival of all the
+unit's register clock pins, at BC and at WC together. It is chosen by its
+arrival alone and never for slack, and it stays the reference through
+routing and sign-off, where the arrival follows the routed tree. The flow
+has no hook between the clock tree and its timing repair, so the script
+runs ahead of the flow's repair step. The budgets, the minimum delays and
+the uncertainty are those of the table above.
+
+The timer cannot give a virtual clock's latency a different value at each
+corner. It takes one early and one late source latency for all corners,
+and uses the early value for hold at inputs and setup at outputs, and the
+late one for setup at inputs and hold at outputs. With the early latency
+set to the mean arrival at BC and the late one to the mean at WC, so that
+no check is optimistic, 1,837 endpoints of ``jm_window`` at its outputs
+missed hold at BC by up to 120 ps after the clock tree, against a capture
+clock 138 ps later than the unit's own, and repair took 10,349 buffers. With the reference pin each corner is timed
+against its own tree. What stays of the model's error is the following.
+
+* The registers outside are taken at the unit's mean arrival. In the chip
+  they see the clock within the skew of the top-level tree, which is not
+  known yet. A register of the unit whose clock arrives far from the
+  reference pin sees that distance as skew at its port paths.
+* The launch of an input and the capture at an output run through the
+  unit's tree to the reference pin, and the part of that path that the
+  register at the other end shares is timed early on one side and late on
+  the other without the common path credit, a few ps of pessimism.
+
+The block timing of ``make synth`` (section 3.2) has ideal clocks, and its
+ports are those of the block, so the port clock changes nothing there.
 
 3 Flow
 ======
@@ -163,15 +207,11 @@ Macro pin access      pin column moved between M5 tracks after macro
                       placement (``syn/jm_macro_snap.tcl``), V4 blocked
                       over the macros before global routing
                       (``syn/jm_macro_block.tcl``)
+Port clock            ports counted from a register of the unit before
+                      the repair after the clock tree
+                      (``syn/jm_port_clock.tcl``, section 2.1)
 Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
                       ``jm_verdict``, ``jm_parse`` and ``jm_flowctx``
-Setup repair margin   100 ps for ``jm_verdict``, ``jm_engine`` and
-                      ``jm_parse`` (``SETUP_SLACK_MARGIN``), none for the
-                      others
-Second hold repair    after the clock tree, with a buffer limit of 40 %
-                      for ``jm_capdma`` and 50 % for ``jm_dispatch``
-                      (``HOLD_BUFFER_PERCENT``,
-                      ``syn/jm_hold_repair.tcl``), none for the others
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
 Threads               4 (``PNR_CORES``), 2 for the figures of section 4
@@ -192,33 +232,21 @@ open, when that layout was stopped. With both settings a pin is reached by
 an M4 stub from a via outside the macro, and the macros themselves are
 unchanged.
 
-Hold repair adds buffers at the drivers along each failing path wherever
-its setup estimate leaves room. For an input this includes the D pin of a
-register that long paths inside the unit share. With the setup margin,
-repair leaves 100 ps of setup slack by its estimate on those paths. The
-margin is set for ``jm_verdict``, ``jm_engine`` and ``jm_parse``
-(``SETUP_MARGIN_UNITS`` in ``syn/config.mk``), because their earlier
-layouts missed setup by 46.3 ps, 40.6 ps and 58.4 ps through hold buffers,
-and the other units have not been laid out with it.
-
-The hold repair after the clock tree stops at a limit of 20 % of the
-instances. In the first layout of ``jm_capdma`` it stopped there with
-52,773 buffers while inputs still missed hold (section 5), so that unit
-gets a second hold repair with a limit of 40 % in the flow's hook after the
-clock tree, which is then legalized. It keeps setup slack as the first
-repair does. With it the second layout of ``jm_capdma`` meets hold at both
-corners (section 5).
-
-Every input of ``jm_dispatch`` that reaches a register or a RAM write pin
-needs hold delay as well, and most of them pass only one or two cells on
-the way, such as the context response into the write data of the staging
-RAM. The flow's repair stopped at its limit before it had reached them all,
-although their setup slack is wide (section 5). That unit gets the same
-second repair with a limit of 50 %. Both limits are keyed on the design
-name in ``syn/config.mk`` (``HOLD_REPAIR_LIMITS``).
+Before the port clock of section 2.1, the input minimum delay counted from
+the ideal clock edge while the registers saw the clock 150 to 1,100 ps
+later, so every input that reached a register through a few gates needed
+about that much hold delay. Repair put it at the register's D pin, which
+long paths inside the unit share, and stopped at its limit of 20 % of the
+instances. Those layouts therefore had a setup repair margin of 100 ps for
+``jm_verdict``, ``jm_engine`` and ``jm_parse``, after misses of 46.3 ps,
+40.6 ps and 58.4 ps at WC through hold buffers, and a second hold repair
+after the clock tree with a buffer limit of 40 % for ``jm_capdma`` and 50 %
+for ``jm_dispatch``. With the port clock neither is set.
 
 The hold repair margin is 20 ps for ``jm_verdict``, ``jm_parse`` and
-``jm_flowctx`` (``HOLD_MARGIN_UNITS`` in ``syn/config.mk``). With 5 ps the
+``jm_flowctx`` (``HOLD_MARGIN_UNITS`` in ``syn/config.mk``). It stays,
+because its paths lie inside the unit and do not depend on the port clock.
+With 5 ps the
 layout of ``jm_verdict`` missed hold at BC by 5.1 ps, from the table write
 register ``g_port[1].write_entry_q[256]`` through one inverter to
 ``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is 50 ps.
