@@ -12,7 +12,9 @@ packet buffer of 8,192 cells of 256 bytes. Each accepted frame is parsed and
 looked up in a flow table of 64K to 4M records. The table is held in external
 memory behind a 4,096-entry cache. A packet is then inspected by one of 64
 threads, which runs the flow's state machine by searching a 512-entry ternary
-program store and applying the action of each matching entry. Every accepted
+program store and applying the action of each matching entry. The program
+store holds two banks, so that a whole new program can be loaded under
+traffic and made active by one command. Every accepted
 packet ends with exactly one verdict. Kept packets are written with a 32-byte
 trailer into one of 16 host capture rings, which also carry event records and
 flow-end records.
@@ -753,11 +755,14 @@ A search key is 112 bits, laid out as in the table below.
 5.2 Entries and matching
 ------------------------
 
-An entry holds a 112-bit value, a 112-bit mask, a 96-bit action and a valid
-bit. A mask bit of 1 compares the key bit with the value bit, and a mask bit
-of 0 matches either key bit. A search hits the lowest-numbered valid entry
-that matches, and returns its action. A search that matches no valid entry
-misses. Every entry is invalid after reset.
+The program store holds two banks, 0 and 1, of 512 entries each. An entry
+holds a 112-bit value, a 112-bit mask, a 96-bit action and a valid bit. A
+mask bit of 1 compares the key bit with the value bit, and a mask bit of 0
+matches either key bit. Every search names one bank and is matched against
+the entries of that bank alone. It hits the lowest-numbered valid entry of
+the bank that matches, and returns its action. A search that matches no
+valid entry of its bank misses. Every entry of both banks is invalid after
+reset.
 
 5.3 Action
 ----------
@@ -943,23 +948,110 @@ is a write to F0-F15 with a null context.
 5.6 Program updates
 -------------------
 
+One bank is active (``STATUS.ACTIVE_BANK``), and the other is the standby
+bank. A thread takes the active bank with its packet and names that bank in
+every search of the packet, so each packet runs one program from start to
+verdict. A swap (``COMMAND.SWAP``) makes the standby bank active. The bank that was active stays in use by the threads
+that took it until ``STATUS.SWAP_DONE`` is set, and is called the old bank
+until then.
+
 Software writes one entry at a time through the staging registers of section
-9.4. The ``ENTRY_COMMAND`` write copies the staged index, value, mask and
-action, and sets ``STATUS.ENTRY_BUSY`` until the update is done. A WRITE
-stores value, mask and action and sets the valid bit. An INVALIDATE clears the
-valid bit. Every search is ordered either wholly before or wholly after an
+9.4. The ``ENTRY_COMMAND`` write copies the staged bank (``ENTRY_INDEX.BANK``),
+index, value, mask and action, and sets ``STATUS.ENTRY_BUSY`` until the
+update is done. A WRITE stores value, mask and action and sets the valid bit.
+An INVALIDATE clears the valid bit. An update changes its own bank only.
+
+An update of the active bank, or of the old bank during a swap, is ordered.
+Every search of that bank is ordered either wholly before or wholly after the
 update. A search ordered before sees the old value, mask, action and valid
 bit, and one ordered after sees the new ones. No search sees an entry half
-written, and none misses an entry because it is being replaced.
+written, and none misses an entry because it is being replaced. Searches
+pause for a few cycles while an ordered update is written.
+
+Any other update is a standby update. It is written at once, and no search
+waits for it, so the standby bank can be loaded at full rate under traffic.
+No thread searches the standby bank, and a search of the other bank sees
+nothing of the update. The table below gives what the searches of each bank
+see of an update.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Update
+     - Searches of its bank
+     - Searches of the other bank
+     - Searches paused
+   * - Ordered
+     - The whole old or the whole new entry, in search order
+     - Nothing of the update
+     - A few cycles
+   * - Standby
+     - None run while it is written, and every later one sees the new entry
+     - Nothing of the update
+     - None
+
+A new program is loaded into the standby bank and made active by a swap, so
+no packet sees a mix of two programs. The threads that took the old bank
+finish their packets with it.
 
 The barrier (``COMMAND.BARRIER``) takes a snapshot of the threads that hold a
 packet in the cycle the command takes effect. ``STATUS.BARRIER_DONE`` and
 ``IRQ_STATUS.BARRIER_DONE`` are set once each of these threads has ended its
 packet. A barrier with no busy thread completes at once. A barrier written
 while another is pending replaces it with a new snapshot, and one completion
-is reported. A program is rewritten under traffic by invalidating the entries
-of the old program, issuing a barrier, waiting for it, and then writing the
-new entries.
+is reported. The active bank can also be rewritten in place under traffic, by
+invalidating the entries of the old program, issuing a barrier, waiting for
+it, and then writing the new entries.
+
+5.7 Program banks
+-----------------
+
+The program store holds two banks, 0 and 1. Each bank holds a whole program,
+as listed in the table below. One bank is active and the other is the
+standby bank. Software loads the standby bank while traffic runs on the
+active one, and a swap makes the loaded program active for every later packet
+with no gap in service. No packet sees parts of two programs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Held per bank
+     - Registers
+   * - 512 entries with their valid bits and actions
+     - ``ENTRY_*`` staging with ``ENTRY_INDEX.BANK``
+   * - Class table (entry and new-flow channel and state per class)
+     - ``CLASS_ENTRY[b][c]``, ``CLASS_NEW_FLOW[b][c]``
+   * - Default verdict and program number
+     - ``PROGRAM[b]``
+   * - Search budget
+     - ``SEARCH_BUDGET[b]``
+
+The globals G4 to G15, ``RING_SELECT``, ``DEFAULT_TIMEOUT`` and every other
+register are shared by both banks.
+
+A thread takes the active bank in the cycle in which it takes its packet and
+keeps it until the packet's verdict. Every search of the packet names that
+bank, and the class entry, the new-flow table, the default verdict and the
+search budget of the packet come from it. The bank is reported in the
+trailer, and the bank and its program number in every event record of the
+packet (section 8.3).
+
+Flow contexts carry the program number of the program that last wrote them
+(section 7.1). A context whose number differs from that of the thread's bank
+is taken as a new flow's, so a program with other state encodings restarts
+every flow cleanly on its first packet, and one with the same number
+continues them (section 6.1).
+
+A swap is written as ``COMMAND.SWAP``. The active bank flips once no entry
+update is in progress, and the swap is done (``STATUS.SWAP_DONE``) once the
+flip has reached every engine and no thread holds a packet on the old bank.
+Section 9.3.1 gives the steps, the writes a pending swap refuses, and the
+outcome wherever a swap meets a hand-off, a retirement, an entry update, a
+barrier or a reset. Every engine takes the flip in the same cycle, and the
+packets of one flow are handed off one at a time in arrival order, so a
+flow's packets change bank once for each swap, in arrival order.
 
 6 Execution
 ===========
@@ -968,8 +1060,13 @@ new entries.
 ----------------
 
 A packet is handed to a thread with its flow context, or with a null context
-when ``flow_valid`` is 0. The thread starts in the state given in the table
-below.
+when ``flow_valid`` is 0. Each engine holds a copy of ``STATUS.ACTIVE_BANK``
+that follows it one cycle later. A thread takes the engine's copy as its bank
+*b* in the cycle it takes the packet, and keeps it until the packet's verdict.
+Every search of the packet is made in bank *b*, and the class table, program
+number, default verdict and search budget of the packet are those of bank
+*b*. The thread starts in the state given in the table below, where *c* is
+the packet's class index.
 
 .. list-table::
    :header-rows: 1
@@ -978,7 +1075,7 @@ below.
    * - Item
      - Start value
    * - Channel, state
-     - ``CLASS_ENTRY[c]`` for the packet's class index *c*
+     - ``CLASS_ENTRY[b][c]``
    * - Event
      - 1 (start of packet)
    * - Flags Z, C, N, V
@@ -987,6 +1084,8 @@ below.
      - 0
    * - Stack
      - Empty, flow layer not entered
+   * - F0-F15
+     - From the context, or 0 when the context restarts or is null
    * - T0-T15, G0-G3
      - 0
    * - Searches
@@ -995,6 +1094,15 @@ below.
      - ``length``
    * - Verdict
      - None given
+
+The thread restarts the flow's context when the context is new (the flow
+cache created it, section 7.2), or when the packet has a context whose
+program number differs from ``PROGRAM[b].NUMBER``. A restarted context has
+the channel and state of ``CLASS_NEW_FLOW[b][c]``, depth 0, frames zero and
+F0-F15 zero, and keeps the timeout it was handed. Any other context is used
+as handed over. A null context acts as a restarted context that is never
+saved. A restart by program number alone leaves the trailer's ``new_flow``
+flag clear.
 
 6.2 Applying a result
 ---------------------
@@ -1012,8 +1120,8 @@ reads the values that held before step 1.
 5. The state, channel, event and stack are updated (sections 6.3 and 6.4).
 
 After step 5 the packet ends with reason FINISH if the opcode is FINISH.
-Otherwise it ends with reason BUDGET if ``SEARCH_BUDGET`` is nonzero and the
-number of searches of the packet has reached it. Otherwise the next search
+Otherwise it ends with reason BUDGET if ``SEARCH_BUDGET[b]`` of the thread's
+bank *b* is nonzero and the number of searches of the packet has reached it. Otherwise the next search
 is issued.
 
 6.3 Channels and stack
@@ -1076,8 +1184,8 @@ the frame at depth *b* + 1 and *d* = *D* - *b*. When the packet ends without
 having entered the flow layer, the saved channel, state, depth and frames are
 left as they were.
 
-A null context behaves as a new context of the packet's class (section 7.2)
-that is never saved.
+A null context behaves as a new context of the packet's class in the
+thread's bank (section 6.1) that is never saved.
 
 6.5 Data control
 ----------------
@@ -1180,10 +1288,14 @@ Code  Reason      Cause
 Codes 5 to 7 are never produced.
 
 The verdict is the last KEEP or DROP of the packet, with ``explicit_verdict``
-set. Without one it is ``CTRL.DEFAULT_KEEP``, with ``explicit_verdict``
-clear. Reasons STACK and FILL always give drop with ``explicit_verdict``
-clear. A kept packet is captured with
-``captured_length`` = min(snap length, ``length``).
+set. Without one it is ``PROGRAM[b].DEFAULT_KEEP`` of the thread's bank *b*,
+with ``explicit_verdict`` clear. Reasons STACK and FILL always give drop with
+``explicit_verdict`` clear. A kept packet is captured with
+``captured_length`` = min(snap length, ``length``). The verdict carries the
+thread's bank, which the capture trailer reports in its ``bank`` flag, and
+every event record of the packet carries the bank and the bank's program number.
+A packet that ends with reason FILL never reached a thread and reports bank
+0.
 
 The thread holds its verdict and its retirement until every packet buffer
 read made for its windows has returned, so no read reaches a packet after
@@ -1200,6 +1312,8 @@ cache with the fields below:
 * F0-F15 as last written
 * the timeout as last set
 * ``last_seen`` := the packet's ``arrival_time``
+* the program number := ``PROGRAM[b].NUMBER`` of the thread's bank *b*, as it
+  stands when the context is written back
 
 A packet that ends with reason FILL never had a context, and writes none.
 
@@ -1253,8 +1367,9 @@ hold.
      - 1 for a flow
    * - ``[1022:1019]``
      - 127
-     - reserved
-     - Written 0, ignored
+     - ``program_number``
+     - Program number of the bank whose thread last wrote the context
+       (section 5.7)
    * - ``[1018:722]``
      - 90-127
      - ``key``
@@ -1312,10 +1427,14 @@ line for its key, which is one of the following:
 * a new context, when the flow has no record and one is inserted (section
   7.3), or when the context has expired.
 
-A new context has the class ``CLASS_NEW_FLOW[c]`` frame as its channel and
-state, where *c* is the class index of the packet that creates it. Its depth
-is 0, its frames are zero, its timeout is ``DEFAULT_TIMEOUT``, and F0-F15 are
-0. The trailer of that packet has ``new_flow`` set.
+A new context is handed to the thread with channel, state, depth, frames
+and F0-F15 all 0, timeout ``DEFAULT_TIMEOUT`` and program number 0. The
+thread then starts it with the ``CLASS_NEW_FLOW[b][c]`` frame as channel and
+state, where *b* is the thread's bank and *c* the class index of the packet
+(section 6.1). The trailer of that packet has ``new_flow`` set. A context
+that a thread restarts only because its program number differs from that of
+the thread's bank is not new in this sense, and its packet's ``new_flow``
+stays 0.
 
 A context has expired at time *t* when ``t - last_seen > timeout``, with the
 subtraction in 64-bit unsigned arithmetic and the 48-bit timeout
@@ -1634,7 +1753,12 @@ The 32-byte trailer is laid out as in the table below.
      - 0
      - ``ring_from_hash``
      - The ring came from the symmetric hash
-   * - ``[1:0]``
+   * - ``[1]``
+     - 0
+     - ``bank``
+     - Program bank of the thread that ran the packet, 0 for a packet
+       that ended with reason FILL
+   * - ``[0]``
      - 0
      - reserved
      - 0
@@ -1675,8 +1799,8 @@ The 32-byte event record is laid out as in the table below.
      - Event of the search
    * - ``[99:96]``
      - 12
-     - reserved
-     - 0
+     - ``program_number``
+     - Program number of the thread's bank
    * - ``[95:85]``
      - 10-11
      - ``packet``
@@ -1685,10 +1809,14 @@ The 32-byte event record is laid out as in the table below.
      - 10
      - ``port``
      - Ingress port
-   * - ``[82:80]``
+   * - ``[82:81]``
      - 10
      - reserved
      - 0
+   * - ``[80]``
+     - 10
+     - ``bank``
+     - Program bank of the thread
    * - ``[79:64]``
      - 8-9
      - ``seq``
@@ -1732,10 +1860,14 @@ The 64-byte flow-end record is laid out as in the table below.
      - 26
      - ``ipv6``
      -
-   * - ``[214:208]``
+   * - ``[214:212]``
      - 26
      - reserved
      - 0
+   * - ``[211:208]``
+     - 26
+     - ``program_number``
+     - Its program number
    * - ``[207:176]``
      - 22-25
      - ``flow_index``
@@ -1957,34 +2089,31 @@ given in hexadecimal.
      - ``CTRL``
      - RW
      - 00000000
-     - [0] ENABLE, [1] DEFAULT_KEEP
+     - [0] ENABLE
    * - 0x0008
      - ``STATUS``
      - RO
      - 00000001
      - [0] READY, [1] CLEAR_DONE, [2] FLUSH_DONE, [3] BARRIER_DONE,
-       [4] ENTRY_BUSY, [5] CLEAR_BUSY, [6] FLUSH_BUSY
+       [4] ENTRY_BUSY, [5] CLEAR_BUSY, [6] FLUSH_BUSY, [7] SWAP_PENDING,
+       [8] SWAP_DONE, [9] ACTIVE_BANK
    * - 0x000C
      - ``COMMAND``
      - W1
      - n/a
-     - [0] TABLE_CLEAR, [1] CACHE_FLUSH, [2] BARRIER
+     - [0] TABLE_CLEAR, [1] CACHE_FLUSH, [2] BARRIER, [3] SWAP
    * - 0x0010
      - ``IRQ_STATUS``
      - W1C
      - 00000000
      - [0] CLEAR_DONE, [1] FLUSH_DONE, [2] BARRIER_DONE, [3] FLOW_BUS_ERROR,
-       [4] HOST_BUS_ERROR, [5] CONFIG_REJECTED, [6] RING_IDLE
+       [4] HOST_BUS_ERROR, [5] CONFIG_REJECTED, [6] RING_IDLE,
+       [7] SWAP_DONE, [8] SWAP_REJECTED, [9] BANK_REJECTED
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
      - 00000000
      - Same bits as ``IRQ_STATUS``
-   * - 0x0018
-     - ``SEARCH_BUDGET``
-     - RW
-     - 00000000
-     - [15:0] searches per packet, 0 for no limit
    * - 0x001C
      - ``RING_SELECT``
      - RW
@@ -2040,16 +2169,6 @@ given in hexadecimal.
      - RW
      - 00000010
      - [4:0] log2 of the records, 16 to 22
-   * - 0x0080 + 8\ *c*
-     - ``CLASS_ENTRY[c]``
-     - RW
-     - 00000000
-     - *c* = 0 to 15. [23:12] channel, [11:0] state at packet start
-   * - 0x0084 + 8\ *c*
-     - ``CLASS_NEW_FLOW[c]``
-     - RW
-     - 00000000
-     - [23:12] channel, [11:0] state of a new context
    * - 0x0110 + 4(\ *g* - 4)
      - ``GLOBAL[g]``
      - RW
@@ -2059,7 +2178,7 @@ given in hexadecimal.
      - ``ENTRY_INDEX``
      - RW
      - 00000000
-     - [8:0] entry to update
+     - [8:0] entry to update, [16] BANK of the entry
    * - 0x0204 + 4\ *i*
      - ``ENTRY_VALUE[i]``
      - RW
@@ -2081,6 +2200,30 @@ given in hexadecimal.
      - WO
      - n/a
      - [0] WRITE, [1] INVALIDATE
+   * - 0x0400 + 0x200\ *b*
+     - ``PROGRAM[b]``
+     - RW
+     - 00000000
+     - *b* = 0 or 1. [3:0] NUMBER, the program number of bank *b*.
+       [8] DEFAULT_KEEP, the verdict of a packet that ends without one.
+   * - 0x0404 + 0x200\ *b*
+     - ``SEARCH_BUDGET[b]``
+     - RW
+     - 00000000
+     - [15:0] searches per packet, 0 for no limit
+   * - 0x0480 + 0x200\ *b* + 8\ *c*
+     - ``CLASS_ENTRY[b][c]``
+     - RW
+     - 00000000
+     - *c* = 0 to 15. [23:12] channel, [11:0] state at packet start
+   * - 0x0484 + 0x200\ *b* + 8\ *c*
+     - ``CLASS_NEW_FLOW[b][c]``
+     - RW
+     - 00000000
+     - [23:12] channel, [11:0] state of a new context
+
+The last four rows are the settings of program bank *b* (section 5.7). The
+other addresses from 0x0400 to 0x07FC are not defined.
 
 9.3 Control, status and commands
 --------------------------------
@@ -2110,6 +2253,12 @@ The status bits have the meanings in the table below.
      - A table clear is in progress.
    * - FLUSH_BUSY
      - A cache flush is in progress.
+   * - SWAP_PENDING
+     - A swap has been accepted and has not completed.
+   * - SWAP_DONE
+     - The last swap has completed. Cleared when a swap is accepted.
+   * - ACTIVE_BANK
+     - The active program bank, 0 after reset.
 
 READY is 0 in the first two cycles in which ``CTRL.ENABLE`` is 0, because a
 frame or a scanner visit can still start in them. Otherwise it rises one cycle
@@ -2133,13 +2282,17 @@ table below.
      - READY is 0, or CLEAR_BUSY or FLUSH_BUSY is 1, or (``TABLE_SIZE``) the
        word is outside 16 to 22
    * - ``ENTRY_COMMAND``
-     - ENTRY_BUSY is 1, both bits are set, or ``ENTRY_INDEX`` is not below
-       the number of entries
+     - ENTRY_BUSY is 1, both bits are set, ``ENTRY_INDEX`` [8:0] is not
+       below the number of entries, or WRITE is set while a swap is pending
+       and ``ENTRY_INDEX.BANK`` is the old bank
+   * - ``PROGRAM[b]``, ``CLASS_ENTRY[b][c]``, ``CLASS_NEW_FLOW[b][c]``
+     - A swap is pending and *b* is the old bank
    * - ``DATA_SIZE``, ``DESC_SIZE``
      - The word is outside 12 to 30 (data) or 8 to 24 (descriptors)
 
-A BARRIER is never refused. A ``COMMAND`` or ``ENTRY_COMMAND`` write of 0
-has no effect and gets OKAY. ``IRQ_STATUS`` bits are set by the events in the
+A BARRIER is never refused. A SWAP never makes a write fail, and is handled
+as section 9.3.1 gives. A ``COMMAND`` or ``ENTRY_COMMAND`` write of 0 has no
+effect and gets OKAY. ``IRQ_STATUS`` bits are set by the events in the
 table below and stay set until software writes 1 to them.
 
 .. list-table::
@@ -2162,6 +2315,12 @@ table below and stay set until software writes 1 to them.
      - A ring register write is rejected (section 9.5)
    * - RING_IDLE
      - Any ring's ``IDLE`` bit rises
+   * - SWAP_DONE
+     - A swap completes
+   * - SWAP_REJECTED
+     - A ``COMMAND`` write sets SWAP while a swap is pending
+   * - BANK_REJECTED
+     - A write to the old bank of a pending swap is refused
 
 The block time counts in ns with 24 fraction bits. It is 0 after reset and
 grows by ``TIME_INCREMENT`` every cycle. Reads return its integer part. A
@@ -2170,13 +2329,88 @@ cycle for the next ``TIME_HI`` read. A ``TIME_HI`` write loads the block time
 with the written high word and the low word last written to ``TIME_LO``, all
 64 bits in one cycle, and clears the fraction.
 
+9.3.1 Bank swap
+~~~~~~~~~~~~~~~
+
+A swap makes the standby program bank active for the packets handed off after
+it, with traffic running (section 5.7). ``COMMAND.SWAP`` is accepted when
+SWAP_PENDING is 0. The accepted write sets SWAP_PENDING and clears SWAP_DONE,
+and the bank that was active is the old bank until SWAP_DONE rises. The swap
+then completes in two steps:
+
+1. The active bank flips in the first cycle, from the accepting write on, in
+   which ENTRY_BUSY is 0 and no ``ENTRY_COMMAND`` is accepted. ACTIVE_BANK
+   shows the new bank from the next cycle, which with no entry update in
+   progress is the cycle of the write's response.
+2. Each engine takes the new bank one or more cycles after the flip.
+   SWAP_DONE and ``IRQ_STATUS.SWAP_DONE`` are set, and SWAP_PENDING cleared,
+   in the cycle after the first one in which every engine holds the new bank
+   and no thread holds a packet on the old bank. The old bank is then the
+   standby bank.
+
+An entry update of the standby bank is written at once, without ordering
+against searches, because no thread searches that bank. An update of the
+active bank, or of the old bank of a pending swap, is ordered as section 5.6
+gives. Before the flip the new bank is still the standby bank, so its updates
+are not ordered, and the flip waits for them. A write of ``PROGRAM``,
+``SEARCH_BUDGET`` or a class register of either bank takes effect in the cycle
+of its response. The table below gives the writes that a pending swap changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Write while a swap is pending
+     - Outcome
+   * - ``PROGRAM``, ``CLASS_ENTRY`` or ``CLASS_NEW_FLOW`` of the old bank
+     - Refused with SLVERR, no effect, ``IRQ_STATUS.BANK_REJECTED`` set
+   * - ``ENTRY_COMMAND`` WRITE with ``ENTRY_INDEX.BANK`` the old bank
+     - Refused with SLVERR, no effect, ``IRQ_STATUS.BANK_REJECTED`` set
+   * - ``ENTRY_COMMAND`` INVALIDATE with ``ENTRY_INDEX.BANK`` the old bank
+     - Accepted, ordered against searches
+   * - ``SEARCH_BUDGET`` of the old bank
+     - Accepted, takes effect at once
+   * - ``COMMAND`` with SWAP set
+     - SWAP is ignored and ``IRQ_STATUS.SWAP_REJECTED`` set. The other bits
+       act as usual and give the response, also when they are refused.
+
+The table below gives what a swap does where it meets other activity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Swap meets
+     - Behaviour
+   * - Hand-off
+     - A thread takes its engine's bank in the cycle in which it takes its
+       packet. A packet handed off before the flip reaches its engine runs
+       on the old bank, one handed off later on the new bank.
+   * - Retirement
+     - A thread holds its bank until its packet's verdict. SWAP_DONE waits
+       for the last thread on the old bank, including one that a late engine
+       gave the old bank after the flip.
+   * - Entry update
+     - The flip waits for an update in progress, and no update starts in the
+       flip cycle. An ``ENTRY_COMMAND`` accepted in the cycle in which the
+       flip is due delays the flip until its update is done.
+   * - Barrier
+     - Independent. A barrier can be issued and complete while a swap is
+       pending, and its snapshot holds threads of either bank.
+   * - Reset
+     - Ends a pending swap. Bank 0 is active, SWAP_PENDING and SWAP_DONE
+       are 0, and the entries of both banks are invalid.
+
 9.4 Program store staging
 -------------------------
 
 The staging registers ``ENTRY_INDEX``, ``ENTRY_VALUE``, ``ENTRY_MASK`` and
 ``ENTRY_ACTION`` read back as written. They are copied when an
 ``ENTRY_COMMAND`` is accepted, so they may be rewritten while ENTRY_BUSY is 1.
-The program store itself cannot be read. Section 5.6 gives the update rule.
+They serve both banks, and ``ENTRY_INDEX.BANK`` selects the bank of the
+entry. One update of either bank is in progress at a time. The program store
+itself cannot be read. Section 5.6 gives the update rule, and section 9.3.1
+the ordering of each bank.
 
 9.5 Ring registers
 ------------------
@@ -2320,7 +2554,8 @@ The counters not defined elsewhere count the events in the table below.
    * - ``kept``, ``dropped``
      - Such a packet ends with keep or with drop
    * - ``default_verdict``
-     - Such a packet takes ``DEFAULT_KEEP`` as its verdict
+     - Such a packet takes ``PROGRAM[b].DEFAULT_KEEP`` of its bank as its
+       verdict
    * - ``no_match``, ``budget``, ``stack_error``
      - Such a packet ends with reason NO_MATCH, BUDGET or STACK
    * - ``event_record``
@@ -2380,25 +2615,24 @@ each.
    * - Staging writes during an update
      - Allowed. The update uses the values copied at its command.
    * - Configuration write and traffic
-     - A write to ``CTRL.DEFAULT_KEEP``, ``SEARCH_BUDGET``, ``RING_SELECT``,
-       ``DEFAULT_TIMEOUT``, the class registers or ``GLOBAL`` applies to every
-       packet accepted after the cycle in which the write's response is
-       presented. A packet in flight may see the old value throughout, the new
+     - A write to ``PROGRAM``, ``SEARCH_BUDGET`` or the class registers of
+       the active bank, or to ``RING_SELECT``, ``DEFAULT_TIMEOUT`` or
+       ``GLOBAL``, applies to every packet accepted after the cycle in which
+       the write's response is presented. A packet in flight may see the old value throughout, the new
        value throughout, or the old value up to some search and the new one
        after it. One operand read returns the whole old or the whole new
        32-bit value.
    * - Flow cache settings
      - The flow cache keeps its own copy of ``TABLE_BASE_LO``,
        ``TABLE_BASE_HI``, ``TABLE_SIZE``, ``SCAN_INTERVAL``,
-       ``DEFAULT_TIMEOUT_LO``, ``DEFAULT_TIMEOUT_HI``, ``CLASS_NEW_FLOW`` and
-       ``CTRL.ENABLE``, loaded one cycle after the register. It uses a
+       ``DEFAULT_TIMEOUT_LO``, ``DEFAULT_TIMEOUT_HI`` and ``CTRL.ENABLE``,
+       loaded one cycle after the register. It uses a
        written value from the cycle after the one in which the write's
        response is first presented. A TABLE_CLEAR written in the next access
        after a base or size write clears the new table. The scanner starts
        and stops one cycle after ``CTRL.ENABLE`` changes, so a visit can start
        in the second cycle in which ENABLE is 0, which READY allows for
-       (section 9.3). The row above holds unchanged for the timeout and the
-       class registers, because a packet accepted after the response reaches
+       (section 9.3). The row above holds unchanged for the timeout, because a packet accepted after the response reaches
        the flow cache many cycles later. Commands, their busy and done bits
        and the block time are not delayed.
    * - ``CTRL.ENABLE`` and frames
@@ -2424,6 +2658,11 @@ each.
        that carries its record or an earlier one (section 8.6).
    * - Barrier and hand-off
      - Packets handed off after the barrier command are not waited for.
+   * - Swap and hand-off, retirement, entry update, barrier or reset
+     - Section 9.3.1.
+   * - Standby bank writes and searches
+     - No search reads the standby bank, so its writes are not ordered
+       against searches (section 9.3.1).
 
 11 Reset and mode changes
 =========================
@@ -2434,7 +2673,9 @@ each.
 The block has one clock domain and one reset. A reset clears all control
 state, discards every packet in the block, loses the cache contents, and
 returns every register to its reset value. Lines changed since their fill are
-lost, so software flushes the cache before a planned reset. The first cycle
+lost, so software flushes the cache before a planned reset. Reset makes
+program bank 0 active, ends a pending swap, invalidates every entry of both
+banks and clears the program registers of both banks. The first cycle
 after reset is the first cycle in which the synchronized reset is high. It
 starts at the second rising edge of ``clk`` after ``rst_n`` rises. The table
 below gives what each port does.
@@ -2581,7 +2822,7 @@ TABLE_SIZE   Records    Buckets      Per cycle      Interval 256
 12.5 Verdict bound
 ------------------
 
-With ``SEARCH_BUDGET`` = *B* > 0, every accepted packet reaches its verdict
+With ``SEARCH_BUDGET[b]`` = *B* > 0 in both banks, every accepted packet reaches its verdict
 within *T* cycles of its acceptance, where
 
    *T* = *T0* + 4\ *M* + *N* (*B* *S* + *H*)

@@ -17,6 +17,9 @@ class jm_scoreboard;
   // Records that may arrive on any ring of a set (program rewritten under traffic)
   int              ring_alias[16];
 
+  // Capture and event records matched, by the bank in them
+  longint unsigned bank_records[2];
+
   function new(jm_model model);
     this.model = model;
     foreach (ring_alias[r]) ring_alias[r] = r;
@@ -36,12 +39,48 @@ class jm_scoreboard;
     return text;
   endfunction
 
+  // A record of a packet whose bank the model takes from its records is
+  // held by the model until the packet is resolved, and then checked here
   function void check(jm_record observed);
+    if (model.claim(observed)) begin
+      check_replays();
+      return;
+    end
+    check_record(observed);
+  endfunction
+
+  // Sequence numbers of one port, modulo 2^16. The model may expect the
+  // records of a port out of sequence order when it takes their banks from
+  // other records.
+  static function bit sequence_before(int first, int second);
+    int distance = (second - first) & 16'hFFFF;
+    return distance != 0 && distance < 32768;
+  endfunction
+
+  // Records the model resolved on its own, once the block was idle
+  // They were delivered before records already checked, so port order is
+  // not checked on them.
+  function void check_replays();
+    while (model.replay.size() > 0) check_record(model.replay.pop_front(), 0);
+  endfunction
+
+  local function void count_bank(jm_record observed);
+    if (observed.kind == KIND_CAPTURE && observed.bytes.size() >= TRAILER_BYTES) begin
+      trailer_t trailer = trailer_t'(unpack_bytes(observed.bytes, observed.bytes.size() - TRAILER_BYTES, TRAILER_BYTES));
+      bank_records[trailer.flags.bank]++;
+    end else if (observed.kind == KIND_EVENT) begin
+      event_record_t event_record = event_record_t'(unpack_bytes(observed.bytes, 0, EVENT_BYTES));
+      bank_records[event_record.bank]++;
+    end
+  endfunction
+
+  local function void check_record(jm_record observed, bit in_order = 1);
     int        ring = observed.ring;
     jm_record  candidates[$];
     int        positions[$];
     int        rings[$];
     observed_count[ring]++;
+    count_bank(observed);
     if (observed.kind == KIND_EVENT) begin
       check_event(observed);
       return;
@@ -73,13 +112,15 @@ class jm_scoreboard;
       if (candidates[c].differs(observed) < 0) begin
         // Captures of one port keep sequence order within a ring; an earlier
         // one still missing can only have been dropped at admission
-        if (observed.kind == KIND_CAPTURE && !lossy[ring] && ring_alias[ring] == ring) begin
+        if (observed.kind == KIND_CAPTURE && !lossy[ring] && ring_alias[ring] == ring && in_order) begin
           if (candidates[c].skipped)
             jm_report::error($sformatf("ring %0d: %s delivered after a later capture of its port", ring,
                                        candidates[c].label));
-          for (int i = 0; i < positions[c]; i++) begin
+          for (int i = 0; i < model.expected[rings[c]].size(); i++) begin
             jm_record earlier = model.expected[rings[c]][i];
-            if (earlier.kind == KIND_CAPTURE && earlier.port == observed.port) earlier.skipped = 1;
+            if (earlier.kind == KIND_CAPTURE && earlier.port == observed.port &&
+                sequence_before(earlier.seq, candidates[c].seq))
+              earlier.skipped = 1;
           end
         end
         model.expected[rings[c]].delete(positions[c]);
@@ -164,7 +205,7 @@ class jm_scoreboard;
   endfunction
 
   function int outstanding();
-    int count = 0;
+    int count = model.unresolved();
     for (int r = 0; r < 16; r++) begin
       if (lossy[r]) continue;
       for (int i = 0; i < model.expected[r].size(); i++) if (!model.expected[r][i].optional) count++;

@@ -14,19 +14,18 @@ module jm_engine_exec
     input logic rst_n,
 
     // Configuration
-    // Only the search budget is read here
+    // Only the search budgets are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input block_cfg_t                          cfg,
+    input program_cfg_t [     PROGRAM_BANKS-1:0] programs,
     /* verilator lint_on UNUSEDSIGNAL */
-    input reg_t       [NUM_SHARED_GLOBALS-1:0] shared_globals,
+    input bank_t        [                 T-1:0] thread_bank,
+    input reg_t         [NUM_SHARED_GLOBALS-1:0] shared_globals,
 
     // Thread start
     input logic                  start_valid,
     input logic         [TW-1:0] start_thread,
     input frame_t                start_entry,
-    input frame_t                start_new_flow,
     input len_t                  start_length,
-    input logic                  start_has_flow,
     input flow_ctx_t             start_ctx,
     input packet_info_t [ T-1:0] packet_info,
 
@@ -202,6 +201,7 @@ module jm_engine_exec
   reg_t             o_a_q;
   reg_t             o_b_q;
   logic             o_subtract_q;
+  logic    [  15:0] o_budget_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,6 +217,7 @@ module jm_engine_exec
       o_hit_q <= r_hit_q;
       o_action_q <= r_action_q;
       o_subtract_q <= (r_action_q.opcode == OP_SUB) || (r_action_q.opcode == OP_CMP);
+      o_budget_q <= programs[thread_bank[r_tag_q]].search_budget;
       o_a_q <= source_value(
           r_action_q.src_a,
           register_a,
@@ -300,7 +301,7 @@ module jm_engine_exec
       .stack        (o_stack),
       .offset       (o_offset),
       .searches     (searches_q[o_tag_q]),
-      .search_budget(cfg.search_budget),
+      .search_budget(o_budget_q),
       .dest_writable(dest_writable),
       .next_offset  (next_offset),
       .next_snap    (next_snap),
@@ -445,21 +446,17 @@ module jm_engine_exec
   always_ff @(posedge clk) begin
     for (int unsigned thread = 0; thread < T; thread++) begin
       if (start_valid && (start_thread == TW'(thread))) begin
-        key_q[thread]               <= '0;
-        key_q[thread].state         <= start_entry.state;
-        key_q[thread].channel       <= start_entry.channel;
-        key_q[thread].event_code    <= START_EVENT;
-        key_q[thread].end_of_packet <= (start_length == '0);
-        offset_q[thread]            <= '0;
-        stack_q[thread]             <= '0;
-        stack_q[thread].timeout     <= start_ctx.timeout;
-        if (start_has_flow) begin
-          stack_q[thread].saved        <= '{channel: start_ctx.channel, state: start_ctx.state};
-          stack_q[thread].saved_depth  <= start_ctx.depth;
-          stack_q[thread].saved_frames <= start_ctx.frames;
-        end else begin
-          stack_q[thread].saved <= start_new_flow;
-        end
+        key_q[thread]                 <= '0;
+        key_q[thread].state           <= start_entry.state;
+        key_q[thread].channel         <= start_entry.channel;
+        key_q[thread].event_code      <= START_EVENT;
+        key_q[thread].end_of_packet   <= (start_length == '0);
+        offset_q[thread]              <= '0;
+        stack_q[thread]               <= '0;
+        stack_q[thread].timeout       <= start_ctx.timeout;
+        stack_q[thread].saved         <= '{channel: start_ctx.channel, state: start_ctx.state};
+        stack_q[thread].saved_depth   <= start_ctx.depth;
+        stack_q[thread].saved_frames  <= start_ctx.frames;
         outcome_q[thread]             <= '0;
         outcome_q[thread].snap_length <= start_length;
         searches_q[thread]            <= '0;
@@ -527,7 +524,6 @@ module jm_engine_exec
       .rst_n         (rst_n),
       .load_valid    (start_valid),
       .load_thread   (start_thread),
-      .load_has_flow (start_has_flow),
       .load_flow_regs(start_ctx.regs),
       .read_valid    (result_valid),
       .read_thread   (TW'(result_tag)),

@@ -17,16 +17,15 @@ module jm_flowctx
 
     // Configuration and commands
     /* verilator lint_off UNUSEDSIGNAL */  // flow cache settings only
-    input  block_cfg_t                         cfg,
-    input  class_start_t [CFG.num_classes-1:0] class_start,
+    input  block_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  time_t                              block_time,
-    input  logic                               table_clear,
-    input  logic                               cache_flush,
-    output logic                               clear_busy,
-    output logic                               clear_done,
-    output logic                               flush_busy,
-    output logic                               flush_done,
+    input  time_t      block_time,
+    input  logic       table_clear,
+    input  logic       cache_flush,
+    output logic       clear_busy,
+    output logic       clear_done,
+    output logic       flush_busy,
+    output logic       flush_done,
 
     // Lookups from the slice queues
     input  logic  [CFG.num_slices-1:0] lookup_valid,
@@ -120,10 +119,8 @@ module jm_flowctx
   // register block end at this boundary and not deep in the slices. The copy
   // holds the reset values of the register block, and the fields that this
   // unit does not read stay zero.
-  block_cfg_t                         settings;
-  class_start_t [CFG.num_classes-1:0] class_settings;
-  block_cfg_t                         cfg_q;
-  class_start_t [CFG.num_classes-1:0] class_start_q;
+  block_cfg_t settings;
+  block_cfg_t cfg_q;
 
   always_comb begin
     settings                 = '0;
@@ -132,20 +129,14 @@ module jm_flowctx
     settings.table_base      = cfg.table_base;
     settings.table_size_log2 = cfg.table_size_log2;
     settings.scan_interval   = cfg.scan_interval;
-    class_settings           = '0;
-    for (int unsigned index = 0; index < CFG.num_classes; index++) begin
-      class_settings[index].new_flow = class_start[index].new_flow;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_q                 <= '0;
       cfg_q.table_size_log2 <= TABLE_SIZE_RESET;
-      class_start_q         <= '0;
     end else begin
-      cfg_q         <= settings;
-      class_start_q <= class_settings;
+      cfg_q <= settings;
     end
   end
 
@@ -185,7 +176,6 @@ module jm_flowctx
         .clk                (clk),
         .rst_n              (rst_n),
         .cfg                (cfg_q),
-        .class_start        (class_start_q),
         .block_time         (block_time),
         .lookup_valid       (lookup_valid[slice]),
         .lookup_ready       (lookup_ready[slice]),
