@@ -188,13 +188,13 @@ are the requirements' figures.
 | Kept 1,500-byte frames at 200 Gb/s on the wire, two ports | no drop | no drop, 197.22 Gb/s of frame bytes delivered | `make test` (`top/capture_200g`) |
 | Capture unit alone, 400 Gb/s of kept 1,500-byte frames offered into four rings | 90% write-data utilization | 100.0%, 236.9 Gb/s delivered | `make test` (`unit/capdma`) |
 | Capture reads of the packet buffer with ingress at line rate | 0.95 beat pairs per cycle | 0.981 (simulator), 0.974 (Verilator) | `make test` (`unit/pktbuf`) |
-| Search to the same thread's next search, window in the first cell or prefetch | at most 12 cycles | 12 cycles (unit), 9.59 cycles mean over a 410-search packet (top) | `make test` (`unit/engine`, `top/search_loop`) |
+| Search to the same thread's next search, window in the first cell or prefetch | at most 12 cycles | 12 cycles at most in each bank and with both banks busy (unit), 11.00 cycles, the worst of each bank alone and both banks busy across a swap (top, both simulators) | `make test` (`unit/engine`, `top/search_loop`) |
 | The same under full ingress and capture load | at most 12 cycles | 11 cycles at most (simulator and Verilator) | `make test` (`top/far_seek_load`) |
 | Search to next search after a far seek, unit packet-buffer model | stated | 24 cycles | `make test` (`unit/engine`) |
 | The same under full ingress and capture load | stated | 19.96 cycles mean, 34 at most (simulator), 19.94 and 36 (Verilator) | `make test` (`top/far_seek_load`) |
 | Window read latency of the packet buffer, stated bound 5 to 47 cycles | at most 47 cycles | 17 cycles at most (simulator), 18 (Verilator) | `make test` (`unit/pktbuf`) |
 | Bank wait and write runs with returned cells of few start banks and frames back to back on four ports | bank wait at most 24 cycles | longest run of writes to one bank 4 cycles, read latency at most 27 cycles over 5,282 reads, no drop (both simulators) | `make test` (`top/bank_run`) |
-| Program store search latency | at most 6 cycles | 5 cycles | `make test` (`unit/tcam`) |
+| Program store search latency | at most 6 cycles | 5 cycles, with a random bank on every port in every cycle | `make test` (`unit/tcam`) |
 | Flow packets per cycle per flow cache slice, all hits | 0.45 | 0.500 | `make test` (`unit/flowctx`) |
 | Hand-offs to threads with every source offering | 1.24 per cycle | 2.00 per cycle | `make test` (`unit/dispatch`) |
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
@@ -249,10 +249,13 @@ other known issues are:
 - Timing of the whole block (`make synth`, `doc/physical.rst` sections 4.2
   and 4.3): the joined netlist is timed whole at the slow corner before
   layout, with no buffers on wide nets and with the load pins of the
-  synchronized reset at an ideal transition. One pair of units misses the
-  clock, from the table size register of `jm_csr` into the stored-word
-  count of a flow cache slice's write RAM (-194 ps at 6 endpoints), and so
-  do paths inside units on nets that synthesis leaves to layout (worst
+  synchronized reset at an ideal transition. In its last run one pair of
+  units missed the clock, from the table size register of `jm_csr` into the
+  stored-word count of a flow cache slice's write RAM (-194 ps at 6
+  endpoints). The flow cache now copies its settings into registers at its
+  input, so that path ends at its boundary, and the block timing has not
+  been run again since that change and the second program bank. Paths
+  inside units also missed on nets that synthesis leaves to layout (worst
   -6,918 ps in `jm_capdma`, through a gate that drives 199 loads). Paths
   from the synchronized reset through the ready of the register slices and
   FIFOs (-232,392 ps into `jm_parse`, before the reset net is buffered) are
@@ -283,6 +286,19 @@ other known issues are:
   `jm_ingress` have no testbench of their own, and the testbench of
   `jm_flowctx` times its cases by registers inside the unit, so it is not
   run on the netlist.
+- Second program bank: property 6 is proved in four parts on the engine,
+  the register block and the program store at the proof size, and the step
+  from the parts to the whole block is an argument checked by assertions in
+  every top-level test (`doc/formal.rst`, sections 4.8 and 9). That a thread
+  takes its class entry, default verdict, budget and program number from
+  its own bank is checked in simulation only. A thread writes its context
+  back with the program number that its bank holds at retirement, so a
+  write of `PROGRAM[b].NUMBER` to the active bank reaches packets in flight.
+  The unit synthesis estimates of the changed units were read once: the
+  program store's `result_action` output meets the clock by 13 ps and one
+  input path of the register block's counters misses by 20.7 ps (it met by
+  0.8 ps before the larger class tables). Mutant m35 survives and is listed
+  in `dv/known_issues.txt`.
 - The pre-repair register-to-register slack of `jm_ingress` is -183 ps, on a
   path in the cell pool from the rotation counter through the refill slot
   search into a class FIFO. The synthesis estimate meets the clock by 7 ps.
