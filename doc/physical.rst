@@ -480,6 +480,173 @@ netlist. Running it there would need those cases recast on the ports.
 5 Layout results
 ================
 
+5.1 Units
+---------
+
+The table below was measured by the steps of ``make pnr`` (layout,
+sign-off timing and equivalence) with the port clock of section 2.1 and the
+settings of section 3.3, three layouts at a time on two threads each
+(``PNR_CORES=2``), on a machine shared with other runs. Setup and hold slack
+is from the routed layout with extracted parasitics, in ps. DRC counts the
+violations that the detailed router leaves, and unrouted counts signal nets
+of two or more pins without wire. Equivalence is that of the routed netlist
+with the RTL, with the macros compared at their pins. Minutes are the flow's
+own total of its stages, without synthesis and the checks.
+
+===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
+Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence  Minutes
+===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
+``jm_csr``       full       213.6      30.1     841.8      16.4    0         0  proved             6
+``jm_verdict``   full       947.3      21.7   1,205.4       7.3    0         0  proved            10
+``jm_window``    full       420.4      40.3     944.5      16.1    0         0  proved             3
+``jm_engine``    full       235.7      20.4     738.9      14.1    0         0  proved            18
+``jm_ingress``   full       236.5      23.7     941.0      12.0    0         0  proved            15
+``jm_parse``     full       313.9      19.2     931.7       2.9    0         0  proved            30
+``jm_capdma``    full       429.5      20.4     935.1       6.0    0         0  proved            29
+``jm_tcam``      layout   1,026.4      35.5   1,176.7      14.0    0         0  proved             7
+``jm_dispatch``  layout     581.3      23.6     695.7       6.6    0         0  proved             7
+``jm_pktbuf``    layout     111.3      43.7     456.0       8.2    0         0  proved            32
+``jm_flowctx``   layout     271.5      20.5     669.0      13.4    0         0  proved             7
+===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
+
+The next table gives the hold buffers that repair inserted after the clock
+tree and after global routing, beside the same count of the layout of
+section 5.3 where it was recorded, the arrival of the clock at the
+reference pin of section 2.1 in the routed layout, in ps, and the commit
+that was laid out. A count marked (a) is every repair buffer of the
+finished earlier layout, since its hold buffers alone were not recorded.
+
+===============  ============  ============  ==========  ==========  =======
+Unit             Hold buffers  Earlier       Port BC     Port WC     Commit
+===============  ============  ============  ==========  ==========  =======
+``jm_csr``                342     not given       112.9       208.3  50a5969
+``jm_verdict``          3,503        25,011       184.7       332.2  2d76979
+``jm_window``             104     not given       142.4       272.6  39d6114
+``jm_engine``           2,194     not given       214.4       401.1  b85618c
+``jm_ingress``          2,866     not given       184.1       337.5  39d6114
+``jm_parse``           24,488        42,224       313.1       567.8  50a5969
+``jm_capdma``          11,515   158,122 (a)       292.0       523.6  2d76979
+``jm_tcam``                67     6,130 (a)       142.2       258.7  2d76979
+``jm_dispatch``         2,244        56,636       212.5       405.5  50a5969
+``jm_pktbuf``             190     not given       270.3       464.7  39d6114
+``jm_flowctx``         11,236     not given       261.5       481.5  2d76979
+===============  ============  ============  ==========  ==========  =======
+
+With the port clock an input needs hold delay only for the skew between its
+register and the reference pin. After the clock tree at most 2,239
+endpoints of a unit missed hold by repair's measure, which counts the hold
+margin of section 3.3, and none by more than 37.0 ps, against thousands of
+endpoints by up to 631 ps in the layouts of section 5.3. ``jm_parse`` is the
+exception in count, with 15,058 endpoints inside its 20 ps margin, the
+worst at -20.9 ps on the register to register path into its stage 6
+descriptor (``s6_desc_q``), and ``jm_flowctx`` had 7,802, the worst at
+-37.0 ps into a slice's fill data register (``u_data.f_data_q``). No unit
+needs the second hold repair or the setup repair margin of the earlier
+layouts, and every unit meets setup and hold at both corners.
+
+``jm_parse`` meets hold at BC by 2.9 ps on the kind of path that missed by
+2.2 ps before, here from ``g_port[0].u_parser.s6_desc_q[584]`` through one
+inverter to ``wdata_in[8]`` of a ``fakeregfile_128x64`` of the port's
+table. That path already starts at a register with no logic before the
+macro's write data pins. The inverter is the output stage of the library's
+flip-flop, which has an inverted output only, and synthesis keeps each
+register's sense. A copy of the descriptor register for the table write was
+tried in synthesis and left this path as it was, because the stage 6 bits
+that only the table reads drove it alone already. The RTL of the parser is
+therefore unchanged, and no test or proof was run for it.
+
+``jm_flowctx`` is laid out from the RTL of ``main`` with its settings
+registered at the flow cache's input (section 4.3). Its worst hold path at
+BC runs from the memory reader's gather register (``u_mem.gather_data_q``)
+to a ``fakeregfile_32x46`` of a slice's returned-line RAM, and its worst
+setup path at WC from the input ``m_mem_arready`` to the read address
+register ``u_mem.m_mem_araddr``. A change of the write data hold at its
+register files had not reached ``main`` when the layout started and is not
+in it.
+
+``jm_verdict`` was first laid out from commit b85618c, before the program
+bank change of its trailer flags reached ``main``. The router left 290
+violations and nets without wire there, most over the register file macros
+of the port tables (``g_port[0].u_table``), and the flow stopped. The
+layout in the table is of the RTL of ``main`` and routes clean. The cause
+of the difference was not looked into. Its worst setup path at WC is the
+output path from ``g_source[0].u_input.hold_valid_q[1]`` to
+``verdict_ready[0]``, and its worst hold path at BC runs from the table
+write register ``g_port[0].write_entry_q[282]`` to a ``fakeregfile_128x64``.
+
+The worst setup path of the layout-size ``jm_pktbuf`` at WC runs through
+logic alone, from the input ``write_data[531]`` to the output
+``write_ready[0]``. Both ends of such a path count from the reference pin,
+so the port clock does not change it. In ``jm_engine`` the worst setup path
+at WC is the output path from ``u_retire.u_event_arb.pointer_q[3]`` to
+``event_record[104]``, and in ``jm_capdma`` the path from the ring
+configuration copy (``u_host.cfg_q``) into ``u_admit.desc_used_q``.
+
+Units laid out before commit 2d76979 have the RTL of commit 63661a6, which
+is also that of ``main`` at commit 4dcbfd4 for ``jm_window``,
+``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``. The program bank changes of
+``jm_csr``, ``jm_engine`` and ``jm_dispatch`` reached ``main`` after those
+layouts had started and are not in them. Units laid out from commit 2d76979
+have the RTL of ``main`` at commit 4dcbfd4.
+
+5.2 Full-size layouts
+---------------------
+
+``jm_dispatch`` and ``jm_pktbuf`` were laid out a second time at full size
+with the port clock, by the layout step of ``make pnr`` with the unit left
+out of ``PNR_LAYOUT_UNITS`` on the command line and a build folder of their
+own (``PNR_BUILD``). The table below gives what they reached, in ps. Slack
+after global routing is read from the database of that stage with the wires
+of the global route and propagated clocks.
+
+===============  ==================  ========  ========  ========  ========  ==========
+Unit             Stage reached       WC setup  WC hold   BC setup  BC hold   Violations
+===============  ==================  ========  ========  ========  ========  ==========
+``jm_dispatch``  detailed routing       148.5       5.0     466.7     -13.5         346
+``jm_pktbuf``    clock tree             not run   not run   not run   not run   not run
+===============  ==================  ========  ========  ========  ========  ==========
+
+``jm_dispatch`` was laid out from commit 2d76979, with the RTL of ``main``.
+The flow took 32 minutes to the end of detailed routing and at most 6.7 GB.
+After the clock tree 3,607 endpoints missed hold by repair's measure, the
+worst by 53.1 ps, and repair inserted 6,913 hold buffers there and 6,381
+after global routing, 13,294 in all against 88,705 when the earlier attempt
+was stopped (section 5.3). The clock reaches the registers 495 to 807 ps
+after the edge at WC, and the reference pin at 430 ps (BC) and 763 ps (WC).
+After global routing the worst setup path at WC runs from the input
+``retire[2954]`` to a ``fakeregfile_128x64`` of a slice's state RAM, and the
+path that misses hold at BC from the write pointer of a slice's ready queue
+(``g_slice[0].u_slice.u_ready.g_ram.write_pointer_q[4]``) to a
+``fakeregfile_128x64`` of that queue. The core is 145,567 um2 at 43 %
+utilization. Detailed routing ended with 346 violations, 155 of them open
+nets, most over the register file macros of a slice's link RAM
+(``g_slice[0].u_slice.u_link``), and the flow stopped there, so the layout
+has no sign-off timing and no equivalence proof. Its earlier starts were
+ended by the kernel's out-of-memory killer in detailed routing twice, at
+4.7 GB and 5.2 GB, and once by a full disk, while the machine's other runs
+held the rest, and it was started anew from global routing each time and
+once from synthesis after ``main`` had changed.
+
+``jm_pktbuf`` was laid out from the netlist of commit 39d6114, whose RTL is
+that of ``main`` for this unit. Placement finished, with global placement
+taking 24 minutes and 5.4 GB. The clock tree step was ended twice by the
+out-of-memory killer at 7.4 GB, and a third start was stopped by hand to
+keep three layouts at a time and the memory that the other layouts and the
+block timing needed. Before its repair the clock tree of 2,248 buffers
+reached the registers 1,100 to 1,150 ps after the edge at WC, the reference
+pin was at 685 ps (BC) and 1,110 ps (WC), and setup missed at WC by
+1,408 ps at 9,269 endpoints, the worst at the output ``write_ready[3]``.
+Neither full-size layout meets, so both units stay at the layout size.
+
+5.3 Layouts with the ideal port clock
+-------------------------------------
+
+The layouts of this section were made before the port clock of section 2.1,
+with the port delays counted from the ideal clock edge and the repair
+settings that section 3.3 names for that time. They are kept for
+comparison.
+
+
 The table below was measured by ``make pnr`` and its steps, with two
 layouts at a time on two threads each (``PNR_CORES=2``). Setup and hold
 slack is from the routed layout with extracted parasitics, in ps. DRC counts
