@@ -965,68 +965,40 @@ No.   Issue                                        Best figure and reason
                                                    with a large fan-out are pessimistic.
                                                    The reset net's load pins now get an
                                                    ideal transition (item 1)
-10    ``jm_parse`` hold at BC                      -2.2 ps, from
-                                                   ``g_port[0].u_parser.s6_desc_q[510]``
-                                                   through one inverter to ``wdata_in`` of
-                                                   a ``fakeregfile_128x64`` of the port's
-                                                   table (macro hold time 50 ps). Setup and
-                                                   hold at WC are met (section 5). The first
-                                                   layout missed setup at WC by 58.4 ps,
-                                                   from input ``frame_end[690]`` through 52
-                                                   hold buffers into ``oldest_time[201]``,
-                                                   and hold by 2.1 ps (WC) and 5.0 ps (BC).
-                                                   The frame end times are now registered
-                                                   at the input, and the second layout had
-                                                   hold and setup repair margins of 20 ps
-                                                   and 100 ps. Two layouts
-11    ``jm_capdma`` layout, met in the second      Setup 55.8 ps and hold 20.3 ps at WC,
-      layout                                       setup 803.8 ps and hold 1.9 ps at BC
-                                                   (section 5). The first layout missed
-                                                   setup at WC by 458.5 ps from
-                                                   ``u_source.u_event_arb.pointer_q[1]``
-                                                   through 20 cells into
-                                                   ``u_admit.lane[755]``, and hold by
-                                                   184.9 ps (WC) and 133.6 ps (BC) from
-                                                   input ``event_record[847]`` into an
-                                                   event queue entry. Event records now
-                                                   pass a two-entry stage after the
-                                                   arbiter, event and flow-end records
-                                                   enter a plain register at the port, and
-                                                   a second hold repair with a limit of
-                                                   40 % follows the clock tree (section
-                                                   3.3). Two layouts
-12    ``jm_flowctx`` hold at BC, at the layout     -3.0 ps, from
-      size                                         ``g_slice[0].u_slice.u_data``
-                                                   ``.d_wdata_q[635]`` to ``wdata_in`` of a
-                                                   ``fakeregfile_128x64`` of the data RAM
-                                                   (macro hold time 50 ps). One layout.
-                                                   The hold repair margin of 20 ps is set
-                                                   for the second (section 3.3), which was
-                                                   not run, because the second layout of
-                                                   ``jm_parse`` took 133 minutes on the
-                                                   shared machine
-13    ``jm_dispatch`` layout at the layout         Setup 447.3 ps and hold 29.5 ps at WC,
-      size, met in the third layout                setup 637.2 ps and hold 4.6 ps at BC
-                                                   (section 5). The first layout missed
-                                                   hold by 309.4 ps (WC) and 189.4 ps (BC)
-                                                   from input ``handoff_ready[0]`` into
-                                                   ``g_engine[0].u_slot.out_data_q[430]``,
-                                                   where repair stopped at its buffer limit
-                                                   (15,532 buffers for 10,133 endpoints).
-                                                   The hand-off slot is now a two-entry
-                                                   FIFO, and a second hold repair with a
-                                                   limit of 50 % follows the clock tree
-                                                   (section 3.3). Three layouts
-14    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
-      items 17 and 18 and of the first misses      counted from the ideal clock edge, while
-      of items 11 and 13                           the registers see the clock 150 to 550 ps
-                                                   later (section 5), and over 1,000 ps
-                                                   later in the full-size ``jm_pktbuf``.
-                                                   The constraint was not changed. The
-                                                   input stages were changed in
-                                                   ``jm_capdma``, ``jm_verdict`` and the
-                                                   hand-off slot of ``jm_dispatch``, which
-                                                   now meet setup and hold (section 5)
+10    ``jm_parse`` hold at BC, met with the port   2.9 ps at BC (section 5.1), on the path
+      clock                                        from a stage 6 register through the
+                                                   flip-flop's output inverter to
+                                                   ``wdata_in`` of a ``fakeregfile_128x64``.
+                                                   Two earlier layouts missed by 2.2 ps
+                                                   there. The RTL is unchanged, because the
+                                                   register already drives the macro pins
+                                                   with no logic between
+11    ``jm_capdma`` layout, met                    Setup 429.5 ps and hold 20.4 ps at WC,
+                                                   setup 935.1 ps and hold 6.0 ps at BC
+                                                   (section 5.1), without the second hold
+                                                   repair. The first earlier layout missed
+                                                   setup at WC by 458.5 ps and hold by 184.9
+                                                   ps (WC) and 133.6 ps (BC) from input
+                                                   ``event_record[847]``
+12    ``jm_flowctx`` hold at BC, at the layout     Hold 13.4 ps at BC and 20.5 ps at WC
+      size, met with the port clock                (section 5.1), from the RTL of ``main``
+                                                   with the settings registered at the input.
+                                                   The earlier layout missed by 3.0 ps at a
+                                                   register file's write data. A change of
+                                                   that write data hold was not on ``main``
+                                                   when the layout started
+13    ``jm_dispatch`` at the layout size, met      Setup 581.3 ps and hold 23.6 ps at WC,
+                                                   setup 695.7 ps and hold 6.6 ps at BC
+                                                   (section 5.1), without the second hold
+                                                   repair. Laid out from the RTL before the
+                                                   program bank change of ``main``
+14    Hold at the inputs, the common cause of the  Removed by the port clock of section 2.1.
+      earlier misses of items 11, 13, 17 and 18    The input minimum delay counted from the
+                                                   ideal clock edge, while the registers saw
+                                                   the clock 150 to 1,100 ps later. Repair
+                                                   now inserts 67 to 24,488 hold buffers a
+                                                   unit, against up to 158,122 repair buffers
+                                                   before (section 5.1)
 15    Equivalence of the routed ``jm_dispatch``    Proved in the third layout. With one
       at the layout size, met                      slice the record store now builds one
                                                    copy of each bank. Before, synthesis
@@ -1040,30 +1012,35 @@ No.   Issue                                        Best figure and reason
                                                    to 0, and the reset check and
                                                    ``unit/tcam`` pass on the new full-size
                                                    netlist (section 4.4)
-17    ``jm_tcam``, ``jm_flowctx`` and              Laid out at the layout size only
-      ``jm_dispatch`` not laid out at full size    (section 5), so the RAM address path
-                                                   of the flow cache was not laid out at
-                                                   full size. The full-size layout of
-                                                   ``jm_dispatch`` was stopped in hold
-                                                   repair after the clock tree, at WC with
-                                                   hold -570.9 ps from input ``lookup`` into
-                                                   the record store's write queue and setup
-                                                   -144.0 ps (section 5), by the placement
-                                                   estimate. Its link RAM address paths met
-                                                   setup there. One layout, not routed.
-                                                   ``jm_pktbuf`` is item 18
-18    ``jm_pktbuf`` at full size misses setup at   -764.9 ps (WC) and -68.4 ps (BC) after
-      both corners and hold at BC, and stays at    global routing, at WC from
-      the layout size                              ``g_bank[3].u_write_arb.pointer_q[1]``
-                                                   to ``write_ready[3]``. Hold -1.6 ps at
-                                                   BC. The clock reaches the registers
-                                                   1,057 to 1,109 ps after the edge on a
-                                                   die of 1.41 mm a side, while the port
-                                                   budgets count from the ideal edge, and
-                                                   64,170 hold buffers sit partly on long
-                                                   paths (section 5). The cell-list address
-                                                   meets (24.7 ps at WC), and the cell
-                                                   count read misses by 228.5 ps. Stopped
-                                                   before detailed routing, so no DRC
-                                                   count or equivalence. One layout
+17    ``jm_tcam`` and ``jm_flowctx`` not laid out  ``jm_tcam`` and ``jm_flowctx`` were not
+      at full size, ``jm_dispatch`` misses at      tried at full size. The second full-size
+      full size                                    layout of ``jm_dispatch`` misses: detailed
+                                                   routing left 346 violations, 155 of them
+                                                   open nets, over the link RAM macros, and
+                                                   after global routing hold missed at BC by
+                                                   13.5 ps and setup met by 148.5 ps at WC
+                                                   (section 5.2). The first was stopped after
+                                                   the clock tree at -570.9 ps hold. Two
+                                                   layouts, so the unit stays at the layout
+                                                   size
+18    ``jm_pktbuf`` at full size misses setup,     Best figure -764.9 ps setup at WC after
+      and stays at the layout size                 global routing, from the first layout with
+                                                   the ideal port clock (section 5.3). The
+                                                   second layout, with the port clock, was
+                                                   placed, and its clock tree step was ended
+                                                   twice by the out-of-memory killer at 7.4
+                                                   GB and once by hand. Before repair after
+                                                   the clock tree it missed setup at WC by
+                                                   1,408 ps at ``write_ready[3]`` (section
+                                                   5.2). Two layouts, neither routed
+19    ``jm_verdict`` from the RTL before the       290 violations and open nets left over the
+      program bank change did not route            port tables' register file macros, and the
+                                                   flow stopped. The layout of the RTL of
+                                                   ``main`` routes clean and meets (section
+                                                   5.1). The cause was not looked into
+20    Program bank RTL of ``jm_csr``,              Their layouts had started before the
+      ``jm_engine`` and ``jm_dispatch`` not laid   change reached ``main`` (section 5.1). A
+      out                                          layout of the new ``jm_csr`` was started
+                                                   and stopped to leave memory for the block
+                                                   timing
 ====  ===========================================  ==========================================
