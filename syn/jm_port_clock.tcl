@@ -14,7 +14,7 @@
 # A virtual clock's source latency takes one early and one late value for
 # all corners, and the timer uses the early value for hold at inputs and
 # setup at outputs. At BC that would either pass inputs that miss hold or
-# fail every output for hold by the difference between the corners' trees.
+# fail outputs for hold by the difference between the two corners' trees.
 # A reference pin is timed at each corner with that corner's tree.
 
 # Port delay values of jm_top.sdc, read by running it with every SDC
