@@ -480,6 +480,173 @@ netlist. Running it there would need those cases recast on the ports.
 5 Layout results
 ================
 
+5.1 Units
+---------
+
+The table below was measured by the steps of ``make pnr`` (layout,
+sign-off timing and equivalence) with the port clock of section 2.1 and the
+settings of section 3.3, three layouts at a time on two threads each
+(``PNR_CORES=2``), on a machine shared with other runs. Setup and hold slack
+is from the routed layout with extracted parasitics, in ps. DRC counts the
+violations that the detailed router leaves, and unrouted counts signal nets
+of two or more pins without wire. Equivalence is that of the routed netlist
+with the RTL, with the macros compared at their pins. Minutes are the flow's
+own total of its stages, without synthesis and the checks.
+
+===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
+Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence  Minutes
+===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
+``jm_csr``       full       213.6      30.1     841.8      16.4    0         0  proved             6
+``jm_verdict``   full       947.3      21.7   1,205.4       7.3    0         0  proved            10
+``jm_window``    full       420.4      40.3     944.5      16.1    0         0  proved             3
+``jm_engine``    full       235.7      20.4     738.9      14.1    0         0  proved            18
+``jm_ingress``   full       236.5      23.7     941.0      12.0    0         0  proved            15
+``jm_parse``     full       313.9      19.2     931.7       2.9    0         0  proved            30
+``jm_capdma``    full       429.5      20.4     935.1       6.0    0         0  proved            29
+``jm_tcam``      layout   1,026.4      35.5   1,176.7      14.0    0         0  proved             7
+``jm_dispatch``  layout     581.3      23.6     695.7       6.6    0         0  proved             7
+``jm_pktbuf``    layout     111.3      43.7     456.0       8.2    0         0  proved            32
+``jm_flowctx``   layout     271.5      20.5     669.0      13.4    0         0  proved             7
+===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
+
+The next table gives the hold buffers that repair inserted after the clock
+tree and after global routing, beside the same count of the layout of
+section 5.3 where it was recorded, the arrival of the clock at the
+reference pin of section 2.1 in the routed layout, in ps, and the commit
+that was laid out. A count marked (a) is every repair buffer of the
+finished earlier layout, since its hold buffers alone were not recorded.
+
+===============  ============  ============  ==========  ==========  =======
+Unit             Hold buffers  Earlier       Port BC     Port WC     Commit
+===============  ============  ============  ==========  ==========  =======
+``jm_csr``                342     not given       112.9       208.3  50a5969
+``jm_verdict``          3,503        25,011       184.7       332.2  2d76979
+``jm_window``             104     not given       142.4       272.6  39d6114
+``jm_engine``           2,194     not given       214.4       401.1  b85618c
+``jm_ingress``          2,866     not given       184.1       337.5  39d6114
+``jm_parse``           24,488        42,224       313.1       567.8  50a5969
+``jm_capdma``          11,515   158,122 (a)       292.0       523.6  2d76979
+``jm_tcam``                67     6,130 (a)       142.2       258.7  2d76979
+``jm_dispatch``         2,244        56,636       212.5       405.5  50a5969
+``jm_pktbuf``             190     not given       270.3       464.7  39d6114
+``jm_flowctx``         11,236     not given       261.5       481.5  2d76979
+===============  ============  ============  ==========  ==========  =======
+
+With the port clock an input needs hold delay only for the skew between its
+register and the reference pin. After the clock tree at most 2,239
+endpoints of a unit missed hold by repair's measure, which counts the hold
+margin of section 3.3, and none by more than 37.0 ps, against thousands of
+endpoints by up to 631 ps in the layouts of section 5.3. ``jm_parse`` is the
+exception in count, with 15,058 endpoints inside its 20 ps margin, the
+worst at -20.9 ps on the register to register path into its stage 6
+descriptor (``s6_desc_q``), and ``jm_flowctx`` had 7,802, the worst at
+-37.0 ps into a slice's fill data register (``u_data.f_data_q``). No unit
+needs the second hold repair or the setup repair margin of the earlier
+layouts, and every unit meets setup and hold at both corners.
+
+``jm_parse`` meets hold at BC by 2.9 ps on the kind of path that missed by
+2.2 ps before, here from ``g_port[0].u_parser.s6_desc_q[584]`` through one
+inverter to ``wdata_in[8]`` of a ``fakeregfile_128x64`` of the port's
+table. That path already starts at a register with no logic before the
+macro's write data pins. The inverter is the output stage of the library's
+flip-flop, which has an inverted output only, and synthesis keeps each
+register's sense. A copy of the descriptor register for the table write was
+tried in synthesis and left this path as it was, because the stage 6 bits
+that only the table reads drove it alone already. The RTL of the parser is
+therefore unchanged, and no test or proof was run for it.
+
+``jm_flowctx`` is laid out from the RTL of ``main`` with its settings
+registered at the flow cache's input (section 4.3). Its worst hold path at
+BC runs from the memory reader's gather register (``u_mem.gather_data_q``)
+to a ``fakeregfile_32x46`` of a slice's returned-line RAM, and its worst
+setup path at WC from the input ``m_mem_arready`` to the read address
+register ``u_mem.m_mem_araddr``. A change of the write data hold at its
+register files had not reached ``main`` when the layout started and is not
+in it.
+
+``jm_verdict`` was first laid out from commit b85618c, before the program
+bank change of its trailer flags reached ``main``. The router left 290
+violations and nets without wire there, most over the register file macros
+of the port tables (``g_port[0].u_table``), and the flow stopped. The
+layout in the table is of the RTL of ``main`` and routes clean. The cause
+of the difference was not looked into. Its worst setup path at WC is the
+output path from ``g_source[0].u_input.hold_valid_q[1]`` to
+``verdict_ready[0]``, and its worst hold path at BC runs from the table
+write register ``g_port[0].write_entry_q[282]`` to a ``fakeregfile_128x64``.
+
+The worst setup path of the layout-size ``jm_pktbuf`` at WC runs through
+logic alone, from the input ``write_data[531]`` to the output
+``write_ready[0]``. Both ends of such a path count from the reference pin,
+so the port clock does not change it. In ``jm_engine`` the worst setup path
+at WC is the output path from ``u_retire.u_event_arb.pointer_q[3]`` to
+``event_record[104]``, and in ``jm_capdma`` the path from the ring
+configuration copy (``u_host.cfg_q``) into ``u_admit.desc_used_q``.
+
+Units laid out before commit 2d76979 have the RTL of commit 63661a6, which
+is also that of ``main`` at commit 4dcbfd4 for ``jm_window``,
+``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``. The program bank changes of
+``jm_csr``, ``jm_engine`` and ``jm_dispatch`` reached ``main`` after those
+layouts had started and are not in them. Units laid out from commit 2d76979
+have the RTL of ``main`` at commit 4dcbfd4.
+
+5.2 Full-size layouts
+---------------------
+
+``jm_dispatch`` and ``jm_pktbuf`` were laid out a second time at full size
+with the port clock, by the layout step of ``make pnr`` with the unit left
+out of ``PNR_LAYOUT_UNITS`` on the command line and a build folder of their
+own (``PNR_BUILD``). The table below gives what they reached, in ps. Slack
+after global routing is read from the database of that stage with the wires
+of the global route and propagated clocks.
+
+===============  ==================  ========  ========  ========  ========  ==========
+Unit             Stage reached       WC setup  WC hold   BC setup  BC hold   Violations
+===============  ==================  ========  ========  ========  ========  ==========
+``jm_dispatch``  detailed routing       148.5       5.0     466.7     -13.5         346
+``jm_pktbuf``    clock tree             not run   not run   not run   not run   not run
+===============  ==================  ========  ========  ========  ========  ==========
+
+``jm_dispatch`` was laid out from commit 2d76979, with the RTL of ``main``.
+The flow took 32 minutes to the end of detailed routing and at most 6.7 GB.
+After the clock tree 3,607 endpoints missed hold by repair's measure, the
+worst by 53.1 ps, and repair inserted 6,913 hold buffers there and 6,381
+after global routing, 13,294 in all against 88,705 when the earlier attempt
+was stopped (section 5.3). The clock reaches the registers 495 to 807 ps
+after the edge at WC, and the reference pin at 430 ps (BC) and 763 ps (WC).
+After global routing the worst setup path at WC runs from the input
+``retire[2954]`` to a ``fakeregfile_128x64`` of a slice's state RAM, and the
+path that misses hold at BC from the write pointer of a slice's ready queue
+(``g_slice[0].u_slice.u_ready.g_ram.write_pointer_q[4]``) to a
+``fakeregfile_128x64`` of that queue. The core is 145,567 um2 at 43 %
+utilization. Detailed routing ended with 346 violations, 155 of them open
+nets, most over the register file macros of a slice's link RAM
+(``g_slice[0].u_slice.u_link``), and the flow stopped there, so the layout
+has no sign-off timing and no equivalence proof. Its earlier starts were
+ended by the kernel's out-of-memory killer in detailed routing twice, at
+4.7 GB and 5.2 GB, and once by a full disk, while the machine's other runs
+held the rest, and it was started anew from global routing each time and
+once from synthesis after ``main`` had changed.
+
+``jm_pktbuf`` was laid out from the netlist of commit 39d6114, whose RTL is
+that of ``main`` for this unit. Placement finished, with global placement
+taking 24 minutes and 5.4 GB. The clock tree step was ended twice by the
+out-of-memory killer at 7.4 GB, and a third start was stopped by hand to
+keep three layouts at a time and the memory that the other layouts and the
+block timing needed. Before its repair the clock tree of 2,248 buffers
+reached the registers 1,100 to 1,150 ps after the edge at WC, the reference
+pin was at 685 ps (BC) and 1,110 ps (WC), and setup missed at WC by
+1,408 ps at 9,269 endpoints, the worst at the output ``write_ready[3]``.
+Neither full-size layout meets, so both units stay at the layout size.
+
+5.3 Layouts with the ideal port clock
+-------------------------------------
+
+The layouts of this section were made before the port clock of section 2.1,
+with the port delays counted from the ideal clock edge and the repair
+settings that section 3.3 names for that time. They are kept for
+comparison.
+
+
 The table below was measured by ``make pnr`` and its steps, with two
 layouts at a time on two threads each (``PNR_CORES=2``). Setup and hold
 slack is from the routed layout with extracted parasitics, in ps. DRC counts
@@ -798,68 +965,40 @@ No.   Issue                                        Best figure and reason
                                                    with a large fan-out are pessimistic.
                                                    The reset net's load pins now get an
                                                    ideal transition (item 1)
-10    ``jm_parse`` hold at BC                      -2.2 ps, from
-                                                   ``g_port[0].u_parser.s6_desc_q[510]``
-                                                   through one inverter to ``wdata_in`` of
-                                                   a ``fakeregfile_128x64`` of the port's
-                                                   table (macro hold time 50 ps). Setup and
-                                                   hold at WC are met (section 5). The first
-                                                   layout missed setup at WC by 58.4 ps,
-                                                   from input ``frame_end[690]`` through 52
-                                                   hold buffers into ``oldest_time[201]``,
-                                                   and hold by 2.1 ps (WC) and 5.0 ps (BC).
-                                                   The frame end times are now registered
-                                                   at the input, and the second layout had
-                                                   hold and setup repair margins of 20 ps
-                                                   and 100 ps. Two layouts
-11    ``jm_capdma`` layout, met in the second      Setup 55.8 ps and hold 20.3 ps at WC,
-      layout                                       setup 803.8 ps and hold 1.9 ps at BC
-                                                   (section 5). The first layout missed
-                                                   setup at WC by 458.5 ps from
-                                                   ``u_source.u_event_arb.pointer_q[1]``
-                                                   through 20 cells into
-                                                   ``u_admit.lane[755]``, and hold by
-                                                   184.9 ps (WC) and 133.6 ps (BC) from
-                                                   input ``event_record[847]`` into an
-                                                   event queue entry. Event records now
-                                                   pass a two-entry stage after the
-                                                   arbiter, event and flow-end records
-                                                   enter a plain register at the port, and
-                                                   a second hold repair with a limit of
-                                                   40 % follows the clock tree (section
-                                                   3.3). Two layouts
-12    ``jm_flowctx`` hold at BC, at the layout     -3.0 ps, from
-      size                                         ``g_slice[0].u_slice.u_data``
-                                                   ``.d_wdata_q[635]`` to ``wdata_in`` of a
-                                                   ``fakeregfile_128x64`` of the data RAM
-                                                   (macro hold time 50 ps). One layout.
-                                                   The hold repair margin of 20 ps is set
-                                                   for the second (section 3.3), which was
-                                                   not run, because the second layout of
-                                                   ``jm_parse`` took 133 minutes on the
-                                                   shared machine
-13    ``jm_dispatch`` layout at the layout         Setup 447.3 ps and hold 29.5 ps at WC,
-      size, met in the third layout                setup 637.2 ps and hold 4.6 ps at BC
-                                                   (section 5). The first layout missed
-                                                   hold by 309.4 ps (WC) and 189.4 ps (BC)
-                                                   from input ``handoff_ready[0]`` into
-                                                   ``g_engine[0].u_slot.out_data_q[430]``,
-                                                   where repair stopped at its buffer limit
-                                                   (15,532 buffers for 10,133 endpoints).
-                                                   The hand-off slot is now a two-entry
-                                                   FIFO, and a second hold repair with a
-                                                   limit of 50 % follows the clock tree
-                                                   (section 3.3). Three layouts
-14    Hold at the inputs, the common cause of      The input minimum delay (50 ps) is
-      items 17 and 18 and of the first misses      counted from the ideal clock edge, while
-      of items 11 and 13                           the registers see the clock 150 to 550 ps
-                                                   later (section 5), and over 1,000 ps
-                                                   later in the full-size ``jm_pktbuf``.
-                                                   The constraint was not changed. The
-                                                   input stages were changed in
-                                                   ``jm_capdma``, ``jm_verdict`` and the
-                                                   hand-off slot of ``jm_dispatch``, which
-                                                   now meet setup and hold (section 5)
+10    ``jm_parse`` hold at BC, met with the port   2.9 ps at BC (section 5.1), on the path
+      clock                                        from a stage 6 register through the
+                                                   flip-flop's output inverter to
+                                                   ``wdata_in`` of a ``fakeregfile_128x64``.
+                                                   Two earlier layouts missed by 2.2 ps
+                                                   there. The RTL is unchanged, because the
+                                                   register already drives the macro pins
+                                                   with no logic between
+11    ``jm_capdma`` layout, met                    Setup 429.5 ps and hold 20.4 ps at WC,
+                                                   setup 935.1 ps and hold 6.0 ps at BC
+                                                   (section 5.1), without the second hold
+                                                   repair. The first earlier layout missed
+                                                   setup at WC by 458.5 ps and hold by 184.9
+                                                   ps (WC) and 133.6 ps (BC) from input
+                                                   ``event_record[847]``
+12    ``jm_flowctx`` hold at BC, at the layout     Hold 13.4 ps at BC and 20.5 ps at WC
+      size, met with the port clock                (section 5.1), from the RTL of ``main``
+                                                   with the settings registered at the input.
+                                                   The earlier layout missed by 3.0 ps at a
+                                                   register file's write data. A change of
+                                                   that write data hold was not on ``main``
+                                                   when the layout started
+13    ``jm_dispatch`` at the layout size, met      Setup 581.3 ps and hold 23.6 ps at WC,
+                                                   setup 695.7 ps and hold 6.6 ps at BC
+                                                   (section 5.1), without the second hold
+                                                   repair. Laid out from the RTL before the
+                                                   program bank change of ``main``
+14    Hold at the inputs, the common cause of the  Removed by the port clock of section 2.1.
+      earlier misses of items 11, 13, 17 and 18    The input minimum delay counted from the
+                                                   ideal clock edge, while the registers saw
+                                                   the clock 150 to 1,100 ps later. Repair
+                                                   now inserts 67 to 24,488 hold buffers a
+                                                   unit, against up to 158,122 repair buffers
+                                                   before (section 5.1)
 15    Equivalence of the routed ``jm_dispatch``    Proved in the third layout. With one
       at the layout size, met                      slice the record store now builds one
                                                    copy of each bank. Before, synthesis
@@ -873,30 +1012,35 @@ No.   Issue                                        Best figure and reason
                                                    to 0, and the reset check and
                                                    ``unit/tcam`` pass on the new full-size
                                                    netlist (section 4.4)
-17    ``jm_tcam``, ``jm_flowctx`` and              Laid out at the layout size only
-      ``jm_dispatch`` not laid out at full size    (section 5), so the RAM address path
-                                                   of the flow cache was not laid out at
-                                                   full size. The full-size layout of
-                                                   ``jm_dispatch`` was stopped in hold
-                                                   repair after the clock tree, at WC with
-                                                   hold -570.9 ps from input ``lookup`` into
-                                                   the record store's write queue and setup
-                                                   -144.0 ps (section 5), by the placement
-                                                   estimate. Its link RAM address paths met
-                                                   setup there. One layout, not routed.
-                                                   ``jm_pktbuf`` is item 18
-18    ``jm_pktbuf`` at full size misses setup at   -764.9 ps (WC) and -68.4 ps (BC) after
-      both corners and hold at BC, and stays at    global routing, at WC from
-      the layout size                              ``g_bank[3].u_write_arb.pointer_q[1]``
-                                                   to ``write_ready[3]``. Hold -1.6 ps at
-                                                   BC. The clock reaches the registers
-                                                   1,057 to 1,109 ps after the edge on a
-                                                   die of 1.41 mm a side, while the port
-                                                   budgets count from the ideal edge, and
-                                                   64,170 hold buffers sit partly on long
-                                                   paths (section 5). The cell-list address
-                                                   meets (24.7 ps at WC), and the cell
-                                                   count read misses by 228.5 ps. Stopped
-                                                   before detailed routing, so no DRC
-                                                   count or equivalence. One layout
+17    ``jm_tcam`` and ``jm_flowctx`` not laid out  ``jm_tcam`` and ``jm_flowctx`` were not
+      at full size, ``jm_dispatch`` misses at      tried at full size. The second full-size
+      full size                                    layout of ``jm_dispatch`` misses: detailed
+                                                   routing left 346 violations, 155 of them
+                                                   open nets, over the link RAM macros, and
+                                                   after global routing hold missed at BC by
+                                                   13.5 ps and setup met by 148.5 ps at WC
+                                                   (section 5.2). The first was stopped after
+                                                   the clock tree at -570.9 ps hold. Two
+                                                   layouts, so the unit stays at the layout
+                                                   size
+18    ``jm_pktbuf`` at full size misses setup,     Best figure -764.9 ps setup at WC after
+      and stays at the layout size                 global routing, from the first layout with
+                                                   the ideal port clock (section 5.3). The
+                                                   second layout, with the port clock, was
+                                                   placed, and its clock tree step was ended
+                                                   twice by the out-of-memory killer at 7.4
+                                                   GB and once by hand. Before repair after
+                                                   the clock tree it missed setup at WC by
+                                                   1,408 ps at ``write_ready[3]`` (section
+                                                   5.2). Two layouts, neither routed
+19    ``jm_verdict`` from the RTL before the       290 violations and open nets left over the
+      program bank change did not route            port tables' register file macros, and the
+                                                   flow stopped. The layout of the RTL of
+                                                   ``main`` routes clean and meets (section
+                                                   5.1). The cause was not looked into
+20    Program bank RTL of ``jm_csr``,              Their layouts had started before the
+      ``jm_engine`` and ``jm_dispatch`` not laid   change reached ``main`` (section 5.1). A
+      out                                          layout of the new ``jm_csr`` was started
+                                                   and stopped to leave memory for the block
+                                                   timing
 ====  ===========================================  ==========================================
