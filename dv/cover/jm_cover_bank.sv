@@ -22,12 +22,15 @@ module jm_cover_bank_csr
 
   bank_t              active_q;
   bank_t [NE-1:0]     engine_q;
+  logic  [NE-1:0]     flipped_q;
   logic  [NT-1:0]     busy_q;
 
   // The flip with threads at work and with the numbers of the two banks
   // equal or not; hand-offs and retirements in the cycle an engine takes the
-  // flip, and a hand-off there on either bank; threads of the old bank still
-  // running once every engine holds the new one
+  // flip, a hand-off there on the old bank and one in the next cycle on the
+  // new bank; threads of the old bank still running once every engine holds
+  // the new one. A thread's bank is registered with its busy bit, so a
+  // hand-off seen in the flip cycle took the engine's bank before the flip.
   covergroup cg_bank_flip with function sample (int unsigned kind);
     cp_kind : coverpoint kind {
       bins flip_busy          = {0};
@@ -36,7 +39,7 @@ module jm_cover_bank_csr
       bins handoff_at_flip    = {3};
       bins retire_at_flip     = {4};
       bins handoff_old_bank   = {5};
-      bins handoff_new_bank   = {6};
+      bins handoff_after_flip = {6};
       bins old_thread_waited  = {7};
     }
   endgroup
@@ -47,6 +50,9 @@ module jm_cover_bank_csr
     active_q <= active_bank;
     engine_q <= engine_bank;
     busy_q   <= rst_n ? thread_busy : '0;
+    for (int unsigned engine = 0; engine < NE; engine++) begin
+      flipped_q[engine] <= rst_n && (engine_bank[engine] != engine_q[engine]);
+    end
     if (rst_n) begin
       if (active_bank != active_q) begin
         if (thread_busy != '0) flip_cov.sample(0);
@@ -57,9 +63,14 @@ module jm_cover_bank_csr
           for (int unsigned thread = engine * TE; thread < (engine + 1) * TE; thread++) begin
             if (thread_busy[thread] && !busy_q[thread]) begin
               flip_cov.sample(3);
-              flip_cov.sample((thread_bank[thread] == engine_q[engine]) ? 5 : 6);
+              if (thread_bank[thread] == engine_q[engine]) flip_cov.sample(5);
             end
             if (!thread_busy[thread] && busy_q[thread]) flip_cov.sample(4);
+          end
+        end
+        if (flipped_q[engine]) begin
+          for (int unsigned thread = engine * TE; thread < (engine + 1) * TE; thread++) begin
+            if (thread_busy[thread] && !busy_q[thread] && thread_bank[thread] == engine_bank[engine]) flip_cov.sample(6);
           end
         end
       end
