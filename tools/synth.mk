@@ -123,7 +123,10 @@ synth-block: $(BLOCK_DIR)/join.status $(BLOCK_DIR)/timing.status
 # The block's figures and runs, then three lists from the timing log: the
 # worst paths, the worst path of each pair of units with the number of its
 # endpoints below zero, and the paths from the synchronized reset into
-# logic. The target fails if a step did not run or a list is missing.
+# logic. The target fails if a step did not run or a list is missing. The
+# list of paths between units may be empty, when no endpoint within the
+# timing script's slack limit has its worst path from another unit, but its
+# section must be complete and hold nothing else.
 synth-block-summary:
 	@summary=$(BLOCK_DIR)/summary.txt; log=$(BLOCK_DIR)/timing.log; status=0; \
 	for check in glue/status join.status timing.status; do \
@@ -159,13 +162,19 @@ synth-block-summary:
 	  echo "run top $$(usage $(BLOCK_DIR)/glue/usage.txt | awk '{print $$1, "s", $$2, "MB"}')"; \
 	  echo "run timing $$(usage $$log.usage | awk '{print $$1, "s", $$2, "MB"}')"; \
 	  echo; echo "Worst paths"; awk '$$1 == "worst" && NF == 7' $$log | head -10 | table; \
-	  echo "Paths between units, the worst of each pair"; awk '$$1 == "between" && NF == 7' $$log | pairs; \
+	  echo "Paths between units, the worst of each pair"; \
+	  if grep -q '^between ' $$log; then awk '$$1 == "between" && NF == 7' $$log | pairs; \
+	  else echo "none: no endpoint near the clock has its worst path from another unit"; echo; fi; \
 	  echo "Synchronized reset into logic, not timed above"; awk '$$1 == "reset" && NF == 7' $$log | pairs; \
 	} > $$summary; \
 	cat $$summary; \
-	for list in worst between reset; do \
+	for list in worst reset; do \
 	  grep -q "^$$list [^ ]* [^ ]* [-0-9]" $$log || { echo "block: FAIL no $$list paths in $$log"; status=1; }; \
 	done; \
+	sed -n '/^==== between units/,/^==== done/p' $$log | grep -q '^==== done' || \
+	  { echo "block: FAIL no complete list of paths between units in $$log"; status=1; }; \
+	sed -n '/^==== between units/,/^==== done/p' $$log | grep -v '^====' | grep -qv '^between [^ ]* [^ ]* [-0-9]' && \
+	  { echo "block: FAIL unparsed line among the paths between units in $$log"; status=1; }; \
 	grep -q '^block wns max [-0-9]' $$summary || { echo "block: FAIL no worst slack in $$log"; status=1; }; \
 	exit $$status
 
