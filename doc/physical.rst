@@ -269,10 +269,9 @@ size, are not run on them.
 4.1 Units
 ---------
 
-The table below was measured by ``make synth`` with two units at a time on
-two threads each. ``jm_parse``, ``jm_flowctx``, ``jm_tcam`` and
-``jm_dispatch`` were synthesized again after their last RTL changes by their
-own steps of ``make synth``, one at a time. Slack is in ps. The *estimate*
+The table below was measured by the steps of ``make synth`` on the RTL of
+commit 2d76979, in a build folder of their own (``PNR_BUILD``), one or two
+units at a time on two threads each. Slack is in ps. The *estimate*
 column is the synthesis tool's slack with an estimate of the layout (wires
 by placement, clock tree and port buffers). The group columns take ideal
 clocks, wires by fan-out and the port budgets of section 2, and count the
@@ -280,33 +279,34 @@ wide nets left to layout as buffered. An empty group has no path. Time is
 the wall time of the run, and memory its peak, on a machine shared with
 other runs.
 
-===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
-Unit             Cells    Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
-===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
-``jm_csr``        48,480     11,854       8,296       0         8       1       21    1,124                13          434
-``jm_verdict``    52,732     14,860      30,211      80        51   1,100      257      902                14          454
-``jm_parse``     158,121     45,009     114,371     376        10     566       59      435                62        1,229
-``jm_tcam``      634,366    119,825     102,250      32        84     546      215      632               433        2,560
-``jm_window``     18,798      3,665       4,805       8        11     -42      -38      971                 9          194
-``jm_engine``    111,297     25,797      20,568      19         6      68      -28      231     779        68          704
-``jm_dispatch``  244,624     65,332     132,809     408        10     332   -1,233      574     149        87        1,492
-``jm_ingress``    99,535     26,871      39,129     108         7     360     -183      380                47          672
-``jm_capdma``    172,680     44,937     100,571     296         2     384     -278      544               131        1,376
-``jm_flowctx``   485,937    127,808     254,888     852        68  -1,092   -1,946      213     530       323        2,755
-``jm_pktbuf``    174,987     30,894     784,262     576        44     723   -1,601      941     124       135        1,433
-===============  =======  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
+===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
+Unit             Cells      Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
+===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
+``jm_csr``          55,096     12,661       8,972       0        10      53      147      836                34          467
+``jm_verdict``      53,231     14,903      30,292      80        23   1,100      289      964                32          467
+``jm_parse``       157,280     45,009     114,309     376         9     397     -122      394                91        1,235
+``jm_tcam``      1,263,074    238,055     204,386      64       206     762      534      714               458        5,058
+``jm_window``       18,763      3,665       4,800       8         2      23      -35      980                16          192
+``jm_engine``      113,300     25,836      20,703      19         9     101     -108       83     744        78          808
+``jm_dispatch``    241,420     65,508     132,934     408         7     321   -1,340      293     158       140        1,501
+``jm_ingress``      99,629     26,871      39,133     108         5     472      -68      411                30          670
+``jm_capdma``      171,586     44,937     100,534     296         5     349     -255      678               117        1,363
+``jm_flowctx``     494,883    128,206     255,114     852        69    -920   -1,966       64     583       280        2,778
+``jm_pktbuf``      174,689     30,894     784,234     576       112     657   -1,608      904     106        67        1,445
+===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 
 Every unit meets the clock by the estimate, which is the figure that layout
 follows. The reg2reg paths that miss lie inside their units, and the block
 timing of section 4.2 times them again without buffers on wide nets. Those
 of ``jm_pktbuf`` and ``jm_dispatch`` end in one gate that drives the address
-pins of 64 and 16 RAM tiles.
+pins of 64 and 16 RAM tiles. ``jm_tcam`` holds two program banks and has
+twice the cells of its netlist before them.
 
 4.2 Block
 ---------
 
-The table below was measured by ``make synth``
-(``build/pnr/block/summary.txt``). It gives the block netlist of the units
+The table below was measured by the steps of ``make synth``
+(``summary.txt`` of the block folder). It gives the block netlist of the units
 of section 4.1, in which each engine counts once a place. The synthesis
 time of the units is the sum of their wall times, and its memory the
 largest of any one run.
@@ -314,17 +314,17 @@ largest of any one run.
 ====================================  ================
 Quantity                              Value
 ====================================  ================
-Cells                                 2,516,672
-Registers                             590,580
-Area                                  1,649,060 um2
-Macros                                2,804
-Synthesis of the units                1,323 s, 2,755 MB
-Synthesis of the top level            3 s, 277 MB
+Cells                                 3,164,110
+Registers                             710,390
+Area                                  1,752,710 um2
+Macros                                2,836
+Synthesis of the units                1,344 s, 5,058 MB
+Synthesis of the top level            3 s, 281 MB
 ====================================  ================
 
 The block timing of the table below was run by the target
-``build/pnr/block/timing.status`` of ``make synth`` on this block netlist,
-with the reset exception of section 3.2. The 33,285 load pins of the
+``block/timing.status`` of ``make synth`` on this block netlist, with the
+reset exception of section 3.2. The 35,341 load pins of the
 synchronized reset and of the buffers and inverters that repeat it are
 given an ideal transition, so that the slew of the unbuffered reset net
 reaches no other path.
@@ -332,16 +332,16 @@ reaches no other path.
 ====================================  ================
 Quantity                              Value
 ====================================  ================
-Block timing, six threads             515 s, 14,451 MB
-Worst setup slack                     -6,918 ps
-Total negative setup slack            -77,710,872 ps
+Block timing, four threads            562 s, 17,955 MB
+Worst setup slack                     -6,975 ps
+Total negative setup slack            -56,208,380 ps
 Worst hold slack                      30 ps
 ====================================  ================
 
 The ten worst paths lie inside ``u_capdma``. They start at the read pointer
 of the host writer's job queue (``u_host.u_wjobs``), and one ``AO32x1``,
-the fifth cell after that register, drives 199 loads and takes 6,191 ps.
-The worst path in ``u_flowctx``, at -5,508 ps, runs from a read address
+the fifth cell after that register, drives 200 loads and takes 6,196 ps.
+The worst path in ``u_flowctx``, at -5,423 ps, runs from a read address
 register of a slice's data RAM to the address pins of its
 ``fakeregfile_128x64`` tiles. Both are nets that synthesis leaves to layout
 (section 3.2).
@@ -349,26 +349,22 @@ register of a slice's data RAM to the address pins of its
 4.3 Paths between units
 -----------------------
 
-The table below was measured by ``make synth``
-(``build/pnr/block/summary.txt``) on the block netlist of section 4.2. It
-lists, for each pair of units with a path below 200 ps of slack, the worst
-path, its logic levels and the number of endpoints whose worst path comes
-from the source and misses the clock. A port of the block is given as the
-source. Slack is in ps.
+The block timing of section 4.2 finds no path between units below 200 ps
+of slack (``BLOCK_SLACK_MAX``). No endpoint within that limit has its worst
+path from another unit, the top level or a port, so the pairs of units that
+section 3.2 lists are empty, and no path between units misses the clock.
+A path between units that ends at an endpoint whose worst path lies inside
+its unit is not seen by this search (section 3.2). The run was ended three
+times by the kernel's out-of-memory killer at 4.7 to 15.2 GB while other
+runs held the rest of the memory, and passed the fourth time.
 
-==================  ==================  ======  ======  =================
-From                To                  Slack   Levels  Endpoints missing
-==================  ==================  ======  ======  =================
-``u_csr``           ``u_flowctx``         -194      23                  6
-port                ``u_csr``               11      36                  0
-==================  ==================  ======  ======  =================
+The path from the table size register of ``u_csr`` into the stored-word
+count of a flow cache slice's write RAM missed by 194 ps at 6 endpoints in
+the block netlist before the flow cache registered its settings at its
+input, and the port path from ``m_mem_bvalid`` into an event counter of
+``u_csr`` met by 11 ps. Neither is below 200 ps now.
 
-The path from ``u_csr`` starts at the table size register
-(``table_size_q[4]``) and ends in the count of stored words of a flow cache
-slice's write RAM (``u_write.g_ram.stored_q``). The port path runs from
-``m_mem_bvalid`` into an event counter of ``u_csr``.
-
-In the earlier block netlist, timed without the ideal transition at the
+In an earlier block netlist, timed without the ideal transition at the
 reset's load pins, the dispatch slices missed by up to 1,161 ps into the
 engines and by 556 ps into the flow cache, and the packet buffer by 518 ps
 into the capture unit and 145 ps into the verdict unit. Each of those paths
@@ -382,11 +378,11 @@ the block timing takes the reset as ideal (section 3.2). They remain paths
 of the layout, where the reset is buffered.
 
 * The worst runs from ``u_rst_sync.stage_q[1]`` into
-  ``slice_pending_time_q[181]`` of ``u_parse``, with a slack of
-  -232,392 ps and 4 levels, almost all of it the delay of the unbuffered
+  ``slice_pending_time_q[235]`` of ``u_parse``, with a slack of
+  -237,058 ps and 4 levels, almost all of it the delay of the unbuffered
   reset net.
 * Each of the 2,000 worst reset endpoints lies in ``u_parse`` and misses,
-  from -232,392 to -229,169 ps, so the reset paths into the other units are
+  from -237,058 to -235,461 ps, so the reset paths into the other units are
   not listed.
 * The ready outputs of ``jm_reg_slice`` and ``jm_fifo`` are
   ``in_ready_q && rst_n``. The reset leaves these paths if the ready is held
@@ -943,28 +939,28 @@ The table below lists what ``make synth``, ``make synth-gatesim`` and
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     Paths between units miss the clock           -194 ps, ``u_csr`` table size into the
-                                                   stored-word count of a flow cache
-                                                   slice's write RAM, at 6 endpoints
-                                                   (section 4.3). The dispatch and packet
-                                                   buffer paths of the earlier block
-                                                   netlist (down to -1,161 ps) came from
-                                                   the reset's slew and no longer appear
-2     Paths from the synchronized reset through    -232,392 ps into ``u_parse`` (section
+1     Paths between units, met                     No path between units below 200 ps of
+                                                   slack (section 4.3). The path from
+                                                   ``u_csr`` into the flow cache that missed
+                                                   by 194 ps now ends in a register at the
+                                                   flow cache's input. A path hidden behind
+                                                   a worse path inside its unit at the same
+                                                   endpoint is not seen
+2     Paths from the synchronized reset through    -237,058 ps into ``u_parse`` (section
       the ready of the register slices and FIFOs   4.3), before the reset net is buffered
-3     Negative path-group slack inside seven       See section 4.1. The estimate meets the
-      units                                        clock on every unit, by 2 to 84 ps
-4     Paths inside units miss the clock in the     -6,918 ps in ``u_capdma`` and -5,508 ps
+3     Negative path-group slack inside eight       See section 4.1. The estimate meets the
+      units                                        clock on every unit, by 2 to 206 ps
+4     Paths inside units miss the clock in the     -6,975 ps in ``u_capdma`` and -5,423 ps
       block timing                                 in ``u_flowctx`` (section 4.2), on nets
                                                    that synthesis leaves to layout. An
                                                    ``AO32x1`` five cells after the read
                                                    pointer of the capture unit's job
-                                                   queue drives 199 loads
+                                                   queue drives 200 loads
 5     Block timing counts no buffers on wide       A path through such a net is slower than
       nets                                         after layout, so block slacks of paths
                                                    with a large fan-out are pessimistic.
-                                                   The reset net's load pins now get an
-                                                   ideal transition (item 1)
+                                                   The reset net's load pins get an ideal
+                                                   transition (section 4.2)
 10    ``jm_parse`` hold at BC, met with the port   2.9 ps at BC (section 5.1), on the path
       clock                                        from a stage 6 register through the
                                                    flip-flop's output inverter to
@@ -1043,4 +1039,7 @@ No.   Issue                                        Best figure and reason
       out                                          layout of the new ``jm_csr`` was started
                                                    and stopped to leave memory for the block
                                                    timing
+21    Netlist checks of ``make synth-gatesim``     Not run on the netlists of section 4.1.
+      on the current netlists                      Section 4.4 gives them for the earlier
+                                                   netlists
 ====  ===========================================  ==========================================
