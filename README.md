@@ -170,6 +170,15 @@ Other targets, outside CI: `make model` (Murphi models of the flow cache protoco
 and `make pnr` (synthesis and layout). The tools that run each step and their
 versions are listed in `tools/README.rst`.
 
+`make test-seeds`, also outside CI, runs every unit and top-level test of
+`make test` on seeds 1 to 10 (`SEEDS`) in Verilator and in the simulator,
+one seed after the other with three jobs (`SEED_JOBS`). Its Verilator models
+are built without coverage. Each seed has a build folder of its own,
+`build/seeds/<seed>`, so that the results of `make test` stay in place. The
+target prints a line `N passed, N failed` for each seed and simulator with
+the names of the failing tests, and fails on a failure that is not a listed
+known issue. A test that fails on some seeds only is listed as `name@seed`.
+
 ## Results
 
 Every figure below was measured by the make target named beside it. Targets
@@ -211,6 +220,14 @@ three times the largest unit laid out at full size and were not tried at
 full size. `jm_dispatch` and `jm_pktbuf` were each laid out once at full
 size, missed, and stay at the layout size. The whole block is synthesized unit by
 unit and joined into one netlist for timing (`doc/physical.rst`).
+
+`make test-seeds` on commit cd66982 ran seeds 1 and 2, with the results in
+the table below. Seeds 3 to 10 have not run yet.
+
+| Seed | Verilator | Simulator |
+| --- | --- | --- |
+| 1 | 44 passed, 0 failed | 44 passed, 0 failed |
+| 2 | 44 passed, 0 failed | 44 passed, 0 failed |
 
 ## Known issues
 
