@@ -10,15 +10,15 @@ block runs on one 480 MHz clock.
 
 ## Release
 
-This is release 1.0. It has every feature of the requirements, and its
+This is release 1.0 with the second program bank added. It has every
+feature of the requirements' first release and the second bank, and its
 known issues hold no known data corruption or hang. The figures that it
 misses are given in the results table and under known issues with their
-best values: hold at the fast corner by 2.2 ps in `jm_parse` and by 3.0 ps
-in `jm_flowctx`, the full-size layouts of `jm_tcam`, `jm_flowctx`,
+best values: the full-size layouts of `jm_tcam`, `jm_flowctx`,
 `jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and
-one path between units in the timing of the whole block before layout. The
-parser's 24-cycle bound is proved at 45 cycles, and at 24 only in a bounded
-form and in simulation.
+the layouts and gate-level checks of the units whose RTL changed last,
+which were not repeated. The parser's 24-cycle bound is proved at 45
+cycles, and at 24 only in a bounded form and in simulation.
 
 ## Block diagram
 
@@ -213,9 +213,9 @@ are the requirements' figures.
 | Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
-| Paths between units, whole block at the slow corner before layout | no negative slack | missed: -194 ps from `jm_csr` into the flow cache at 6 endpoints, with nets not yet buffered (`doc/physical.rst`, section 4.3) | `make synth` |
-| Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both pass, and the reset check passes on every unit netlist (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
-| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, and proved equal to the RTL; nine meet setup and hold at both corners, `jm_parse` misses hold at BC by 2.2 ps (two layouts) and `jm_flowctx` at the layout size by 3.0 ps (one layout); four units at the layout size, and the full-size layouts of `jm_pktbuf` (-764.9 ps setup at WC after global routing) and `jm_dispatch` (-570.9 ps hold at WC after the clock tree) missed and were stopped before routing (`doc/physical.rst`, sections 5 and 6) | `make pnr` |
+| Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input (`doc/physical.rst`, section 4.3) | `make synth` |
+| Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed, and the reset check on every unit netlist, on the netlists before the second program bank; not run since (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, meet setup and hold at WC and BC and are proved equal to the RTL, four at the layout size; `jm_csr`, `jm_engine`, `jm_dispatch` and `jm_capdma` laid out from their RTL before the last changes; the second full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (clock tree not finished, -1,408 ps WC setup before repair) missed (`doc/physical.rst`, sections 5.1 and 5.2) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
 `jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
@@ -266,40 +266,37 @@ other known issues are:
 - Timing of the whole block (`make synth`, `doc/physical.rst` sections 4.2
   and 4.3): the joined netlist is timed whole at the slow corner before
   layout, with no buffers on wide nets and with the load pins of the
-  synchronized reset at an ideal transition. In its last run one pair of
-  units missed the clock, from the table size register of `jm_csr` into the
-  stored-word count of a flow cache slice's write RAM (-194 ps at 6
-  endpoints). The flow cache now copies its settings into registers at its
-  input, so that path ends at its boundary, and the block timing has not
-  been run again since that change and the second program bank. Paths
-  inside units also missed on nets that synthesis leaves to layout (worst
-  -6,918 ps in `jm_capdma`, through a gate that drives 199 loads). Paths
-  from the synchronized reset through the ready of the register slices and
-  FIFOs (-232,392 ps into `jm_parse`, before the reset net is buffered) are
-  reported apart. None of these was changed in the RTL. Resetting the ready
-  register of those blocks low would remove the reset from the ready paths,
-  but changes the first cycle after reset that section 11.1 of the interface
-  specification states.
-- Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): every unit
-  routes with no DRC violation and no unrouted net and is proved equal to
-  its RTL, seven at full size and `jm_tcam`, `jm_dispatch`, `jm_flowctx`
-  and `jm_pktbuf` at the reduced layout size. Nine meet setup and hold at
-  both corners. `jm_parse` misses hold at BC by 2.2 ps after two layouts,
-  at the write data of a register file macro, and `jm_flowctx` by 3.0 ps
-  after one layout, at the same kind of pin. The layout of `jm_flowctx`, and
-  its equivalence proof, are of its RTL before the last change to its
-  write-back issue, which was not laid out. The full-size
-  layout of `jm_pktbuf` missed setup by 764.9 ps at WC after global routing,
-  with a clock tree of over 1 ns on a die of 1.41 mm a side, and that of
-  `jm_dispatch` missed hold by 570.9 ps at WC after the clock tree, at the
-  `lookup` input. Both were stopped before detailed routing. The packet
-  buffer's cell-list address met at its full 64 tiles after global routing
-  (24.7 ps), and the dispatch link RAM addresses met after the clock tree.
-  The flow cache's stage C set was laid out at the layout size only.
+  synchronized reset at an ideal transition. With the flow cache's settings
+  registered at its input and the second program bank, no path between
+  units has less than 200 ps of slack (the path from the table size
+  register of `jm_csr` missed by 194 ps before). Paths inside units miss on
+  nets that synthesis leaves to layout (worst -6,975 ps in `jm_capdma`,
+  through a gate that drives 200 loads). Paths from the synchronized reset
+  through the ready of the register slices and FIFOs (-237,058 ps into
+  `jm_parse`, before the reset net is buffered) are reported apart and were
+  not changed in the RTL. Resetting the ready register of those blocks low
+  would remove the reset from the ready paths, but changes the first cycle
+  after reset that section 11.1 of the interface specification states.
+- Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): the port
+  delays count from the clock at a register of the unit once its clock tree
+  is built, at each corner (section 2.1). With that, every unit routes with
+  no DRC violation and no unrouted net, meets setup and hold at WC and BC
+  and is proved equal to its RTL, seven at full size and `jm_tcam`,
+  `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced layout size.
+  `jm_csr`, `jm_engine` and `jm_dispatch` were laid out from their RTL
+  before the second program bank, and `jm_capdma` before the count of
+  records lost at its inputs for a disabled ring, so those four layouts are
+  not of the RTL as it stands. The second full-size layouts also missed:
+  `jm_dispatch` ended detailed routing with 346 violations and a hold miss
+  of 13.5 ps at BC after global routing, and the clock tree step of
+  `jm_pktbuf` was ended twice by the kernel's out-of-memory killer, with
+  setup missed by 1,408 ps at WC before repair. Both stay at the layout
+  size after two attempts each.
 - Gate level (`make synth-gatesim`, `doc/physical.rst` section 4.4): the
   block netlist and every unit netlist pass the reset check, and
   `top/smoke` passes on the block netlist (4,098 s in the simulator). The
-  unit tests pass on the netlists of eight units. `jm_window` and
+  unit tests pass on the netlists of eight units. These runs are of the
+  netlists before the second program bank and were not repeated. `jm_window` and
   `jm_ingress` have no testbench of their own, and the testbench of
   `jm_flowctx` times its cases by registers inside the unit, so it is not
   run on the netlist.
