@@ -492,15 +492,15 @@ own total of its stages, without synthesis and the checks.
 ===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
 Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence  Minutes
 ===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
-``jm_csr``       full       213.6      30.1     841.8      16.4    0         0  proved             6
+``jm_csr``       full       238.3      20.6     862.7      17.1    0         0  proved             3
 ``jm_verdict``   full       947.3      21.7   1,205.4       7.3    0         0  proved            10
 ``jm_window``    full       420.4      40.3     944.5      16.1    0         0  proved             3
-``jm_engine``    full       235.7      20.4     738.9      14.1    0         0  proved            18
+``jm_engine``    full       228.8      34.0     742.8      10.9    0         0  proved             5
 ``jm_ingress``   full       236.5      23.7     941.0      12.0    0         0  proved            15
 ``jm_parse``     full       313.9      19.2     931.7       2.9    0         0  proved            30
 ``jm_capdma``    full       429.5      20.4     935.1       6.0    0         0  proved            29
 ``jm_tcam``      layout   1,026.4      35.5   1,176.7      14.0    0         0  proved             7
-``jm_dispatch``  layout     581.3      23.6     695.7       6.6    0         0  proved             7
+``jm_dispatch``  layout     619.0      28.2     715.5       6.0    0         0  proved             2
 ``jm_pktbuf``    layout     111.3      43.7     456.0       8.2    0         0  proved            32
 ``jm_flowctx``   layout     271.5      20.5     669.0      13.4    0         0  proved             7
 ===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
@@ -515,15 +515,15 @@ finished earlier layout, since its hold buffers alone were not recorded.
 ===============  ============  ============  ==========  ==========  =======
 Unit             Hold buffers  Earlier       Port BC     Port WC     Commit
 ===============  ============  ============  ==========  ==========  =======
-``jm_csr``                342     not given       112.9       208.3  50a5969
+``jm_csr``                277     not given       110.0       200.1  2d76979
 ``jm_verdict``          3,503        25,011       184.7       332.2  2d76979
 ``jm_window``             104     not given       142.4       272.6  39d6114
-``jm_engine``           2,194     not given       214.4       401.1  b85618c
+``jm_engine``           2,259     not given       216.5       400.2  f3e5327
 ``jm_ingress``          2,866     not given       184.1       337.5  39d6114
 ``jm_parse``           24,488        42,224       313.1       567.8  50a5969
 ``jm_capdma``          11,515   158,122 (a)       292.0       523.6  2d76979
 ``jm_tcam``                67     6,130 (a)       142.2       258.7  2d76979
-``jm_dispatch``         2,244        56,636       212.5       405.5  50a5969
+``jm_dispatch``         2,527        56,636       220.5       412.1  dc4de93
 ``jm_pktbuf``             190     not given       270.3       464.7  39d6114
 ``jm_flowctx``         11,236     not given       261.5       481.5  2d76979
 ===============  ============  ============  ==========  ==========  =======
@@ -574,16 +574,28 @@ The worst setup path of the layout-size ``jm_pktbuf`` at WC runs through
 logic alone, from the input ``write_data[531]`` to the output
 ``write_ready[0]``. Both ends of such a path count from the reference pin,
 so the port clock does not change it. In ``jm_engine`` the worst setup path
-at WC is the output path from ``u_retire.u_event_arb.pointer_q[3]`` to
-``event_record[104]``, and in ``jm_capdma`` the path from the ring
+at WC is the output path from ``u_retire.u_event_arb.pointer_q[1]`` to
+``event_record[99]``, and in ``jm_capdma`` the path from the ring
 configuration copy (``u_host.cfg_q``) into ``u_admit.desc_used_q``.
 
-Units laid out before commit 2d76979 have the RTL of commit 63661a6, which
-is also that of ``main`` at commit 4dcbfd4 for ``jm_window``,
-``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``. The program bank changes of
-``jm_csr``, ``jm_engine`` and ``jm_dispatch`` reached ``main`` after those
-layouts had started and are not in them. Units laid out from commit 2d76979
-have the RTL of ``main`` at commit 4dcbfd4.
+Every layout of the tables has the RTL that ``main`` held at commit 4dcbfd4
+for its unit. ``jm_window``, ``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``
+were laid out from commits 39d6114 and 50a5969, whose RTL is that of commit
+63661a6, and ``main`` has not changed these units since. The others were laid
+out after the program bank change of ``main`` had been merged. ``jm_csr``,
+``jm_engine`` and the layout-size ``jm_dispatch`` were also laid out before
+that change, from commits 50a5969 and b85618c, and met as well, as the
+table below gives in ps. Both layouts of each were proved equal to their
+RTL. A later change of ``main`` to the capture unit's count of records lost
+at its input (commit ba85311) was not laid out.
+
+===============  ======  ========  ========  ========  ========  ============
+Unit             Size    WC setup  WC hold   BC setup  BC hold   Hold buffers
+===============  ======  ========  ========  ========  ========  ============
+``jm_csr``       full       213.6      30.1     841.8      16.4           342
+``jm_engine``    full       235.7      20.4     738.9      14.1         2,194
+``jm_dispatch``  layout     581.3      23.6     695.7       6.6         2,244
+===============  ======  ========  ========  ========  ========  ============
 
 5.2 Full-size layouts
 ---------------------
@@ -983,11 +995,10 @@ No.   Issue                                        Best figure and reason
                                                    register file's write data. A change of
                                                    that write data hold was not on ``main``
                                                    when the layout started
-13    ``jm_dispatch`` at the layout size, met      Setup 581.3 ps and hold 23.6 ps at WC,
-                                                   setup 695.7 ps and hold 6.6 ps at BC
+13    ``jm_dispatch`` at the layout size, met      Setup 619.0 ps and hold 28.2 ps at WC,
+                                                   setup 715.5 ps and hold 6.0 ps at BC
                                                    (section 5.1), without the second hold
-                                                   repair. Laid out from the RTL before the
-                                                   program bank change of ``main``
+                                                   repair
 14    Hold at the inputs, the common cause of the  Removed by the port clock of section 2.1.
       earlier misses of items 11, 13, 17 and 18    The input minimum delay counted from the
                                                    ideal clock edge, while the registers saw
@@ -1034,11 +1045,9 @@ No.   Issue                                        Best figure and reason
                                                    flow stopped. The layout of the RTL of
                                                    ``main`` routes clean and meets (section
                                                    5.1). The cause was not looked into
-20    Program bank RTL of ``jm_csr``,              Their layouts had started before the
-      ``jm_engine`` and ``jm_dispatch`` not laid   change reached ``main`` (section 5.1). A
-      out                                          layout of the new ``jm_csr`` was started
-                                                   and stopped to leave memory for the block
-                                                   timing
+20    Capture unit change of ``main`` after the    The count of records lost at the capture
+      layouts not laid out                         unit's input (commit ba85311) is not in
+                                                   the layout of ``jm_capdma`` (section 5.1)
 21    Netlist checks of ``make synth-gatesim``     Not run on the netlists of section 4.1.
       on the current netlists                      Section 4.4 gives them for the earlier
                                                    netlists
