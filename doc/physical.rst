@@ -214,7 +214,7 @@ Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
                       ``jm_verdict``, ``jm_parse`` and ``jm_flowctx``
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
-Threads               4 (``PNR_CORES``), 2 for the figures of section 4
+Threads               4 (``PNR_CORES``), 2 for the figures of section 5
 Size                  full, or ``JM_CFG_LAYOUT`` for ``PNR_LAYOUT_UNITS``
 ====================  ===================================================
 
@@ -515,17 +515,17 @@ finished earlier layout, since its hold buffers alone were not recorded.
 ===============  ============  ============  ==========  ==========  =======
 Unit             Hold buffers  Earlier       Port BC     Port WC     Commit
 ===============  ============  ============  ==========  ==========  =======
-``jm_csr``                277     not given       110.0       200.1  2d76979
+``jm_csr``                277  not recorded       110.0       200.1  2d76979
 ``jm_verdict``          3,503        25,011       184.7       332.2  2d76979
-``jm_window``             104     not given       142.4       272.6  39d6114
-``jm_engine``           2,259     not given       216.5       400.2  f3e5327
-``jm_ingress``          2,866     not given       184.1       337.5  39d6114
+``jm_window``             104  not recorded       142.4       272.6  39d6114
+``jm_engine``           2,259  not recorded       216.5       400.2  f3e5327
+``jm_ingress``          2,866  not recorded       184.1       337.5  39d6114
 ``jm_parse``           24,488        42,224       313.1       567.8  50a5969
 ``jm_capdma``          11,515   158,122 (a)       292.0       523.6  2d76979
 ``jm_tcam``                67     6,130 (a)       142.2       258.7  2d76979
 ``jm_dispatch``         2,527        56,636       220.5       412.1  dc4de93
-``jm_pktbuf``             190     not given       270.3       464.7  39d6114
-``jm_flowctx``         11,236     not given       261.5       481.5  2d76979
+``jm_pktbuf``             190  not recorded       270.3       464.7  39d6114
+``jm_flowctx``         11,236  not recorded       261.5       481.5  2d76979
 ===============  ============  ============  ==========  ==========  =======
 
 With the port clock an input needs hold delay only for the skew between its
