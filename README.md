@@ -16,8 +16,8 @@ known issues hold no known data corruption or hang. The figures that it
 misses are given in the results table and under known issues with their
 best values: the full-size layouts of `jm_tcam`, `jm_flowctx`,
 `jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and
-the layouts and gate-level checks of the units whose RTL changed last,
-which were not repeated. The parser's 24-cycle bound is proved at 45
+the gate-level checks and one layout (`jm_capdma`), which were not
+repeated after the last changes. The parser's 24-cycle bound is proved at 45
 cycles, and at 24 only in a bounded form and in simulation.
 
 ## Block diagram
@@ -215,7 +215,7 @@ are the requirements' figures.
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input (`doc/physical.rst`, section 4.3) | `make synth` |
 | Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed, and the reset check on every unit netlist, on the netlists before the second program bank; not run since (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
-| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, meet setup and hold at WC and BC and are proved equal to the RTL, four at the layout size; `jm_csr`, `jm_engine`, `jm_dispatch` and `jm_capdma` laid out from their RTL before the last changes; the second full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (clock tree not finished, -1,408 ps WC setup before repair) missed (`doc/physical.rst`, sections 5.1 and 5.2) | `make pnr` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, meet setup and hold at WC and BC and are proved equal to the RTL, four at the layout size; `jm_capdma` laid out from its RTL before its last change; the second full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (clock tree not finished, -1,408 ps WC setup before repair) missed (`doc/physical.rst`, sections 5.1 and 5.2) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
 `jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
@@ -283,10 +283,9 @@ other known issues are:
   no DRC violation and no unrouted net, meets setup and hold at WC and BC
   and is proved equal to its RTL, seven at full size and `jm_tcam`,
   `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced layout size.
-  `jm_csr`, `jm_engine` and `jm_dispatch` were laid out from their RTL
-  before the second program bank, and `jm_capdma` before the count of
-  records lost at its inputs for a disabled ring, so those four layouts are
-  not of the RTL as it stands. The second full-size layouts also missed:
+  `jm_capdma` was laid out before its count of records lost at its inputs
+  for a disabled ring changed, so that layout is not of its RTL as it
+  stands. The second full-size layouts missed:
   `jm_dispatch` ended detailed routing with 346 violations and a hold miss
   of 13.5 ps at BC after global routing, and the clock tree step of
   `jm_pktbuf` was ended twice by the kernel's out-of-memory killer, with
