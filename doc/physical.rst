@@ -611,7 +611,7 @@ of the global route and propagated clocks.
 Unit             Stage reached       WC setup  WC hold   BC setup  BC hold   Violations
 ===============  ==================  ========  ========  ========  ========  ==========
 ``jm_dispatch``  detailed routing       148.5       5.0     466.7     -13.5         346
-``jm_pktbuf``    clock tree             not run   not run   not run   not run   not run
+``jm_pktbuf``    global routing        -764.5      28.7    -499.9       9.8     not run
 ===============  ==================  ========  ========  ========  ========  ==========
 
 ``jm_dispatch`` was laid out from commit 2d76979, with the RTL of ``main``.
@@ -638,12 +638,24 @@ once from synthesis after ``main`` had changed.
 ``jm_pktbuf`` was laid out from the netlist of commit 39d6114, whose RTL is
 that of ``main`` for this unit. Placement finished, with global placement
 taking 24 minutes and 5.4 GB. The clock tree step was ended twice by the
-out-of-memory killer at 7.4 GB, and a third start was stopped by hand to
-keep three layouts at a time and the memory that the other layouts and the
-block timing needed. Before its repair the clock tree of 2,248 buffers
-reached the registers 1,100 to 1,150 ps after the edge at WC, the reference
-pin was at 685 ps (BC) and 1,110 ps (WC), and setup missed at WC by
+out-of-memory killer at 7.4 GB and once by hand, to keep three layouts at a
+time and the memory that the block timing needed, and its fourth start
+finished in 5 minutes at 7.9 GB. The clock tree of 2,248 buffers reaches
+the registers 1,100 to 1,150 ps after the edge at WC, and the reference pin
+at 685 ps (BC) and 1,110 ps (WC). Before repair setup missed at WC by
 1,408 ps at 9,269 endpoints, the worst at the output ``write_ready[3]``.
+Repair left -517.9 ps at 456 endpoints by the placement estimate, the worst
+at the capture port's row register (``u_capture.entry_row_q[167]``), and
+inserted 371 hold buffers for 113 endpoints, against 53,915 in the first
+attempt. Global routing took 27 minutes at 11.1 GB and inserted 2,039 more hold
+buffers, 2,410 in all against 64,170 in the first attempt. After it setup
+misses at WC by 764.5 ps and at BC by 499.9 ps, the worst path from the
+write data register ``write_word_q[36]`` to a ``fakeram7_256x256`` of bank
+5 (``g_bank[5].u_bank``), with a total of -40,080 ps at WC. Hold is met by
+28.7 ps at WC and 9.8 ps at BC. The output paths into ``write_ready`` that
+missed in the first attempt now count from the reference pin and are not
+among the worst. Detailed routing was not run in the time that was left,
+so the layout has no DRC count, sign-off timing or equivalence proof.
 Neither full-size layout meets, so both units stay at the layout size.
 
 5.3 Layouts with the ideal port clock
@@ -1030,16 +1042,17 @@ No.   Issue                                        Best figure and reason
                                                    the clock tree at -570.9 ps hold. Two
                                                    layouts, so the unit stays at the layout
                                                    size
-18    ``jm_pktbuf`` at full size misses setup,     Best figure -764.9 ps setup at WC after
-      and stays at the layout size                 global routing, from the first layout with
-                                                   the ideal port clock (section 5.3). The
-                                                   second layout, with the port clock, was
-                                                   placed, and its clock tree step was ended
-                                                   twice by the out-of-memory killer at 7.4
-                                                   GB and once by hand. Before repair after
-                                                   the clock tree it missed setup at WC by
-                                                   1,408 ps at ``write_ready[3]`` (section
-                                                   5.2). Two layouts, neither routed
+18    ``jm_pktbuf`` at full size misses setup,     Best figure -764.5 ps setup at WC and
+      and stays at the layout size                 -499.9 ps at BC after global routing in
+                                                   the second layout, with the port clock,
+                                                   from the write data register
+                                                   ``write_word_q`` to a bank macro across
+                                                   the die (section 5.2). Hold is met. The
+                                                   first layout missed by 764.9 ps at WC at
+                                                   ``write_ready``. The second layout's clock
+                                                   tree step was ended twice by the
+                                                   out-of-memory killer before it finished.
+                                                   Two layouts, neither routed in detail
 19    ``jm_verdict`` from the RTL before the       290 violations and open nets left over the
       program bank change did not route            port tables' register file macros, and the
                                                    flow stopped. The layout of the RTL of
