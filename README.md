@@ -215,7 +215,7 @@ are the requirements' figures.
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input (`doc/physical.rst`, section 4.3) | `make synth` |
 | Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed, and the reset check on every unit netlist, on the netlists before the second program bank; not run since (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
-| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, meet setup and hold at WC and BC and are proved equal to the RTL, four at the layout size; `jm_capdma` laid out from its RTL before its last change; the second full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (clock tree not finished, -1,408 ps WC setup before repair) missed (`doc/physical.rst`, sections 5.1 and 5.2) | `make pnr` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, meet setup and hold at WC and BC and are proved equal to the RTL, four at the layout size; `jm_capdma` laid out from its RTL before its last change; the second full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) missed (`doc/physical.rst`, sections 5.1 and 5.2) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
 `jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
@@ -287,10 +287,10 @@ other known issues are:
   for a disabled ring changed, so that layout is not of its RTL as it
   stands. The second full-size layouts missed:
   `jm_dispatch` ended detailed routing with 346 violations and a hold miss
-  of 13.5 ps at BC after global routing, and the clock tree step of
-  `jm_pktbuf` was ended twice by the kernel's out-of-memory killer, with
-  setup missed by 1,408 ps at WC before repair. Both stay at the layout
-  size after two attempts each.
+  of 13.5 ps at BC after global routing, and `jm_pktbuf` missed setup by
+  764.5 ps at WC and 499.9 ps at BC after global routing, on a path from a
+  register to a bank macro across the die. Both stay at the layout size
+  after two attempts each.
 - Gate level (`make synth-gatesim`, `doc/physical.rst` section 4.4): the
   block netlist and every unit netlist pass the reset check, and
   `top/smoke` passes on the block netlist (4,098 s in the simulator). The
