@@ -128,25 +128,27 @@ time.
 | `formal` | 26 | 2,658 s | 14.2 to 57.0 |
 | `mutants` | 30 | 133 s | 57.3 to 59.1 |
 
-On this machine with 8 cores, `.ci/run` on a clean clone of commit 764cd44
-took 22 min 1 s and passed. `make test` gave 88 passed and 0 failed,
-`formal` 33 passed (27 proofs and 6 simulation checks), `mutants` 27
-killed, 1 proved equivalent and 2 waived, and coverage 98.5% of lines and
-97.2% of branches with all 96 cover points hit. The closing lines of that
-run give the time of each check, as the table below shows.
+On this machine with 8 cores, `.ci/run` on a clean clone of commit dd7a07f
+passed, with 1,768 s for `make ci`, while one layout ran beside it. `make
+test` gave 108 passed and 0 failed, `formal` 41 passed (34 proofs and 7
+simulation checks), `mutants` 31 killed, 2 proved equivalent, 2 waived and
+1 surviving as a listed known issue (m35), and coverage 98.5% of lines and
+97.0% of branches with all 119 cover points hit but the waived one. The
+closing lines of that run give the time of each check, as the table below
+shows.
 
 | Check | Jobs | Processor time | Minutes from the start |
 | --- | --- | --- | --- |
-| `lint` | 1 | 57 s | 3.1 to 4.7 |
-| `elab` | 1 | 3 s | 4.9 to 4.9 |
-| `test` | 102 | 6,659 s | 0.0 to 21.9 |
-| `coverage` | 1 | 2 s | 21.9 to 22.0 |
-| `formal` | 33 | 3,099 s | 0.0 to 21.6 |
-| `mutants` | 31 | 436 s | 17.7 to 21.9 |
+| `lint` | 1 | 47 s | 4.6 to 6.2 |
+| `elab` | 1 | 3 s | 6.2 to 6.3 |
+| `test` | 122 | 7,374 s | 0.0 to 28.3 |
+| `coverage` | 1 | 3 s | 28.3 to 28.4 |
+| `formal` | 41 | 2,801 s | 0.0 to 26.7 |
+| `mutants` | 38 | 396 s | 23.6 to 29.4 |
 
-The whole run took 171 min of processor time (user and system), and half of
-that, 86 minutes, is the estimate for two cores. The two-core run above was
-of an earlier commit, and the two-core time of this one was not measured.
+The checks took 177 min of processor time, and half of that, 89 minutes, is
+the estimate for two cores. The two-core run above was of an earlier commit,
+and the two-core time of this one was not measured.
 
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
@@ -209,9 +211,9 @@ are the requirements' figures.
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | all 27 proofs and 6 simulation checks pass in the CI run of commit 764cd44: the five properties proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
-| Mutants, 30 deliberate test bugs | every one killed, proved equivalent or waived (at most 2) | 27 killed, 1 proved equivalent (m19), 2 waived (m04, m28) | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 96 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
+| Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit dd7a07f: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
+| Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 2 proved equivalent (m19, m34), 2 waived (m04, m28), m35 survives and is listed | `make mutants` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.0% of branches, every one of the 119 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input (`doc/physical.rst`, section 4.3) | `make synth` |
 | Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed, and the reset check on every unit netlist, on the netlists before the second program bank; not run since (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
