@@ -309,11 +309,7 @@ other known issues are:
   its own bank is checked in simulation only. A thread writes its context
   back with the program number that its bank holds at retirement, so a
   write of `PROGRAM[b].NUMBER` to the active bank reaches packets in flight.
-  The unit synthesis estimates of the changed units were read once: the
-  program store's `result_action` output meets the clock by 13 ps and one
-  input path of the register block's counters misses by 20.7 ps (it met by
-  0.8 ps before the larger class tables). Mutant m35 survives and is listed
-  in `dv/known_issues.txt`.
+  Mutant m35 survives and is listed in `dv/known_issues.txt`.
 - The pre-repair register-to-register slack of `jm_ingress` is -183 ps, on a
   path in the cell pool from the rotation counter through the refill slot
   search into a class FIFO. The synthesis estimate meets the clock by 7 ps.
