@@ -5,4 +5,5 @@ rtl/csr/jm_csr_bus.sv
 rtl/csr/jm_csr_command.sv
 rtl/csr/jm_csr_programs.sv
 rtl/csr/jm_csr_swap.sv
+rtl/csr/jm_csr_registers.sv
 rtl/csr/jm_csr.sv

@@ -84,64 +84,28 @@ module jm_csr
 );
 
   localparam int unsigned NR = CFG.num_rings;
-  localparam int unsigned NG = NUM_SHARED_GLOBALS;
   localparam int unsigned DATA_W = CSR_DATA_W;
   localparam int unsigned STRB_W = CSR_DATA_W / 8;
 
   typedef logic [CSR_ADDR_W-1:0] addr_t;
   typedef logic [DATA_W-1:0] word_t;
 
-  typedef struct packed {
-    word_t mask;
-    word_t ones;
-  } write_bits_t;
-
   // ===========================================================================
   // Address map
   // ===========================================================================
 
   localparam addr_t ADDR_ID = 16'h0000;
-  localparam addr_t ADDR_CTRL = 16'h0004;
   localparam addr_t ADDR_STATUS = 16'h0008;
   localparam addr_t ADDR_COMMAND = 16'h000C;
   localparam addr_t ADDR_IRQ_STATUS = 16'h0010;
   localparam addr_t ADDR_IRQ_ENABLE = 16'h0014;
-  localparam addr_t ADDR_RING_SELECT = 16'h001C;
-  localparam addr_t ADDR_SCAN_INTERVAL = 16'h0020;
-  localparam addr_t ADDR_BLOCK_IDLE = 16'h0024;
-  localparam addr_t ADDR_TIMEOUT_LO = 16'h0028;
-  localparam addr_t ADDR_TIMEOUT_HI = 16'h002C;
-  localparam addr_t ADDR_TIME_INCREMENT = 16'h0030;
-  localparam addr_t ADDR_TIME_LO = 16'h0034;
-  localparam addr_t ADDR_TIME_HI = 16'h0038;
-  localparam addr_t ADDR_TABLE_BASE_LO = 16'h0040;
-  localparam addr_t ADDR_TABLE_BASE_HI = 16'h0044;
-  localparam addr_t ADDR_TABLE_SIZE = 16'h0048;
-  localparam addr_t ADDR_GLOBAL = 16'h0110;
-  localparam addr_t ADDR_ENTRY_INDEX = 16'h0200;
-  localparam addr_t ADDR_ENTRY_VALUE = 16'h0204;
-  localparam addr_t ADDR_ENTRY_MASK = 16'h0214;
-  localparam addr_t ADDR_ENTRY_ACTION = 16'h0224;
   localparam addr_t ADDR_ENTRY_COMMAND = 16'h0230;
   localparam addr_t ADDR_RING = 16'h1000;
 
   localparam word_t BLOCK_ID = 32'h4A4D_0100;
-  localparam word_t TIME_INCREMENT_RESET = 32'h0215_5555;
-  localparam word_t TABLE_SIZE_RESET = 32'd16;
-  localparam logic [4:0] TABLE_SIZE_MIN = 5'd16;
-  localparam logic [4:0] TABLE_SIZE_MAX = 5'd22;
-
-  // Writable bits
-  localparam word_t CTRL_BITS = 32'h0000_0001;
-  localparam word_t TABLE_BASE_LO_BITS = 32'hFFFF_FF00;
   localparam word_t IRQ_BITS = 32'h0000_03FF;
-  localparam word_t RING_SELECT_BITS = 32'h0000_0F0F;
-  localparam word_t TIMEOUT_HI_BITS = 32'h0000_FFFF;
-  localparam word_t ENTRY_INDEX_BITS = 32'h0001_01FF;
-  localparam word_t ENTRY_TOP_BITS = 32'h0000_FFFF;
 
   localparam int unsigned RING_BYTES = 64;
-  localparam int unsigned ENTRY_STAGING_BYTES = 48;
 
   // Status, command and interrupt bits
   localparam int unsigned STATUS_READY = 0;
@@ -160,7 +124,6 @@ module jm_csr
   localparam int unsigned COMMAND_SWAP = 3;
   localparam int unsigned ENTRY_WRITE_BIT = 0;
   localparam int unsigned ENTRY_INVALIDATE_BIT = 1;
-  localparam int unsigned ENTRY_INDEX_BANK = 16;
   localparam int unsigned IRQ_W = 10;
 
   function automatic logic in_range(addr_t addr, addr_t base, int unsigned bytes);
@@ -170,22 +133,6 @@ module jm_csr
   // Misaligned addresses are refused before any of these decodes is used
   function automatic logic same_word(addr_t addr, addr_t base);
     return addr == base;
-  endfunction
-
-  // Registers that a write changes without further checks
-  function automatic logic plain_register(addr_t addr);
-    case (addr)
-      ADDR_CTRL, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_RING_SELECT, ADDR_SCAN_INTERVAL,
-      ADDR_BLOCK_IDLE, ADDR_TIMEOUT_LO, ADDR_TIMEOUT_HI, ADDR_TIME_INCREMENT, ADDR_TIME_LO,
-      ADDR_TIME_HI, ADDR_TABLE_BASE_LO, ADDR_TABLE_BASE_HI:
-      return 1'b1;
-      default:
-      return in_range(
-          addr, ADDR_GLOBAL, 4 * NG
-      ) || in_range(
-          addr, ADDR_ENTRY_INDEX, ENTRY_STAGING_BYTES
-      );
-    endcase
   endfunction
 
 
@@ -238,25 +185,8 @@ module jm_csr
   // Registers
   // ===========================================================================
 
-  word_t ctrl_q;
   word_t irq_status_q;
   word_t irq_enable_q;
-  word_t ring_select_q;
-  word_t scan_interval_q;
-  word_t block_idle_q;
-  word_t timeout_low_q;
-  word_t timeout_high_q;
-  word_t time_increment_q;
-  word_t time_low_stage_q;
-  word_t time_high_shadow_q;
-  word_t table_base_low_q;
-  word_t table_base_high_q;
-  word_t table_size_q;
-  word_t entry_index_q;
-  word_t [NG-1:0] global_q;
-  word_t [3:0] entry_value_q;
-  word_t [3:0] entry_mask_q;
-  word_t [2:0] entry_action_q;
 
   logic clear_done_flag;
   logic flush_done_flag;
@@ -267,7 +197,6 @@ module jm_csr
 
   word_t write_mask;
   word_t write_ones;
-  word_t table_size_merged;
   logic ring_write_hit;
   logic [RING_W-1:0] write_ring;
   logic [NR-1:0] ring_write_error;
@@ -280,17 +209,23 @@ module jm_csr
   logic [IRQ_W-1:0] irq_events;
   logic [NR-1:0] ring_idle;
   time_t time_now;
+  word_t time_increment;
   logic time_load;
+  time_t time_load_value;
   entry_update_t staged_update;
+  tcam_entry_t staged_entry;
+  action_t staged_action;
   logic counter_write_hit;
-  write_bits_t write_bits;
   logic read_only_write;
   logic block_ready;
   logic [1:0] enable_history_q;
   logic units_quiet_q;
   logic aligned_write;
   logic table_locked;
-  word_t ctrl_merged;
+  logic register_write_hit;
+  logic register_write_error;
+  logic register_read_hit;
+  word_t register_read_data;
   logic counter_read_hit;
   word_t counter_data;
   logic program_write_hit;
@@ -299,6 +234,7 @@ module jm_csr
   logic program_read_hit;
   word_t program_read_data;
   bank_t entry_bank;
+  logic [ENTRY_W-1:0] entry_index;
   logic entry_ordered;
   logic entry_bank_refused;
   logic program_bank_refused;
@@ -313,14 +249,8 @@ module jm_csr
   end
 
   assign write_ones = w_data & write_mask;
-  assign write_bits = '{mask: write_mask, ones: write_ones};
   assign write_done = write_fire && !write_error;
 
-  function automatic word_t merge(word_t old_value, word_t writable, write_bits_t bits);
-    return ((old_value & ~bits.mask) | bits.ones) & writable;
-  endfunction
-
-  assign table_size_merged = merge(table_size_q, '1, write_bits);
   assign entry_command = (write_ones[ENTRY_WRITE_BIT] || write_ones[ENTRY_INVALIDATE_BIT]);
   assign entry_write = write_done && same_word(aw_addr, ADDR_ENTRY_COMMAND) && entry_command;
 
@@ -334,19 +264,16 @@ module jm_csr
       enable_history_q <= '0;
       units_quiet_q    <= 1'b1;
     end else begin
-      enable_history_q <= {enable_history_q[0], ctrl_q[0]};
+      enable_history_q <= {enable_history_q[0], cfg.enable};
       units_quiet_q    <= ingress_idle && flow_idle;
     end
   end
 
-  assign block_ready = !ctrl_q[0] && (enable_history_q == '0) && units_quiet_q && !clear_busy
+  assign block_ready = !cfg.enable && (enable_history_q == '0) && units_quiet_q && !clear_busy
       && !flush_busy;
-  assign ctrl_merged = merge(ctrl_q, CTRL_BITS, write_bits);
   assign read_only_write = (aw_addr == ADDR_ID) || (aw_addr == ADDR_STATUS) || counter_write_hit;
   assign table_locked = !block_ready || clear_busy || flush_busy;
   assign aligned_write = (aw_addr[1:0] == 2'b00);
-
-  assign entry_bank = entry_index_q[ENTRY_INDEX_BANK];
 
   always_comb begin
     ring_write_hit = in_range(aw_addr, ADDR_RING, RING_BYTES * NR);
@@ -360,106 +287,52 @@ module jm_csr
       end
     end else if (read_only_write) begin
       write_error = 1'b1;
-    end else if (same_word(aw_addr, ADDR_CTRL)) begin
-      write_error = ctrl_merged[0] && clear_busy;
+    end else if (register_write_hit) begin
+      write_error = register_write_error;
     end else if (same_word(aw_addr, ADDR_COMMAND)) begin
       write_error = (write_ones[COMMAND_CLEAR] && !block_ready)
                   || (write_ones[COMMAND_CLEAR] && write_ones[COMMAND_FLUSH])
                   || ((write_ones[COMMAND_CLEAR] || write_ones[COMMAND_FLUSH])
                       && (clear_busy || flush_busy));
-    end else if (same_word(aw_addr, ADDR_TABLE_SIZE)) begin
-      write_error = table_locked || (table_size_merged > 32'(TABLE_SIZE_MAX))
-                  || (table_size_merged < 32'(TABLE_SIZE_MIN));
-    end else if (same_word(
-            aw_addr, ADDR_TABLE_BASE_LO
-        ) || same_word(
-            aw_addr, ADDR_TABLE_BASE_HI
-        )) begin
-      write_error = table_locked;
     end else if (same_word(aw_addr, ADDR_ENTRY_COMMAND)) begin
       write_error = entry_command && (entry_busy
                   || (write_ones[ENTRY_WRITE_BIT] && write_ones[ENTRY_INVALIDATE_BIT])
-                  || (32'(entry_index_q[ENTRY_W-1:0]) >= CFG.tcam_entries)
+                  || (32'(entry_index) >= CFG.tcam_entries)
                   || entry_bank_refused);
     end else if (program_write_hit) begin
       write_error = program_bank_refused;
     end else begin
-      write_error = !plain_register(aw_addr);
+      write_error = !same_word(aw_addr, ADDR_IRQ_STATUS) && !same_word(aw_addr, ADDR_IRQ_ENABLE);
     end
   end
 
-  // Register writes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_q            <= '0;
-      irq_enable_q      <= '0;
-      ring_select_q     <= '0;
-      scan_interval_q   <= '0;
-      block_idle_q      <= '0;
-      timeout_low_q     <= '0;
-      timeout_high_q    <= '0;
-      time_increment_q  <= TIME_INCREMENT_RESET;
-      time_low_stage_q  <= '0;
-      table_base_low_q  <= '0;
-      table_base_high_q <= '0;
-      table_size_q      <= TABLE_SIZE_RESET;
-      entry_index_q     <= '0;
-      global_q          <= '0;
-      entry_value_q     <= '0;
-      entry_mask_q      <= '0;
-      entry_action_q    <= '0;
-    end else if (write_done) begin
-      if (same_word(aw_addr, ADDR_CTRL)) ctrl_q <= ctrl_merged;
-      if (same_word(aw_addr, ADDR_IRQ_ENABLE))
-        irq_enable_q <= merge(irq_enable_q, IRQ_BITS, write_bits);
-      if (same_word(aw_addr, ADDR_RING_SELECT)) begin
-        ring_select_q <= merge(ring_select_q, RING_SELECT_BITS, write_bits);
-      end
-      if (same_word(aw_addr, ADDR_SCAN_INTERVAL))
-        scan_interval_q <= merge(scan_interval_q, '1, write_bits);
-      if (same_word(aw_addr, ADDR_BLOCK_IDLE)) block_idle_q <= merge(block_idle_q, '1, write_bits);
-      if (same_word(aw_addr, ADDR_TIMEOUT_LO))
-        timeout_low_q <= merge(timeout_low_q, '1, write_bits);
-      if (same_word(aw_addr, ADDR_TIMEOUT_HI)) begin
-        timeout_high_q <= merge(timeout_high_q, TIMEOUT_HI_BITS, write_bits);
-      end
-      if (same_word(aw_addr, ADDR_TIME_INCREMENT)) begin
-        time_increment_q <= merge(time_increment_q, '1, write_bits);
-      end
-      if (same_word(aw_addr, ADDR_TIME_LO))
-        time_low_stage_q <= merge(time_low_stage_q, '1, write_bits);
-      if (same_word(aw_addr, ADDR_TABLE_BASE_LO)) begin
-        table_base_low_q <= merge(table_base_low_q, TABLE_BASE_LO_BITS, write_bits);
-      end
-      if (same_word(aw_addr, ADDR_TABLE_BASE_HI)) begin
-        table_base_high_q <= merge(table_base_high_q, '1, write_bits);
-      end
-      if (same_word(aw_addr, ADDR_TABLE_SIZE)) table_size_q <= table_size_merged;
-      if (same_word(aw_addr, ADDR_ENTRY_INDEX)) begin
-        entry_index_q <= merge(entry_index_q, ENTRY_INDEX_BITS, write_bits);
-      end
-      for (int unsigned index = 0; index < NG; index++) begin
-        if (same_word(aw_addr, ADDR_GLOBAL + addr_t'(4 * index))) begin
-          global_q[index] <= merge(global_q[index], '1, write_bits);
-        end
-      end
-      for (int unsigned index = 0; index < 4; index++) begin
-        if (same_word(aw_addr, ADDR_ENTRY_VALUE + addr_t'(4 * index))) begin
-          entry_value_q[index] <=
-              merge(entry_value_q[index], (index == 3) ? ENTRY_TOP_BITS : '1, write_bits);
-        end
-        if (same_word(aw_addr, ADDR_ENTRY_MASK + addr_t'(4 * index))) begin
-          entry_mask_q[index] <=
-              merge(entry_mask_q[index], (index == 3) ? ENTRY_TOP_BITS : '1, write_bits);
-        end
-      end
-      for (int unsigned index = 0; index < 3; index++) begin
-        if (same_word(aw_addr, ADDR_ENTRY_ACTION + addr_t'(4 * index))) begin
-          entry_action_q[index] <= merge(entry_action_q[index], '1, write_bits);
-        end
-      end
-    end
-  end
+  jm_csr_registers u_registers (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .aw_addr        (aw_addr),
+      .table_locked   (table_locked),
+      .clear_busy     (clear_busy),
+      .write_hit      (register_write_hit),
+      .write_error    (register_write_error),
+      .write_fire     (write_fire),
+      .write_done     (write_done),
+      .write_data     (w_data),
+      .write_mask     (write_mask),
+      .ar_addr        (ar_addr),
+      .read_fire      (read_fire),
+      .read_hit       (register_read_hit),
+      .read_data      (register_read_data),
+      .time_increment (time_increment),
+      .time_load      (time_load),
+      .time_load_value(time_load_value),
+      .time_now       (time_now),
+      .entry_bank     (entry_bank),
+      .entry_index    (entry_index),
+      .staged_entry   (staged_entry),
+      .staged_action  (staged_action),
+      .cfg            (cfg),
+      .shared_globals (shared_globals)
+  );
 
   // ===========================================================================
   // Program banks
@@ -517,17 +390,12 @@ module jm_csr
   // Block time
   // ===========================================================================
 
-  // Bytes of TIME_HI that the write leaves out come from the running time.
-  // A TIME_HI write is never refused, so the load leaves the write checks off
-  // its path into the time counter.
-  assign time_load = write_fire && same_word(aw_addr, ADDR_TIME_HI);
-
   jm_csr_time u_time (
       .clk       (clk),
       .rst_n     (rst_n),
-      .increment (time_increment_q),
+      .increment (time_increment),
       .load      (time_load),
-      .load_value({merge(time_now[TIME_W-1:32], '1, write_bits), time_low_stage_q}),
+      .load_value(time_load_value),
       .block_time(time_now)
   );
 
@@ -539,14 +407,9 @@ module jm_csr
           op: write_ones[ENTRY_WRITE_BIT] ? ENTRY_WRITE : ENTRY_INVALIDATE,
           bank: entry_bank,
           ordered: entry_ordered,
-          index: entry_index_q[ENTRY_W-1:0],
-          entry: '{
-              value: {
-                entry_value_q[3][15:0], entry_value_q[2], entry_value_q[1], entry_value_q[0]
-              },
-              mask: {entry_mask_q[3][15:0], entry_mask_q[2], entry_mask_q[1], entry_mask_q[0]}
-          },
-          action: {entry_action_q[2], entry_action_q[1], entry_action_q[0]}
+          index: entry_index,
+          entry: staged_entry,
+          action: staged_action
       };
 
   jm_csr_command #(
@@ -601,6 +464,7 @@ module jm_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
+      irq_enable_q <= '0;
       irq_block_q  <= 1'b0;
       ring_idle_q  <= '1;
     end else begin
@@ -608,6 +472,9 @@ module jm_csr
         irq_status_q <= ((irq_status_q & ~write_ones) | DATA_W'(irq_events)) & IRQ_BITS;
       end else begin
         irq_status_q <= irq_status_q | DATA_W'(irq_events);
+      end
+      if (write_done && same_word(aw_addr, ADDR_IRQ_ENABLE)) begin
+        irq_enable_q <= ((irq_enable_q & ~write_mask) | write_ones) & IRQ_BITS;
       end
       irq_block_q <= |(irq_status_q & irq_enable_q);
       ring_idle_q <= ring_idle;
@@ -698,55 +565,18 @@ module jm_csr
       read_data = counter_data;
     end else if (program_read_hit) begin
       read_data = program_read_data;
-    end else if (in_range(ar_addr, ADDR_GLOBAL, 4 * NG)) begin
-      for (int unsigned index = 0; index < NG; index++) begin
-        if (ar_addr == ADDR_GLOBAL + addr_t'(4 * index)) read_data = global_q[index];
-      end
+    end else if (register_read_hit) begin
+      read_data = register_read_data;
     end else begin
       case (ar_addr[CSR_ADDR_W-1:2])
         ADDR_ID[CSR_ADDR_W-1:2]: read_data = BLOCK_ID;
-        ADDR_CTRL[CSR_ADDR_W-1:2]: read_data = ctrl_q;
         ADDR_STATUS[CSR_ADDR_W-1:2]: read_data = status_word;
         ADDR_COMMAND[CSR_ADDR_W-1:2]: read_data = '0;
         ADDR_IRQ_STATUS[CSR_ADDR_W-1:2]: read_data = irq_status_q;
         ADDR_IRQ_ENABLE[CSR_ADDR_W-1:2]: read_data = irq_enable_q;
-        ADDR_RING_SELECT[CSR_ADDR_W-1:2]: read_data = ring_select_q;
-        ADDR_SCAN_INTERVAL[CSR_ADDR_W-1:2]: read_data = scan_interval_q;
-        ADDR_BLOCK_IDLE[CSR_ADDR_W-1:2]: read_data = block_idle_q;
-        ADDR_TIMEOUT_LO[CSR_ADDR_W-1:2]: read_data = timeout_low_q;
-        ADDR_TIMEOUT_HI[CSR_ADDR_W-1:2]: read_data = timeout_high_q;
-        ADDR_TIME_INCREMENT[CSR_ADDR_W-1:2]: read_data = time_increment_q;
-        ADDR_TIME_LO[CSR_ADDR_W-1:2]: read_data = time_now[31:0];
-        ADDR_TIME_HI[CSR_ADDR_W-1:2]: read_data = time_high_shadow_q;
-        ADDR_TABLE_BASE_LO[CSR_ADDR_W-1:2]: read_data = table_base_low_q;
-        ADDR_TABLE_BASE_HI[CSR_ADDR_W-1:2]: read_data = table_base_high_q;
-        ADDR_TABLE_SIZE[CSR_ADDR_W-1:2]: read_data = table_size_q;
-        ADDR_ENTRY_INDEX[CSR_ADDR_W-1:2]: read_data = entry_index_q;
         ADDR_ENTRY_COMMAND[CSR_ADDR_W-1:2]: read_data = '0;
-        default: begin
-          if (in_range(ar_addr, ADDR_ENTRY_VALUE, 16)) begin
-            read_data = entry_value_q[2'((ar_addr-ADDR_ENTRY_VALUE)>>2)];
-          end else if (in_range(ar_addr, ADDR_ENTRY_MASK, 16)) begin
-            read_data = entry_mask_q[2'((ar_addr-ADDR_ENTRY_MASK)>>2)];
-          end else if (in_range(ar_addr, ADDR_ENTRY_ACTION, 12)) begin
-            for (int unsigned index = 0; index < 3; index++) begin
-              if (ar_addr == ADDR_ENTRY_ACTION + addr_t'(4 * index))
-                read_data = entry_action_q[index];
-            end
-          end else begin
-            read_error = 1'b1;
-          end
-        end
+        default: read_error = 1'b1;
       endcase
-    end
-  end
-
-  // Read a TIME_LO latches the high word for the following TIME_HI read
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_high_shadow_q <= '0;
-    end else if (read_fire && same_word(ar_addr, ADDR_TIME_LO)) begin
-      time_high_shadow_q <= time_now[TIME_W-1:32];
     end
   end
 
@@ -754,31 +584,14 @@ module jm_csr
   // Outputs
   // ===========================================================================
 
-  assign cfg = '{
-          enable: ctrl_q[0],
-          default_timeout: {timeout_high_q[15:0], timeout_low_q},
-          table_base: {table_base_high_q, table_base_low_q},
-          table_size_log2: table_size_q[4:0],
-          scan_interval: scan_interval_q,
-          event_ring: ring_select_q[3:0],
-          flow_end_ring: ring_select_q[11:8],
-          block_idle_cycles: block_idle_q
-      };
-
-  assign shared_globals = global_q;
   assign block_time = time_now;
-  assign irq_block = irq_block_q;
+  assign irq_block  = irq_block_q;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  table_size_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cfg.table_size_log2 inside {[TABLE_SIZE_MIN : TABLE_SIZE_MAX]})
-  else $error("%m: table size out of range");
-
   time_load_never_refused :
   assert property (@(posedge clk) disable iff (!rst_n) time_load |-> !write_error)
   else $error("%m: time loaded by a refused write");

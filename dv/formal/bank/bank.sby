@@ -36,7 +36,7 @@ tcamcover: smtbmc bitwuzla
 engine_unit: read_slang -D FORMAL fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv jm_pkg.sv jm_ram_pkg.sv jm_ram_1r1w.sv jm_fifo.sv jm_rr_arb.sv jm_window.sv jm_engine_pkg.sv jm_engine_alu.sv jm_engine_regs.sv jm_engine_control.sv jm_engine_exec.sv jm_engine_issue.sv jm_engine_retire.sv jm_engine.sv jm_bank_search_shadow.sv jm_bank_engine_fv.sv --top jm_bank_engine_fv
 engine_unit: prep -top jm_bank_engine_fv
 engine: chformal -remove c:read_data_for_read c:handoff_length_in_range
-csr_unit: read_slang -D FORMAL jm_pkg.sv jm_reg_slice.sv jm_fifo.sv jm_csr_time.sv jm_csr_counters.sv jm_csr_ring.sv jm_csr_bus.sv jm_csr_command.sv jm_csr_programs.sv jm_csr_swap.sv jm_csr.sv jm_bank_update_shadow.sv jm_bank_csr_fv.sv --top jm_bank_csr_fv
+csr_unit: read_slang -D FORMAL jm_pkg.sv jm_reg_slice.sv jm_fifo.sv jm_csr_time.sv jm_csr_counters.sv jm_csr_ring.sv jm_csr_bus.sv jm_csr_command.sv jm_csr_programs.sv jm_csr_swap.sv jm_csr_registers.sv jm_csr.sv jm_bank_update_shadow.sv jm_bank_csr_fv.sv --top jm_bank_csr_fv
 csr_unit: prep -top jm_bank_csr_fv
 tcam_unit: read_slang -D FORMAL fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv jm_pkg.sv jm_ram_pkg.sv jm_ram_1r1w.sv jm_tcam_port.sv jm_tcam.sv jm_bank_update_shadow.sv jm_bank_store_shadow.sv jm_bank_tcam_fv.sv --top jm_bank_tcam_fv
 tcam_unit: prep -top jm_bank_tcam_fv
@@ -75,6 +75,7 @@ rtl/csr/jm_csr_bus.sv
 rtl/csr/jm_csr_command.sv
 rtl/csr/jm_csr_programs.sv
 rtl/csr/jm_csr_swap.sv
+rtl/csr/jm_csr_registers.sv
 rtl/csr/jm_csr.sv
 rtl/tcam/jm_tcam_port.sv
 rtl/tcam/jm_tcam.sv
