@@ -395,7 +395,7 @@ ci:
 	$(call check_times,test,$$(find $(BUILD)/verilator $(BUILD)/sim -name time -o -name build.time)); \
 	$(call check_times,coverage,$(CI_DIR)/coverage.time); \
 	$(call check_times,formal,$$(find $(FORMAL_BUILD) -name '*.time')); \
-	$(call check_times,mutants,$$(find $(MUTANT_DIR) -name time -o -name eqy.time)); \
+	$(call check_times,mutants,$$(find $(MUTANT_DIR) -name time -o -name eqy.time -o -name sby.time)); \
 	echo "ci: $$(( $$(date +%s) - start )) s with $(CI_JOBS) jobs"; \
 	exit $$status
 

@@ -90,6 +90,38 @@ else \
 fi
 endef
 
+# $(call mutant_prove_sby,ID,DIR) runs the miter proof dv/mutants/ID.sby of
+# the design against the copy in DIRtree and prints proved, or why not. The
+# row's file must be the only file of rtl/ that the copy changes. Its module
+# is renamed with the suffix _mutant into DIR, so that the harness can hold
+# the design and the copy side by side. Every task of the file must pass, its
+# cover task included. The limits are those of an equivalence proof, and a
+# failed, undecided or timed-out proof is no proof. The shell is in the
+# copy's folder by then, so the design's files are named from $(CURDIR).
+define mutant_prove_sby
+file=$$($(call mutant_field,$(1),2)); \
+changed=$$(diff -rq $(CURDIR)/rtl $(2)tree/rtl 2>&1); \
+if ! command -v sby > /dev/null; then echo "not proved: sby missing"; \
+elif [ "$$changed" != "Files $(CURDIR)/$$file and $(2)tree/$$file differ" ]; then \
+  echo "not proved: the copy does not change $$file alone"; \
+elif [ "$$(grep -c '^module ' $(2)tree/$$file)" -ne 1 ]; then \
+  echo "not proved: $$file does not hold exactly one module"; \
+else \
+  sed -e 's/^module \([A-Za-z0-9_]*\)$$/module \1_mutant/' $(2)tree/$$file \
+    > $(2)$$(basename $$file .sv)_mutant.sv; \
+  sed -e "s#@ROOT@#$(CURDIR)#g" -e "s#@MUTANT@#$(patsubst %/,%,$(2))#g" $(CURDIR)/dv/mutants/$(1).sby > $(2)$(1).sby; \
+  { $(timed) ( $(call limited,$(MUTANT_EQY_TIMEOUT),$(MUTANT_EQY_WALL_LIMIT)) \
+      sby -f --prefix $(2)sby $(2)$(1).sby > $(2)sby.log 2>&1 ); } 2> $(2)sby.time; code=$$?; \
+  tasks=$$(grep -c '\] DONE (' $(2)sby.log); passed=$$(grep -c '\] DONE (PASS' $(2)sby.log); \
+  if [ $$code -eq 124 ]; then \
+    echo "not proved: time-out after $(MUTANT_EQY_WALL_LIMIT) s of wall-clock time"; \
+  elif [ $$code -eq 152 ] || [ $$code -eq 137 ]; then \
+    echo "not proved: time-out after $(MUTANT_EQY_TIMEOUT) s of processor time"; \
+  elif [ $$code -eq 0 ] && [ $$tasks -gt 0 ] && [ $$passed -eq $$tasks ]; then echo proved; \
+  else echo "not proved: sby exit code $$code, $$passed of $$tasks tasks passed, see $(2)sby.log"; fi; \
+fi
+endef
+
 # =============================================================================
 # Mutants
 # =============================================================================
@@ -116,7 +148,8 @@ $(MUTANT_DIR)/%/result: FORCE
 	  FAIL*) echo "killed: $${verdict#FAIL: }" ;; \
 	  *) echo "$$verdict" ;; \
 	esac > $@; \
-	if [ -f dv/mutants/$*.eqy ]; then $(call mutant_prove,$*,$(dir $@)) > $(dir $@)proof; fi
+	if [ -f dv/mutants/$*.eqy ]; then $(call mutant_prove,$*,$(dir $@)) > $(dir $@)proof; \
+	elif [ -f dv/mutants/$*.sby ]; then $(call mutant_prove_sby,$*,$(dir $@)) > $(dir $@)proof; fi
 
 mutant-results: $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 
@@ -125,10 +158,11 @@ mutant-results: $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 # =============================================================================
 
 # Survivors pass only as a listed waiver (id, a colon and the reason) or with
-# a passing proof of equivalence in dv/mutants/<id>.eqy, which runs on every
-# row that has one. A row with a proof that its test kills fails, because the
-# two disagree. Rows whose unit test is not listed yet are reported and fail
-# nothing.
+# a passing proof of equivalence in dv/mutants/<id>.eqy or, for a row that
+# changes a reset value, a passing miter proof in dv/mutants/<id>.sby. The
+# proof runs on every row that has one. A row with a proof that its test
+# kills fails, because the two disagree. Rows whose unit test is not listed
+# yet are reported and fail nothing.
 mutants:
 	@start=$$(date +%s); \
 	rm -rf $(MUTANT_DIR); mkdir -p $(MUTANT_DIR); \
@@ -160,18 +194,19 @@ mutants-summary:
 	           echo $$($(call mutant_field,$$id,2)):$$($(call mutant_field,$$id,3))); \
 	  test=$$($(call mutant_field,$$id,8)); note=""; \
 	  proof=$$(cat $(MUTANT_DIR)/$$id/proof 2>/dev/null || echo "not proved: no proof ran"); \
+	  prover=$$(cd dv/mutants && ls $$id.eqy $$id.sby 2>/dev/null | head -n 1); \
 	  case "$$result" in \
 	    killed*) \
 	      killed=$$((killed + 1)); \
-	      if [ -f dv/mutants/$$id.eqy ]; then note=" (but $$id.eqy: $$proof)"; status=1; fi ;; \
+	      if [ -n "$$prover" ]; then note=" (but $$prover: $$proof)"; status=1; fi ;; \
 	    gone*) gone=$$((gone + 1)); status=1 ;; \
 	    "not run"*) waiting=$$((waiting + 1)) ;; \
 	    survived*) \
 	      survived=$$((survived + 1)); \
 	      reason=$$(sed -n "s/^$$id:[[:space:]]*//p" $(MUTANT_WAIVERS) 2>/dev/null); \
-	      if [ -f dv/mutants/$$id.eqy ]; then \
+	      if [ -n "$$prover" ]; then \
 	        if [ "$$proof" = proved ]; then \
-	          equivalent=$$((equivalent + 1)); note=" (proved equivalent, $$id.eqy)"; \
+	          equivalent=$$((equivalent + 1)); note=" (proved equivalent, $$prover)"; \
 	        else note=" ($$proof)"; status=1; fi; \
 	      elif [ -n "$$reason" ]; then waived=$$((waived + 1)); note=" (waived: $$reason)"; \
 	      elif $(call known_issue,mutant/$$id); then known=$$((known + 1)); note=" (known issue)"; \
