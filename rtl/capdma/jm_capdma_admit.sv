@@ -523,7 +523,6 @@ module jm_capdma_admit
       ring_restart[index] = (ring_state_q[index] == RING_IDLE) && enable[index];
       ring_draining[index] = (ring_state_q[index] == RING_DRAIN);
       ring_running[index] = enable[index] && (ring_state_q[index] == RING_RUN);
-      ring_has_records[index] = (in_copy_q[index] != '0);
       ring_settling[index] = 1'b0;
       ring_place[index] = '{
           position: admit_pos_q[index],
@@ -536,6 +535,11 @@ module jm_capdma_admit
           ring_place[index]    = last_place[lane_index];
         end
       end
+
+      // A record admitted last cycle is counted in copy only from the next
+      // one. It counts here already, so that a drain flush cannot close the
+      // block that the record is about to write.
+      ring_has_records[index] = (in_copy_q[index] != '0) || ring_settling[index];
     end
   end
 

@@ -660,6 +660,28 @@ module jm_capdma_copy
   assert property (@(posedge clk) disable iff (!rst_n)
       burst_valid |-> (FILL_W'(burst.first_unit) < burst.end_unit))
   else $error("%m: empty block burst");
+
+  // Once a drain flush has closed a ring's block, every record of the ring
+  // has been written, so none may reach the writer until the ring restarts
+  logic [NR-1:0] drain_closed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_closed_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < NR; index++) begin
+        if (!ring_draining[index]) begin
+          drain_closed_q[index] <= 1'b0;
+        end else if (flush_fire && flush_close && (32'(flush_index) == index)) begin
+          drain_closed_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  no_record_after_drain_close :
+  assert property (@(posedge clk) disable iff (!rst_n) order_valid |-> !drain_closed_q[ring_index])
+  else $error("%m: record of ring %0d after its drain flush", ring);
 `endif
 
 endmodule
