@@ -402,6 +402,14 @@ module jm_capdma
     assert ((NR & (NR - 1)) == 0)
     else $fatal(1, "%m: ring count %0d is not a power of two", NR);
   end
+
+  // An enable on its way to the ring has already cleared IDLE
+  for (genvar index = 0; index < NR; index++) begin : g_ring_checks
+    idle_clear_while_enable_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (enable_in_q[index] || enable_q[index]) |-> !ring_status[index].idle)
+    else $error("%m: ring %0d reports IDLE with an enable pending", index);
+  end
 `endif
 
 endmodule

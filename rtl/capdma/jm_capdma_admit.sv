@@ -13,7 +13,7 @@ module jm_capdma_admit
     input logic clk,
     input logic rst_n,
 
-    // Ring configuration, registered but for the data read pointer
+    // Ring configuration, registered but for the enable and data read pointer
     input ring_cfg_t    [NR-1:0] ring_cfg,
     input logic         [NR-1:0] enable,
     input ring_offset_t [NR-1:0] data_area,
@@ -74,6 +74,7 @@ module jm_capdma_admit
 
   typedef enum logic [1:0] {
     RING_IDLE,
+    RING_START,
     RING_RUN,
     RING_DRAIN
   } ring_state_e;
@@ -520,7 +521,7 @@ module jm_capdma_admit
   // are written from their register, and read from there meanwhile.
   always_comb begin
     for (int unsigned index = 0; index < NR; index++) begin
-      ring_restart[index] = (ring_state_q[index] == RING_IDLE) && enable[index];
+      ring_restart[index] = (ring_state_q[index] == RING_START) && enable[index];
       ring_draining[index] = (ring_state_q[index] == RING_DRAIN);
       ring_running[index] = enable[index] && (ring_state_q[index] == RING_RUN);
       ring_settling[index] = 1'b0;
@@ -588,13 +589,24 @@ module jm_capdma_admit
         in_copy_q[index] <= in_copy_q[index] + COUNT_W'(ring_settling[index])
                         - COUNT_W'(record_done_q && (32'(record_done_ring_q) == index));
 
+        // The enable is taken from the register input here, a cycle ahead of
+        // its copy, so that IDLE and the write pointers are cleared even when
+        // a disable follows at once. The ring runs on the copy, which always
+        // follows two cycles later.
         case (ring_state_q[index])
           RING_IDLE: begin
             pass_end_q[index] <= data_area[index];
             to_end_q[index]   <= data_area[index];
-            if (enable[index]) begin
+            if (ring_cfg[index].enable) begin
               admit_pos_q[index]  <= '0;
               admit_desc_q[index] <= '0;
+              ring_state_q[index] <= RING_START;
+            end
+          end
+          RING_START: begin
+            pass_end_q[index] <= data_area[index];
+            to_end_q[index]   <= data_area[index];
+            if (enable[index]) begin
               ring_state_q[index] <= RING_RUN;
             end
           end
