@@ -46,6 +46,10 @@ module tb_capdma;
   localparam int unsigned IRQ_SETTLE_CYCLES = 8;
   localparam int unsigned IRQ_TIMER_CYCLES = 400;
 
+  // Drain edge case: offsets of a disable after a record's offer, enough to
+  // cover the input path of an event record
+  localparam int unsigned DRAIN_EDGE_GAPS = 8;
+
   // ===========================================================================
   // Signals
   // ===========================================================================
@@ -512,6 +516,32 @@ module tb_capdma;
     end
   endtask
 
+  // Record bytes are written once per pass through the area, so a data beat
+  // must not reach a record whose descriptor the host holds and has not taken
+  task automatic check_held(longint unsigned addr, logic [63:0] strb);
+    for (int ring = 0; ring < NR; ring++) begin
+      longint unsigned base;
+      longint unsigned data_size;
+      base = ring_cfg[ring].data_base;
+      data_size = 64'd1 << ring_cfg[ring].data_size_log2;
+      if (addr >= base && addr < base + data_size) begin
+        for (int index = 0; index < held[ring].size(); index++) begin
+          longint unsigned first;
+          longint unsigned last;
+          first = base + held[ring][index].offset;
+          last  = first + held[ring][index].length;
+          if (addr < last && addr + 64 > first) begin
+            for (int lane = 0; lane < 64; lane++) begin
+              if (strb[lane] && (addr + lane >= first) && (addr + lane < last))
+                fail($sformatf("ring %0d: data write at %h into the record at %0d held by the host",
+                               ring, addr + lane, held[ring][index].offset));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
   // AXI slave
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -550,6 +580,8 @@ module tb_capdma;
         end
         if (wstrb != '0 && (open_burst.addr >= DESC_REGION))
           check_descriptors(open_burst.addr + 64 * open_burst.data.size(), wdata, wstrb);
+        if (wstrb != '0 && (open_burst.addr < DESC_REGION))
+          check_held(open_burst.addr + 64 * open_burst.data.size(), wstrb);
         if (rate_measure && (open_burst.addr >= DESC_REGION)) rate_desc_beats++;
         open_burst.data.push_back(wdata);
         open_burst.strb.push_back(wstrb);
@@ -807,6 +839,12 @@ module tb_capdma;
   int unsigned rate_ring = 0;
   int unsigned rate_id = 0;
 
+  // Directed cases schedule an event record and a disable by cycle number,
+  // so that the two keep their distance whatever order the processes run in
+  int unsigned event_offer_cycle = '1;
+  int unsigned disable_cycle = '1;
+  int unsigned disable_ring = 0;
+
   // One whole frame as a capture request, with its expected record
   task automatic offer_capture(int lane, int unsigned id, int unsigned length, int unsigned snap,
                                int unsigned ring);
@@ -839,6 +877,24 @@ module tb_capdma;
     captures_sent++;
     capture_valid[lane] <= 1'b1;
     capture[lane]       <= request;
+  endtask
+
+  // One event record from an engine, with its expected record
+  task automatic offer_event(int engine);
+    event_record_t record;
+    expect_t       item;
+    for (int word = 0; word < 8; word++) record[32*word+:32] = $urandom();
+    record.value = serial_next;
+    item.serial = serial_next;
+    item.ring = cfg.event_ring;
+    item.kind = KIND_EVENT;
+    item.size = 32;
+    item.payload = {256'd0, record};
+    expected[serial_next] = item;
+    submitted[item.ring]++;
+    serial_next++;
+    event_valid[engine]  <= 1'b1;
+    event_record[engine] <= record;
   endtask
 
   function automatic int unsigned pick_ring();
@@ -906,6 +962,8 @@ module tb_capdma;
         end
       end
 
+      if (cycle == event_offer_cycle) offer_event(0);
+
       if (traffic_on) begin
         for (int lane = 0; lane < CAPTURE_LANES; lane++) begin
           if (!capture_stalled[lane] && $urandom_range(0, 99) < capture_rate) begin
@@ -962,22 +1020,7 @@ module tb_capdma;
           end
         end
         for (int engine = 0; engine < NE; engine++) begin
-          if ($urandom_range(0, 99) < 3) begin
-            event_record_t record;
-            expect_t       item;
-            for (int word = 0; word < 8; word++) record[32*word+:32] = $urandom();
-            record.value = serial_next;
-            item.serial = serial_next;
-            item.ring = cfg.event_ring;
-            item.kind = KIND_EVENT;
-            item.size = 32;
-            item.payload = {256'd0, record};
-            expected[serial_next] = item;
-            submitted[item.ring]++;
-            serial_next++;
-            event_valid[engine]  <= 1'b1;
-            event_record[engine] <= record;
-          end
+          if ($urandom_range(0, 99) < 3) offer_event(engine);
         end
         if ($urandom_range(0, 99) < 2) begin
           flow_end_record_t record;
@@ -1166,6 +1209,10 @@ module tb_capdma;
     if (cycle > WATCHDOG_CYCLES) fail("watchdog: cycle limit reached");
   end
 
+  always @(posedge clk) begin
+    if (rst_n && (cycle == disable_cycle)) host_enable[disable_ring] <= 1'b0;
+  end
+
   // Ring disabled and enabled again under a burst: every record of each
   // part is delivered or counted as a drop, and the write pointers stand
   // after the last admitted record
@@ -1276,6 +1323,152 @@ module tb_capdma;
     repeat (10) @(posedge clk);
     if (delivered[ring] - delivered_from != 16)
       fail($sformatf("exact fill: %0d records delivered", delivered[ring] - delivered_from));
+    configure_ring(ring);
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (10) @(posedge clk);
+  endtask
+
+  // Disable in the first or second cycle after an enable. The enable must
+  // clear IDLE and set the write pointers to 0 whatever follows it, and the
+  // ring must then drain, report IDLE and run normally when enabled again.
+  task automatic run_quick_disable_case(int ring);
+    int unsigned submitted_from;
+    int unsigned counted_from[4];
+    int unsigned delivered_from;
+    draining[ring] = 1'b0;
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    configure_ring(ring);
+    consume_rate[ring] = 100;
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // Records first, so that the configuration before leaves its pointers
+    burst_ring = ring;
+    burst_length = 0;
+    burst_left = 6;
+    wait (burst_left == 0);
+    repeat (20) @(posedge clk);
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    repeat (10) @(posedge clk);
+    if (record_end[ring] == 0) fail("quick disable: no record delivered before the case");
+    check_write_pointers(ring);
+
+    for (int unsigned enabled = 1; enabled <= 2; enabled++) begin
+      submitted_from = submitted[ring];
+      counted_from = counted[ring];
+      delivered_from = delivered[ring];
+      configure_ring(ring);
+      @(posedge clk);
+      host_enable[ring] <= 1'b1;
+      repeat (enabled) @(posedge clk);
+      host_enable[ring] <= 1'b0;
+      @(posedge clk);
+      if (ring_status[ring].idle)
+        fail($sformatf("quick disable: ring %0d IDLE still set after an enable of %0d cycles",
+                       ring, enabled));
+      wait_ring_idle(ring);
+      repeat (10) @(posedge clk);
+      check_write_pointers(ring);
+      if ((submitted[ring] != submitted_from) || (delivered[ring] != delivered_from))
+        fail($sformatf("quick disable: ring %0d records seen with none offered", ring));
+      for (int index = 0; index < 4; index++) begin
+        if (counted[ring][index] != counted_from[index])
+          fail($sformatf("quick disable: ring %0d records counted with none offered", ring));
+      end
+    end
+
+    configure_ring(ring);
+    consume_rate[ring] = 100;
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (4) @(posedge clk);
+    submitted_from = submitted[ring];
+    counted_from = counted[ring];
+    delivered_from = delivered[ring];
+    burst_left = 6;
+    wait (burst_left == 0);
+    repeat (20) @(posedge clk);
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    repeat (10) @(posedge clk);
+    check_ring_part(ring, submitted_from, counted_from, delivered_from,
+                    "enabled after quick disables");
+    configure_ring(ring);
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (10) @(posedge clk);
+  endtask
+
+  // An event record offered at each distance before a disable, one distance
+  // a run. One of them is admitted in the ring's last cycle before its drain.
+  // A record written before it waits in the ring's open block, held by the
+  // host, and must be neither closed under the late record nor written again.
+  task automatic run_drain_edge_case(int ring);
+    int unsigned admitted_runs;
+    int unsigned refused_runs;
+    admitted_runs = 0;
+    refused_runs  = 0;
+    for (int unsigned gap = 0; gap < DRAIN_EDGE_GAPS; gap++) begin
+      int unsigned submitted_from;
+      int unsigned counted_from[4];
+      int unsigned delivered_from;
+      draining[ring] = 1'b0;
+      host_enable[ring] <= 1'b0;
+      wait_ring_idle(ring);
+      configure_ring(ring);
+      consume_rate[ring] = 0;
+      @(posedge clk);
+      host_enable[ring] <= 1'b1;
+      repeat (4) @(posedge clk);
+      submitted_from = submitted[ring];
+      counted_from = counted[ring];
+      delivered_from = delivered[ring];
+
+      // First record, written by the idle flush and then held
+      event_offer_cycle = cycle + 2;
+      for (int step = 0; step < 5000 && delivered[ring] == delivered_from; step++) @(posedge clk);
+      if (delivered[ring] != delivered_from + 1)
+        fail($sformatf("drain edge: ring %0d first record not delivered", ring));
+      repeat (20) @(posedge clk);
+
+      // Second record, with the disable gap cycles after its offer
+      event_offer_cycle = cycle + 4;
+      disable_ring = ring;
+      disable_cycle = cycle + 4 + gap;
+      while (cycle <= disable_cycle) @(posedge clk);
+      wait_ring_idle(ring);
+      repeat (10) @(posedge clk);
+      if (submitted[ring] - submitted_from != 2)
+        fail($sformatf("drain edge: %0d records offered", submitted[ring] - submitted_from));
+      if ((counted[ring][0] - counted_from[0] == 2) && (counted[ring][3] == counted_from[3])) begin
+        admitted_runs++;
+      end else if ((counted[ring][0] - counted_from[0] == 1)
+                   && (counted[ring][3] - counted_from[3] == 1)) begin
+        refused_runs++;
+      end else begin
+        fail($sformatf("drain edge, gap %0d: %0d admitted, %0d disabled of 2 records", gap,
+                       counted[ring][0] - counted_from[0], counted[ring][3] - counted_from[3]));
+      end
+      if (counted[ring][0] - counted_from[0] != delivered[ring] - delivered_from)
+        fail($sformatf("drain edge, gap %0d: %0d admitted, %0d delivered", gap,
+                       counted[ring][0] - counted_from[0], delivered[ring] - delivered_from));
+      check_write_pointers(ring);
+
+      // The host takes both, which checks that neither was overwritten
+      consume_rate[ring] = 100;
+      for (int step = 0; step < 1000 && held[ring].size() != 0; step++) @(posedge clk);
+      if (held[ring].size() != 0)
+        fail($sformatf("drain edge: ring %0d records left untaken", ring));
+    end
+    if (admitted_runs == 0 || refused_runs == 0)
+      fail($sformatf("drain edge: late record admitted in %0d runs and refused in %0d",
+                     admitted_runs, refused_runs));
+    $display("capdma drain edge: ring %0d, late record admitted in %0d runs, refused in %0d", ring,
+             admitted_runs, refused_runs);
     configure_ring(ring);
     @(posedge clk);
     host_enable[ring] <= 1'b1;
@@ -1548,6 +1741,8 @@ module tb_capdma;
     run_reconfig_case(NR - 1);
     run_fill_case(NR - 2);
     run_irq_case(0);
+    run_quick_disable_case((NR > 1) ? 1 : 0);
+    run_drain_edge_case(int'(cfg.event_ring));
     if (NR >= RATE_SATURATED_RINGS) begin
       run_rate_phase(RATE_LOSSLESS_GBPS, 1, 1'b1);
       run_rate_phase(RATE_SATURATED_GBPS, RATE_SATURATED_RINGS, 1'b0);
