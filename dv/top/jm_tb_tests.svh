@@ -740,11 +740,16 @@ class jm_tests;
       env.csr.write_ok(ring_register(0, RING_DATA_SIZE), 15);
       env.csr.write64(ring_register(0, RING_DESC_BASE_LO), desc_base);
       env.csr.write_ok(ring_register(0, RING_DESC_SIZE), 10);
-      env.csr.write_ok(ring_register(0, RING_DATA_READ), 0);
-      env.csr.write_ok(ring_register(0, RING_DESC_READ), 0);
+
+      // The enable restarts the read pointers with the write pointers, so
+      // they are not written here, as software changing a ring does
       env.csr.write_ok(ring_register(0, RING_CTRL), 1);
       env.rings.rings[0].enabled = 1;
       env.model.ring_enabled[0] = 1;
+      env.csr.read_ok(ring_register(0, RING_DATA_READ), value);
+      jm_report::check(value == 0, $sformatf("DATA_READ %08h after the enable", value));
+      env.csr.read_ok(ring_register(0, RING_DESC_READ), value);
+      jm_report::check(value == 0, $sformatf("DESC_READ %08h after the enable", value));
 
       // Configuration writes to an enabled ring are refused
       env.csr.write(ring_register(0, RING_DATA_BASE_LO), 32'h1234_0000, response);

@@ -134,6 +134,12 @@ module jm_csr_ring
             if (merged[0]) begin
               rejected_q <= 1'b0;
             end
+
+            // Read pointers restart with the write pointers
+            if (merged[0] && !cfg_q.enable) begin
+              cfg_q.data_read <= '0;
+              cfg_q.desc_read <= '0;
+            end
           end
           DATA_BASE_LO: cfg_q.data_base[31:0] <= merged;
           DATA_BASE_HI: cfg_q.data_base[63:32] <= merged;

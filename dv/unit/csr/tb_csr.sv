@@ -825,7 +825,14 @@ module tb_csr;
     logic  [1:0] response;
     base = 16'h1000 + addr_t'(64 * 3);
     write_expect(base + 16'h08, 32'h1234_5000, OKAY, "DATA_BASE_LO disabled");
+    write_expect(base + 16'h20, 32'h0000_1240, OKAY, "DATA_READ disabled");
+    write_expect(base + 16'h24, 32'h0000_0060, OKAY, "DESC_READ disabled");
     write_expect(base + 16'h00, 32'h1, OKAY, "RING_CTRL enable");
+
+    // Read pointers restart at 0 with the enable
+    read_expect(base + 16'h20, 32'h0, OKAY, "DATA_READ after enable");
+    read_expect(base + 16'h24, 32'h0, OKAY, "DESC_READ after enable");
+    if (ring_cfg[3].data_read != '0 || ring_cfg[3].desc_read != '0) fail("read pointers after enable");
     write_expect(base + 16'h08, 32'hFFFF_F000, SLVERR, "DATA_BASE_LO enabled");
     read_expect(base + 16'h08, 32'h1234_5000, OKAY, "DATA_BASE_LO kept");
     read_expect(base + 16'h04, 32'h3, OKAY, "RING_STATUS rejected");
@@ -834,6 +841,8 @@ module tb_csr;
     write_expect(base + 16'h20, 32'h0000_0400, OKAY, "DATA_READ enabled");
     read_expect(base + 16'h20, 32'h0000_0400, OKAY, "DATA_READ taken");
     if (ring_cfg[3].data_read != 32'h400 || !ring_cfg[3].enable) fail("ring output");
+    write_expect(base + 16'h00, 32'h1, OKAY, "RING_CTRL enable while enabled");
+    read_expect(base + 16'h20, 32'h0000_0400, OKAY, "DATA_READ kept by a second enable");
     write_expect(base + 16'h00, 32'h0, OKAY, "RING_CTRL disable");
 
     // Not idle: still locked after disable
