@@ -270,8 +270,12 @@ size, are not run on them.
 ---------
 
 The table below was measured by the steps of ``make synth`` on the RTL of
-commit 2d76979, in a build folder of their own (``PNR_BUILD``), one or two
-units at a time on two threads each. Slack is in ps. The *estimate*
+commit 2336a2c, in a build folder of their own (``PNR_BUILD``), three units
+at a time on two threads each (``SYNTH_JOBS=3``). The rows of ``jm_csr`` and
+``jm_capdma`` were measured by the same step, run alone, after the register
+block was split into one more submodule and its ring read pointers made
+to restart with an enable (commit 3c318bf), and after the capture unit's
+fix of two races (commit ce8cd2a). Slack is in ps. The *estimate*
 column is the synthesis tool's slack with an estimate of the layout (wires
 by placement, clock tree and port buffers). The group columns take ideal
 clocks, wires by fan-out and the port budgets of section 2, and count the
@@ -282,17 +286,17 @@ other runs.
 ===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 Unit             Cells      Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
 ===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
-``jm_csr``          55,096     12,661       8,972       0        10      53      147      836                34          467
-``jm_verdict``      53,231     14,903      30,292      80        23   1,100      289      964                32          467
-``jm_parse``       157,280     45,009     114,309     376         9     397     -122      394                91        1,235
-``jm_tcam``      1,263,074    238,055     204,386      64       206     762      534      714               458        5,058
-``jm_window``       18,763      3,665       4,800       8         2      23      -35      980                16          192
-``jm_engine``      113,300     25,836      20,703      19         9     101     -108       83     744        78          808
-``jm_dispatch``    241,420     65,508     132,934     408         7     321   -1,340      293     158       140        1,501
-``jm_ingress``      99,629     26,871      39,133     108         5     472      -68      411                30          670
-``jm_capdma``      171,586     44,937     100,534     296         5     349     -255      678               117        1,363
-``jm_flowctx``     494,883    128,206     255,114     852        69    -920   -1,966       64     583       280        2,778
-``jm_pktbuf``      174,689     30,894     784,234     576       112     657   -1,608      904     106        67        1,445
+``jm_csr``          55,530     12,661       8,998       0         6      67      -87      791                12          462
+``jm_verdict``      53,231     14,903      30,292      80        23   1,100      289      964                20          469
+``jm_parse``       157,280     45,009     114,309     376         9     397     -122      394                57        1,234
+``jm_tcam``      1,263,074    238,055     204,386      64       206     762      534      714               366        5,309
+``jm_window``       18,763      3,665       4,800       8         2      23      -35      980                13          212
+``jm_engine``      113,300     25,836      20,703      19         9     101     -108       83     744        52          813
+``jm_dispatch``    241,420     65,508     132,934     408         7     321   -1,340      293     158        89        1,503
+``jm_ingress``      99,629     26,871      39,133     108         5     472      -68      411                40          674
+``jm_capdma``      176,910     44,953     100,913     296        41     392     -180      564                38        1,376
+``jm_flowctx``     494,883    128,206     255,114     852        69    -920   -1,966       64     583       201        2,774
+``jm_pktbuf``      174,689     30,894     784,234     576       112     657   -1,608      904     106        99        1,428
 ===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 
 Every unit meets the clock by the estimate, which is the figure that layout
@@ -302,14 +306,35 @@ of ``jm_pktbuf`` and ``jm_dispatch`` end in one gate that drives the address
 pins of 64 and 16 RAM tiles. ``jm_tcam`` holds two program banks and has
 twice the cells of its netlist before them.
 
+The nine other units gave the cells, area and slacks that they gave at
+commit 2d76979. At commit 2336a2c ``jm_capdma`` had 174,427 cells, an
+estimate of 45 ps and a reg2reg slack of -423 ps, from the count of records
+lost at its input (commit ba85311), and the race fix brings it to the row
+above. The split of ``jm_csr`` alone (commit 7356592) changes no
+behaviour, and gave 55,176 cells, an estimate of 17 ps and a reg2reg slack
+of 64 ps. With the restart of the ring read pointers the reg2reg group
+misses by 87 ps, from the bus write slice (``u_bus.u_w_slice.out_data_q``)
+through 23 cells into the class table (``u_programs.class_q``), which the
+change does not touch. The estimate meets by 6 ps and the layout meets
+(section 5.1).
+
 4.2 Block
 ---------
 
+The figures of this section and of section 4.3 were measured by the steps
+of ``make synth`` on the block netlist of commit 2d76979. Its units are
+those of section 4.1, but for ``jm_csr`` (55,096 cells) and ``jm_capdma``
+(171,586 cells), which have changed since. The block timing of the later
+netlists was started twice by the target ``block/timing.status``, on the
+netlist of commit 2336a2c and on that of commit ce8cd2a, and the kernel's
+out-of-memory killer ended it both times, at 15.2 GB and 13.5 GB, while
+other runs held the rest of the machine's memory. The block figures below
+are therefore not of the present RTL.
+
 The table below was measured by the steps of ``make synth``
-(``summary.txt`` of the block folder). It gives the block netlist of the units
-of section 4.1, in which each engine counts once a place. The synthesis
-time of the units is the sum of their wall times, and its memory the
-largest of any one run.
+(``summary.txt`` of the block folder). It gives the block netlist, in which
+each engine counts once a place. The synthesis time of the units is the sum
+of their wall times, and its memory the largest of any one run.
 
 ====================================  ================
 Quantity                              Value
@@ -356,7 +381,9 @@ section 3.2 lists are empty, and no path between units misses the clock.
 A path between units that ends at an endpoint whose worst path lies inside
 its unit is not seen by this search (section 3.2). The run was ended three
 times by the kernel's out-of-memory killer at 4.7 to 15.2 GB while other
-runs held the rest of the memory, and passed the fourth time.
+runs held the rest of the memory, and passed the fourth time. The paths
+between units of the present netlist, with the split ``jm_csr`` and the
+changed ``jm_capdma``, have not been timed (section 4.2).
 
 The path from the table size register of ``u_csr`` into the stored-word
 count of a flow cache slice's write RAM missed by 194 ps at 6 endpoints in
@@ -403,53 +430,83 @@ or status) to be known in reset and in the four cycles after it. A unit
 test runs the testbench of ``dv/unit`` on the unit netlist, with every
 other unit that the testbench instantiates as RTL. Time is the wall time of
 the run, with compilation, and memory its peak, on a machine shared with
-other runs.
+other runs. The block checks and the unit checks (two at a time) were
+started as separate targets and ran side by side.
 
-The results on the block netlist (``build/pnr/block/jm_top.v``) are given in
-the table below.
+The block netlist (``build/pnr/block/jm_top.v``) of the table below has
+the RTL of commit ce8cd2a. It holds the units of commit 2336a2c, the
+``jm_csr`` of commit 7356592 and the ``jm_capdma`` of commit ce8cd2a. The
+restart of the ring read pointers of ``jm_csr`` (commit 3c318bf) came
+later, and the block checks were not run on it.
 
 ============  ============================================  ================
 Check         Result                                        Run
 ============  ============================================  ================
-Reset         passes                                        31 s, 3,650 MB
-``smoke``     passes                                        4,098 s, 5,071 MB
+Reset         passes                                        16 s, 4,440 MB
+``smoke``     not finished                                  not finished
 ============  ============================================  ================
 
 Every control output of the block netlist is known in reset and in the
-four cycles after it. In the earlier block netlist ``m_host_wlast`` was
-unknown there. It was the ``last`` field of the head of the host writer's
-beat queue in ``jm_capdma``, which has no reset, and is now that field gated
-by ``m_host_wvalid``.
-
-The simulator holds the whole block netlist on this machine. ``top/smoke``
-runs on it as on the RTL: the table clear ends at cycle 132,714, the capture
-ring decodes and the test passes. It ran beside the block timing for part of
-its time. It also passes on the block netlist in which ``jm_dispatch`` is
-that of the RTL before the two-entry hand-off slots (237,554 cells), in
-3,449 s, and that netlist passes the reset check. Two earlier runs, on the
-netlist of the first synthesis runs, were killed by the kernel when the
-machine ran out of memory, at cycle 10,000 and after cycle 70,000. In the
-second the simulator had reported an internal fault and begun the run anew.
+four cycles after it. The reset check also passed on the block netlist
+with the ``jm_capdma`` of commit 2336a2c, in 38 s. ``top/smoke`` was
+started twice on that netlist and the kernel's out-of-memory killer ended
+both runs while other runs held the rest of the memory. The first was
+ended 32 s in, at 4.5 GB. In the second, after 1,488 s and cycle 50,000,
+the simulator reported that its own check against the plain run had died
+and that the run went on in the plain form, and it was then ended at
+11.6 GB.
+The third start, on the netlist of the table, had not finished when these
+figures were written, so ``top/smoke`` has no result on the bank netlists.
 The run prints a progress line every 10,000 cycles. The same test on the RTL
 passes in the simulator in 148 s (``make test``).
 
-The results on the unit netlists are given in the table below.
+The results on the unit netlists are given in the table below. The rows of
+``jm_csr`` and ``jm_capdma`` are of the netlists of commits 3c318bf and
+ce8cd2a, checked by the unit steps of ``make pnr`` (section 5.1), and the
+others of commit 2336a2c. The netlists of ``jm_csr`` at commit 7356592 and
+of ``jm_capdma`` at commit 2336a2c passed both checks as well.
 
 ===============  ===========  ========  ========  ========================  ========  ========
 Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
 ===============  ===========  ========  ========  ========================  ========  ========
-``jm_csr``       pass              1.2       183  ``unit/csr`` passes            5.2       211
-``jm_verdict``   pass              1.6       184  ``unit/verdict`` passes         13       230
-``jm_parse``     pass              2.8       349  ``unit/parse`` passes          174       455
-``jm_tcam``      pass              5.6       839  ``unit/tcam`` passes           287     1,145
-``jm_window``    pass              0.7       103  none
-``jm_engine``    pass              1.9       267  ``unit/engine`` passes          60       358
-``jm_dispatch``  pass              4.8       445  ``unit/dispatch`` passes       131       497
-``jm_ingress``   pass              1.2       249  none
-``jm_capdma``    pass              2.7       384  ``unit/capdma`` passes         302       714
-``jm_flowctx``   pass               65       723  not run
-``jm_pktbuf``    pass              3.2       416  ``unit/pktbuf`` passes         411       813
+``jm_csr``       pass              0.5       183  ``unit/csr`` passes            1.7       237
+``jm_verdict``   pass              0.7       185  ``unit/verdict`` passes        6.3       231
+``jm_parse``     pass              1.3       349  ``unit/parse`` passes          151       458
+``jm_tcam``      pass               13     1,629  ``unit/tcam`` passes           430     2,625
+``jm_window``    pass              0.4       100  none
+``jm_engine``    fails             1.2       285  ``unit/engine`` passes          44       423
+``jm_dispatch``  pass              1.8       423  ``unit/dispatch`` passes        48       528
+``jm_ingress``   pass              0.7       238  none
+``jm_capdma``    pass              0.9       384  ``unit/capdma`` passes          65       750
+``jm_flowctx``   pass              2.8       753  not run
+``jm_pktbuf``    pass              1.4       411  ``unit/pktbuf`` passes         204       768
 ===============  ===========  ========  ========  ========================  ========  ========
+
+The reset check of ``jm_engine`` fails on the output ``search_bank``, which
+is unknown in reset and in each of the four cycles after it. The log
+(``build/pnr/gatesim/jm_engine/reset.log``) reads as follows.
+
+.. code-block:: text
+
+   FAIL: search_bank unknown in reset
+   FAIL: search_bank unknown after reset
+   FAIL: search_bank unknown after reset
+   FAIL: search_bank unknown after reset
+   FAIL: search_bank unknown after reset
+   ERROR: build/pnr/gatesim/jm_engine//tb_reset.sv:99: 5 unknown control outputs
+
+The output came with the second program bank and is one bit wide, so the
+check takes it as a control output. It is driven by ``out_bank_q`` of the
+issue stage (``u_issue``), which loads with the search key and tag when a
+search is issued and has no reset, as the key and tag registers have none.
+``search_valid`` is known and low throughout, and the TCAM reads the bank
+only together with ``search_valid``, so the unknown value reaches no
+control state. The reset check of the block netlist, in which the output
+is internal, passes. The register has no reset in the RTL either, so the
+failure does not come from synthesis, and the check stays failed (section
+6, item 22). A reset of ``out_bank_q`` would
+meet it at the cost of one register of each engine. ``jm_engine`` was not
+laid out again, and its layout of section 5.1 has the same RTL.
 
 The packet buffer's testbench also instantiates ``jm_ingress``, which runs
 as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
@@ -482,7 +539,10 @@ netlist. Running it there would need those cases recast on the ports.
 The table below was measured by the steps of ``make pnr`` (layout,
 sign-off timing and equivalence) with the port clock of section 2.1 and the
 settings of section 3.3, three layouts at a time on two threads each
-(``PNR_CORES=2``), on a machine shared with other runs. Setup and hold slack
+(``PNR_CORES=2``), on a machine shared with other runs. The rows of
+``jm_csr`` and ``jm_capdma`` were measured by ``make pnr`` restricted to the
+unit (``PNR_UNITS``), one layout at a time on four threads (``PNR_CORES=4``)
+beside the netlist simulation of section 4.4. Setup and hold slack
 is from the routed layout with extracted parasitics, in ps. DRC counts the
 violations that the detailed router leaves, and unrouted counts signal nets
 of two or more pins without wire. Equivalence is that of the routed netlist
@@ -492,13 +552,13 @@ own total of its stages, without synthesis and the checks.
 ===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
 Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Equivalence  Minutes
 ===============  ======  ========  ========  ========  ========  ===  ========  ===========  =======
-``jm_csr``       full       238.3      20.6     862.7      17.1    0         0  proved             3
+``jm_csr``       full       267.4      30.2     873.5      15.1    0         0  proved             2
 ``jm_verdict``   full       947.3      21.7   1,205.4       7.3    0         0  proved            10
 ``jm_window``    full       420.4      40.3     944.5      16.1    0         0  proved             3
 ``jm_engine``    full       228.8      34.0     742.8      10.9    0         0  proved             5
 ``jm_ingress``   full       236.5      23.7     941.0      12.0    0         0  proved            15
 ``jm_parse``     full       313.9      19.2     931.7       2.9    0         0  proved            30
-``jm_capdma``    full       429.5      20.4     935.1       6.0    0         0  proved            29
+``jm_capdma``    full       396.7      21.5     920.2       7.7    0         0  proved            10
 ``jm_tcam``      layout   1,026.4      35.5   1,176.7      14.0    0         0  proved             7
 ``jm_dispatch``  layout     619.0      28.2     715.5       6.0    0         0  proved             2
 ``jm_pktbuf``    layout     111.3      43.7     456.0       8.2    0         0  proved            32
@@ -515,13 +575,13 @@ finished earlier layout, since its hold buffers alone were not recorded.
 ===============  ============  ============  ==========  ==========  =======
 Unit             Hold buffers  Earlier       Port BC     Port WC     Commit
 ===============  ============  ============  ==========  ==========  =======
-``jm_csr``                277  not recorded       110.0       200.1  2d76979
+``jm_csr``                273  not recorded       130.7       234.0  3c318bf
 ``jm_verdict``          3,503        25,011       184.7       332.2  2d76979
 ``jm_window``             104  not recorded       142.4       272.6  39d6114
 ``jm_engine``           2,259  not recorded       216.5       400.2  f3e5327
 ``jm_ingress``          2,866  not recorded       184.1       337.5  39d6114
 ``jm_parse``           24,488        42,224       313.1       567.8  50a5969
-``jm_capdma``          11,515   158,122 (a)       292.0       523.6  2d76979
+``jm_capdma``           9,472   158,122 (a)       285.1       516.7  ce8cd2a
 ``jm_tcam``                67     6,130 (a)       142.2       258.7  2d76979
 ``jm_dispatch``         2,527        56,636       220.5       412.1  dc4de93
 ``jm_pktbuf``             190  not recorded       270.3       464.7  39d6114
@@ -575,27 +635,41 @@ logic alone, from the input ``write_data[531]`` to the output
 ``write_ready[0]``. Both ends of such a path count from the reference pin,
 so the port clock does not change it. In ``jm_engine`` the worst setup path
 at WC is the output path from ``u_retire.u_event_arb.pointer_q[1]`` to
-``event_record[99]``, and in ``jm_capdma`` the path from the ring
-configuration copy (``u_host.cfg_q``) into ``u_admit.desc_used_q``.
+``event_record[99]``. In ``jm_capdma`` it runs from the head of a
+descriptor queue of the host writer
+(``u_host.u_desc.g_desc_queue[7].u_queue``) to its pick pointer
+(``u_host.u_desc.u_pick.pointer_q[3]``), and its worst hold path at BC from
+``u_admit.lane[1153]`` to ``u_admit.dec_record_q[1153]``. Before hold
+repair 1,662 endpoints of ``jm_capdma`` missed hold after the clock tree and
+345 after global routing. In ``jm_csr`` the worst setup path at WC runs from
+the input ``ring_stats[183]`` into an event counter
+(``u_counters.count_q[5087]``), and the worst hold path at BC between two
+bits of ``enable_history_q``.
 
-Every layout of the tables has the RTL that ``main`` held at commit 4dcbfd4
+Every layout of the tables has the RTL that ``main`` held at commit 3c318bf
 for its unit. ``jm_window``, ``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``
 were laid out from commits 39d6114 and 50a5969, whose RTL is that of commit
 63661a6, and ``main`` has not changed these units since. The others were laid
-out after the program bank change of ``main`` had been merged. ``jm_csr``,
-``jm_engine`` and the layout-size ``jm_dispatch`` were also laid out before
-that change, from commits 50a5969 and b85618c, and met as well, as the
-table below gives in ps. Both layouts of each were proved equal to their
-RTL. A later change of ``main`` to the capture unit's count of records lost
-at its input (commit ba85311) was not laid out.
+out after the program bank change of ``main`` had been merged, ``jm_csr``
+from commit 3c318bf with its settings registers, staged entry and globals
+in a submodule of their own and its ring read pointers restarted by an
+enable, and ``jm_capdma`` from commit ce8cd2a with
+the count of records lost at its input (commit ba85311) and the fix of two
+races. The earlier layouts of the table below met as well, in ps. Those of
+commits 50a5969 and b85618c predate the program bank change, and those of
+commits 2d76979 and 7356592 have the bank. Every one of them was proved
+equal to its RTL.
 
-===============  ======  ========  ========  ========  ========  ============
-Unit             Size    WC setup  WC hold   BC setup  BC hold   Hold buffers
-===============  ======  ========  ========  ========  ========  ============
-``jm_csr``       full       213.6      30.1     841.8      16.4           342
-``jm_engine``    full       235.7      20.4     738.9      14.1         2,194
-``jm_dispatch``  layout     581.3      23.6     695.7       6.6         2,244
-===============  ======  ========  ========  ========  ========  ============
+===============  ======  =======  ========  ========  ========  ========  ============
+Unit             Size    Commit   WC setup  WC hold   BC setup  BC hold   Hold buffers
+===============  ======  =======  ========  ========  ========  ========  ============
+``jm_csr``       full    50a5969     213.6      30.1     841.8      16.4           342
+``jm_csr``       full    2d76979     238.3      20.6     862.7      17.1           277
+``jm_csr``       full    7356592     231.2      32.7     848.4      14.8           288
+``jm_engine``    full    b85618c     235.7      20.4     738.9      14.1         2,194
+``jm_dispatch``  layout  50a5969     581.3      23.6     695.7       6.6         2,244
+``jm_capdma``    full    2d76979     429.5      20.4     935.1       6.0        11,515
+===============  ======  =======  ========  ========  ========  ========  ============
 
 5.2 Full-size layouts
 ---------------------
@@ -963,16 +1037,19 @@ The table below lists what ``make synth``, ``make synth-gatesim`` and
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     Paths between units, met                     No path between units below 200 ps of
-                                                   slack (section 4.3). The path from
+1     Paths between units, met at commit           No path between units below 200 ps of
+      2d76979, not timed since                     slack (section 4.3). The path from
                                                    ``u_csr`` into the flow cache that missed
                                                    by 194 ps now ends in a register at the
                                                    flow cache's input. A path hidden behind
                                                    a worse path inside its unit at the same
-                                                   endpoint is not seen
+                                                   endpoint is not seen. The block timing
+                                                   of the netlists with the split ``jm_csr``
+                                                   and the changed ``jm_capdma`` was ended
+                                                   twice by the out-of-memory killer
 2     Paths from the synchronized reset through    -237,058 ps into ``u_parse`` (section
       the ready of the register slices and FIFOs   4.3), before the reset net is buffered
-3     Negative path-group slack inside eight       See section 4.1. The estimate meets the
+3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
       units                                        clock on every unit, by 2 to 206 ps
 4     Paths inside units miss the clock in the     -6,975 ps in ``u_capdma`` and -5,423 ps
       block timing                                 in ``u_flowctx`` (section 4.2), on nets
@@ -993,8 +1070,8 @@ No.   Issue                                        Best figure and reason
                                                    there. The RTL is unchanged, because the
                                                    register already drives the macro pins
                                                    with no logic between
-11    ``jm_capdma`` layout, met                    Setup 429.5 ps and hold 20.4 ps at WC,
-                                                   setup 935.1 ps and hold 6.0 ps at BC
+11    ``jm_capdma`` layout, met                    Setup 396.7 ps and hold 21.5 ps at WC,
+                                                   setup 920.2 ps and hold 7.7 ps at BC
                                                    (section 5.1), without the second hold
                                                    repair. The first earlier layout missed
                                                    setup at WC by 458.5 ps and hold by 184.9
@@ -1058,10 +1135,21 @@ No.   Issue                                        Best figure and reason
                                                    flow stopped. The layout of the RTL of
                                                    ``main`` routes clean and meets (section
                                                    5.1). The cause was not looked into
-20    Capture unit change of ``main`` after the    The count of records lost at the capture
-      layouts not laid out                         unit's input (commit ba85311) is not in
-                                                   the layout of ``jm_capdma`` (section 5.1)
-21    Netlist checks of ``make synth-gatesim``     Not run on the netlists of section 4.1.
-      on the current netlists                      Section 4.4 gives them for the earlier
-                                                   netlists
+20    Capture unit changes of ``main`` laid        The count of records lost at the capture
+      out, met                                     unit's input (commit ba85311) and the fix
+                                                   of two races (commit ce8cd2a) are in the
+                                                   layout of ``jm_capdma`` (section 5.1)
+21    Block netlist checks not run on the ring     The reset check and ``top/smoke`` ran on
+      read pointer change of ``jm_csr``            the block netlist of commit ce8cd2a
+                                                   (section 4.4). The unit netlist of commit
+                                                   3c318bf passes its reset check and
+                                                   ``unit/csr``
+22    Reset check of the ``jm_engine`` netlist     ``search_bank`` is unknown in reset and
+      fails                                        the four cycles after it (section 4.4).
+                                                   It is one bit wide, so the check counts
+                                                   it as control. Its register
+                                                   ``out_bank_q`` has no reset and the TCAM
+                                                   reads it only with ``search_valid``. A
+                                                   reset of that register would meet the
+                                                   check
 ====  ===========================================  ==========================================
