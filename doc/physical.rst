@@ -325,11 +325,13 @@ The figures of this section and of section 4.3 were measured by the steps
 of ``make synth`` on the block netlist of commit 2d76979. Its units are
 those of section 4.1, but for ``jm_csr`` (55,096 cells) and ``jm_capdma``
 (171,586 cells), which have changed since. The block timing of the later
-netlists was started twice by the target ``block/timing.status``, on the
-netlist of commit 2336a2c and on that of commit ce8cd2a, and the kernel's
-out-of-memory killer ended it both times, at 15.2 GB and 13.5 GB, while
-other runs held the rest of the machine's memory. The block figures below
-are therefore not of the present RTL.
+netlists was started four times by the target ``block/timing.status``,
+once on the netlist of commit 2336a2c, once on that of commit ce8cd2a and
+twice on that of commit 3c318bf. The kernel's out-of-memory killer ended
+each run, at 15.2, 13.5, 15.2 and 18.3 GB, while other runs held the rest
+of the machine's memory. None of them wrote more than the list of reset
+paths' heading. The block figures below are therefore not of the present
+RTL.
 
 The table below was measured by the steps of ``make synth``
 (``summary.txt`` of the block folder). It gives the block netlist, in which
@@ -443,7 +445,7 @@ later, and the block checks were not run on it.
 Check         Result                                        Run
 ============  ============================================  ================
 Reset         passes                                        16 s, 4,440 MB
-``smoke``     not finished                                  not finished
+``smoke``     passes                                        2,782 s, 6,138 MB
 ============  ============================================  ================
 
 Every control output of the block netlist is known in reset and in the
@@ -454,11 +456,14 @@ both runs while other runs held the rest of the memory. The first was
 ended 32 s in, at 4.5 GB. In the second, after 1,488 s and cycle 50,000,
 the simulator reported that its own check against the plain run had died
 and that the run went on in the plain form, and it was then ended at
-11.6 GB.
-The third start, on the netlist of the table, had not finished when these
-figures were written, so ``top/smoke`` has no result on the bank netlists.
-The run prints a progress line every 10,000 cycles. The same test on the RTL
-passes in the simulator in 148 s (``make test``).
+11.6 GB. The third start, on the netlist of the table, ran as on the RTL:
+the table clear ends at cycle 132,742, the capture ring decodes and the
+test passes. The run prints a progress line every 10,000 cycles. The same
+test on the RTL passes in the simulator in 148 s (``make test``). In an
+earlier block netlist ``m_host_wlast`` was unknown in reset. It was the
+``last`` field of the head of the host writer's beat queue in
+``jm_capdma``, which has no reset, and is now that field gated by
+``m_host_wvalid``.
 
 The results on the unit netlists are given in the table below. The rows of
 ``jm_csr`` and ``jm_capdma`` are of the netlists of commits 3c318bf and
@@ -499,14 +504,14 @@ The output came with the second program bank and is one bit wide, so the
 check takes it as a control output. It is driven by ``out_bank_q`` of the
 issue stage (``u_issue``), which loads with the search key and tag when a
 search is issued and has no reset, as the key and tag registers have none.
-``search_valid`` is known and low throughout, and the TCAM reads the bank
-only together with ``search_valid``, so the unknown value reaches no
-control state. The reset check of the block netlist, in which the output
-is internal, passes. The register has no reset in the RTL either, so the
-failure does not come from synthesis, and the check stays failed (section
-6, item 22). A reset of ``out_bank_q`` would
-meet it at the cost of one register of each engine. ``jm_engine`` was not
-laid out again, and its layout of section 5.1 has the same RTL.
+``search_valid`` is known throughout, and the TCAM reads the bank only
+together with ``search_valid``, so the unknown value reaches no control
+state. The reset check of the block netlist, in which the output is
+internal, passes. The register has no reset in the RTL either, so the
+failure does not come from synthesis, and the check stays failed (section 6,
+item 22). A reset of ``out_bank_q`` would meet it at the cost of one
+register of each engine. ``jm_engine`` was not laid out again, and its
+layout of section 5.1 has the same RTL.
 
 The packet buffer's testbench also instantiates ``jm_ingress``, which runs
 as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
@@ -649,16 +654,15 @@ bits of ``enable_history_q``.
 Every layout of the tables has the RTL that ``main`` held at commit 3c318bf
 for its unit. ``jm_window``, ``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``
 were laid out from commits 39d6114 and 50a5969, whose RTL is that of commit
-63661a6, and ``main`` has not changed these units since. The others were laid
-out after the program bank change of ``main`` had been merged, ``jm_csr``
-from commit 3c318bf with its settings registers, staged entry and globals
-in a submodule of their own and its ring read pointers restarted by an
-enable, and ``jm_capdma`` from commit ce8cd2a with
-the count of records lost at its input (commit ba85311) and the fix of two
-races. The earlier layouts of the table below met as well, in ps. Those of
-commits 50a5969 and b85618c predate the program bank change, and those of
-commits 2d76979 and 7356592 have the bank. Every one of them was proved
-equal to its RTL.
+63661a6, and ``main`` has not changed these units since. The others were
+laid out after the program bank change of ``main`` had been merged,
+``jm_csr`` from commit 3c318bf with its settings registers, staged entry and
+globals in a submodule of their own and its ring read pointers restarted by
+an enable, and ``jm_capdma`` from commit ce8cd2a with the count of records
+lost at its input (commit ba85311) and the fix of two races. The earlier
+layouts of the table below met as well, in ps. Those of commits 50a5969 and
+b85618c predate the program bank change, and those of commits 2d76979 and
+7356592 have the bank. Every one of them was proved equal to its RTL.
 
 ===============  ======  =======  ========  ========  ========  ========  ============
 Unit             Size    Commit   WC setup  WC hold   BC setup  BC hold   Hold buffers
@@ -1046,7 +1050,7 @@ No.   Issue                                        Best figure and reason
                                                    endpoint is not seen. The block timing
                                                    of the netlists with the split ``jm_csr``
                                                    and the changed ``jm_capdma`` was ended
-                                                   twice by the out-of-memory killer
+                                                   four times by the out-of-memory killer
 2     Paths from the synchronized reset through    -237,058 ps into ``u_parse`` (section
       the ready of the register slices and FIFOs   4.3), before the reset net is buffered
 3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
