@@ -34,6 +34,7 @@ class jm_counts;
   longint unsigned cold       [4];
   longint unsigned ring       [16][4];
   longint unsigned ring_bytes [16];
+  longint unsigned offered    [16];
   longint unsigned misc       [6];
   string           cold_keys  [4][$];
 endclass
@@ -245,7 +246,10 @@ class jm_model;
     maybe_cached.delete();
   endfunction
 
+  // Every record offered to a ring is admitted or counted in exactly one
+  // of its drop counters
   function void host_record(jm_record record);
+    counts.offered[record.ring]++;
     if (ring_draining[record.ring]) begin
       record.optional = 1;
       expected[record.ring].push_back(record);

@@ -267,6 +267,18 @@ class jm_ring;
   bit              pointers_dirty;
   jm_record        received[$];
 
+  // Read pointers written by the test instead of the polling loop
+  bit              manual;
+
+  // Pointers as software last wrote them, and the writer's position taken
+  // from the descriptors. Records whose descriptors were written keep their
+  // bytes until software releases them.
+  longint unsigned data_released;
+  longint unsigned desc_released;
+  longint unsigned writer_position;
+  longint unsigned held_position[$];
+  int              held_length[$];
+
   function longint unsigned data_size();
     return 64'd1 << data_log2;
   endfunction
@@ -281,6 +293,20 @@ class jm_ring;
 
   function bit expected_phase(longint unsigned count);
     return 1'b1 ^ 1'(count * DESCRIPTOR_BYTES >> desc_log2);
+  endfunction
+
+  function bit in_data(longint unsigned address);
+    return address >= data_base && address < data_base + data_size();
+  endfunction
+
+  // Software gives back space; records behind the data pointer lose their hold
+  function void release_to(longint unsigned data_pointer, longint unsigned desc_pointer);
+    data_released = data_pointer;
+    desc_released = desc_pointer;
+    while (held_position.size() > 0 && held_position[0] + held_length[0] <= data_released) begin
+      void'(held_position.pop_front());
+      void'(held_length.pop_front());
+    end
   endfunction
 endclass
 
@@ -321,10 +347,89 @@ class jm_rings extends jm_host_observer;
     host.observer = this;
   endfunction
 
+  // Admission rule of the data and descriptor areas, with the read pointers
+  // software has written. A pointer write may reach admission later, so the
+  // newest value is the most that the block may use.
+  local function void check_room(jm_ring ring, descriptor_t descriptor);
+    longint unsigned offset = ring.writer_position % ring.data_size();
+    longint unsigned slots = ring.desc_size() / DESCRIPTOR_BYTES;
+    if (descriptor.data_offset != offset) begin
+      if (descriptor.data_offset == 0 && offset + descriptor.record_length > ring.data_size())
+        ring.writer_position += ring.data_size() - offset;
+      else
+        jm_report::error($sformatf("ring %0d: descriptor %0d places its record at offset %0d, the write pointer is at %0d",
+                                   ring.index, ring.desc_written, descriptor.data_offset, offset));
+    end
+    if (ring.writer_position + descriptor.record_length - ring.data_released > ring.data_size())
+      jm_report::error($sformatf("ring %0d: record of descriptor %0d ends at %0d, beyond DATA_READ %0d plus the area",
+                                 ring.index, ring.desc_written, ring.writer_position + descriptor.record_length,
+                                 ring.data_released));
+    if (ring.desc_written >= ring.desc_released / DESCRIPTOR_BYTES + slots)
+      jm_report::error($sformatf("ring %0d: descriptor %0d written over one not released (DESC_READ %0d)", ring.index,
+                                 ring.desc_written, ring.desc_released));
+    ring.held_position.push_back(ring.writer_position);
+    ring.held_length.push_back(descriptor.record_length);
+    ring.writer_position += descriptor.record_length;
+    checks_done++;
+  endfunction
+
+  // Data beats of a manual ring never touch a record whose descriptor has
+  // been written and that software has not released
+  local function void check_data_beat(jm_ring ring, longint unsigned address, logic [63:0] strobe);
+    longint unsigned beat_offset = address - ring.data_base;
+    foreach (ring.held_position[i]) begin
+      longint unsigned first = ring.held_position[i] % ring.data_size();
+      longint unsigned last = first + ring.held_length[i];
+      if (ring.held_position[i] + ring.held_length[i] <= ring.data_released) continue;
+      if (last <= beat_offset || first >= beat_offset + 64) continue;
+      for (int k = 0; k < 64; k++) begin
+        if (!strobe[k] || beat_offset + k < first || beat_offset + k >= last) continue;
+        jm_report::error($sformatf("ring %0d: data write at offset %0d over the record at %0d of %0d bytes, whose descriptor was written and which software has not released",
+                                   ring.index, beat_offset + k, first, ring.held_length[i]));
+        return;
+      end
+    end
+    checks_done++;
+  endfunction
+
+  // Checks made by the manual-ring hooks
+  longint unsigned checks_done;
+
+  // No write of the ring waits for its address, data or response
+  function bit ring_quiet(int r);
+    jm_ring ring = rings[r];
+    foreach (host.write_queue[i])
+      if (ring.in_data(host.write_queue[i].address) || ring.in_desc(host.write_queue[i].address)) return 0;
+    foreach (host.response_queue[i])
+      if (ring.in_data(host.response_queue[i].address) || ring.in_desc(host.response_queue[i].address)) return 0;
+    foreach (host.pending_bytes[beat])
+      if (ring.in_data(beat << 6) || ring.in_desc(beat << 6)) return 0;
+    return 1;
+  endfunction
+
+  // A write of the ring whose response is still far off, or -1
+  function int unanswered_write(int r, int unsigned margin);
+    jm_ring ring = rings[r];
+    foreach (host.write_queue[i])
+      if (ring.in_data(host.write_queue[i].address) || ring.in_desc(host.write_queue[i].address))
+        return host.write_queue[i].serial;
+    foreach (host.response_queue[i])
+      if ((ring.in_data(host.response_queue[i].address) || ring.in_desc(host.response_queue[i].address)) &&
+          host.response_queue[i].due > host.cycle + margin)
+        return host.response_queue[i].serial;
+    return -1;
+  endfunction
+
+  function bit still_unanswered(int serial);
+    foreach (host.write_queue[i]) if (host.write_queue[i].serial == serial) return 1;
+    return host.burst_strobes.exists(serial);
+  endfunction
+
   // Descriptor writes: in record order, after every data beat of the record
   virtual function void on_host_write(longint unsigned address, logic [511:0] data, logic [63:0] strobe);
     foreach (rings[r]) begin
       jm_ring ring = rings[r];
+      if (ring.manual && ring.in_data(address)) check_data_beat(ring, address, strobe);
       if (!ring.in_desc(address)) continue;
       for (int lane = 0; lane < 4; lane++) begin
         descriptor_t     descriptor;
@@ -342,6 +447,7 @@ class jm_rings extends jm_host_observer;
                                      expected_slot));
         if (descriptor.phase != ring.expected_phase(ring.desc_written))
           jm_report::error($sformatf("ring %0d: descriptor %0d phase %0d", r, ring.desc_written, descriptor.phase));
+        if (ring.manual) check_room(ring, descriptor);
         ring.desc_written++;
         if (descriptor.kind == KIND_CAPTURE && descriptor.record_length >= TRAILER_BYTES) begin
           bytes_t   raw = host.bytes_at(ring.data_base + descriptor.data_offset + descriptor.record_length -
@@ -379,10 +485,10 @@ class jm_rings extends jm_host_observer;
     end
   endfunction
 
-  // Takes every valid descriptor of one ring
-  function int consume_ring(jm_ring ring);
+  // Takes the valid descriptors of one ring, at most limit unless it is 0
+  function int consume_ring(jm_ring ring, int limit = 0);
     int taken = 0;
-    while (ring.enabled && ring.consume) begin
+    while (ring.enabled && ring.consume && (limit == 0 || taken < limit)) begin
       longint unsigned slot_address = ring.desc_base + ((ring.desc_count * DESCRIPTOR_BYTES) % ring.desc_size());
       bytes_t          raw = host.bytes_at(slot_address, DESCRIPTOR_BYTES);
       descriptor_t     descriptor = descriptor_t'(unpack_bytes(raw, 0, DESCRIPTOR_BYTES));
@@ -460,6 +566,7 @@ class jm_rings extends jm_host_observer;
     forever begin
       repeat (poll_interval) @(csr.vif.master);
       foreach (rings[r]) begin
+        if (rings[r].manual) continue;
         void'(consume_ring(rings[r]));
         if (rings[r].pointers_dirty && rings[r].enabled) begin
           rings[r].pointers_dirty = 0;
@@ -481,6 +588,11 @@ class jm_rings extends jm_host_observer;
     ring.desc_written = 0;
     ring.data_position = 0;
     ring.pointers_dirty = 0;
+    ring.data_released = 0;
+    ring.desc_released = 0;
+    ring.writer_position = 0;
+    ring.held_position.delete();
+    ring.held_length.delete();
     host.fill(desc_base, ring.desc_size(), 8'h00);
     host.fill(data_base, ring.data_size(), 8'hA5);
   endfunction
