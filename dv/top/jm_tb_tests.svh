@@ -1984,6 +1984,7 @@ class jm_tests;
   endtask
 
   `include "jm_tb_bank_tests.svh"
+  `include "jm_tb_ring_churn.svh"
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -2004,6 +2005,7 @@ class jm_tests;
       "reset_alone": reset_alone();
       "ring_full_rewrite": ring_full_rewrite();
       "ring_disable_reconfig": ring_disable_reconfig();
+      "ring_churn": ring_churn();
       "fill_reorder": fill_reorder();
       "insert_order": insert_order();
       "slice_stall_order": slice_stall_order();
