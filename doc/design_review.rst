@@ -136,9 +136,12 @@ The table below holds the findings of the first review.
      - Disabling a ring drains it before it reports idle. Configuration
        writes to a ring that is enabled or not idle are rejected and flagged.
        Enabling restarts pointers and phase (sections 8.8, 9.5).
-     - ``top/ring_disable_reconfig`` (passes), unit test of ``jm_capdma``
-       (disable and reconfigure under traffic, no write outside a ring,
-       passes).
+     - ``top/ring_disable_reconfig`` (passes), ``top/ring_churn`` (random
+       disables, reconfigurations and refused writes on four rings under
+       kept traffic, fails and is a known issue: an enable leaves the read
+       pointers as written, and ring interrupts count some descriptors
+       late), unit test of ``jm_capdma`` (disable and reconfigure under
+       traffic, no write outside a ring, passes).
    * - R10
      - A reset in mid-frame left the MAC sending the frame's tail, which was
        taken as a new frame with a good FCS, parsed from payload bytes and
