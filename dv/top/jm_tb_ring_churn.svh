@@ -518,12 +518,14 @@
     logic [31:0]     value;
     logic [31:0]     counts[4];
     longint unsigned total_checks = 0;
+    int              block_idle;
     void'($value$plusargs("CHURN_CYCLES=%d", cycles));
     env.max_cycles = cycles + 200_000;
 
     bring_up();
     env.load_program(churn_program());
-    env.configure_block(0);
+    block_idle = $urandom_range(16, 400);
+    env.configure_block(0, 0, 48'd1_000_000_000, 0, 0, block_idle);
     env.check_ring_counters = 0;
     for (int r = 0; r < 4; r++) env.model.ring_draining[r] = 1;
     env.csr.write_ok(CSR_IRQ_ENABLE, 32'h1 << IRQ_RING_IDLE);
@@ -534,8 +536,8 @@
     env.host.aw_ready_percent = $urandom_range(50, 100);
     env.host.w_ready_percent = $urandom_range(50, 100);
     env.host.jitter = $urandom_range(0, 200);
-    jm_report::info($sformatf("ring_churn: host awready %0d%%, wready %0d%%, response jitter %0d cycles",
-                              env.host.aw_ready_percent, env.host.w_ready_percent, env.host.jitter));
+    jm_report::info($sformatf("ring_churn: BLOCK_IDLE %0d, host awready %0d%%, wready %0d%%, response jitter %0d cycles",
+                              block_idle, env.host.aw_ready_percent, env.host.w_ready_percent, env.host.jitter));
     go();
     for (int p = 0; p < 4; p++) env.macs[p].pace = 1;
 
