@@ -139,9 +139,9 @@ The table below holds the findings of the first review.
      - ``top/ring_disable_reconfig`` (passes), ``top/ring_churn`` (random
        disables, reconfigurations and refused writes on four rings under
        kept traffic, fails and is a known issue: an enable leaves the read
-       pointers as written, a short ``BLOCK_IDLE`` let block writes
-       overwrite records not yet released, and ring interrupts count some
-       descriptors late), unit test of ``jm_capdma`` (disable and
+       pointers as written, a block opened in mid-region let block
+       writes overwrite records not yet released, and ring interrupts
+       count some descriptors late), unit test of ``jm_capdma`` (disable and
        reconfigure under traffic, no write outside a ring, passes).
    * - R10
      - A reset in mid-frame left the MAC sending the frame's tail, which was
