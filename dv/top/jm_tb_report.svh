@@ -121,7 +121,8 @@ typedef enum int {
   BANK_RESET_PENDING,
   BANK_SWAP_AFTER_DONE,
   BANK_SWAP_RING_FULL,
-  BANK_LOOP_MIXED
+  BANK_LOOP_MIXED,
+  BANK_SWAP_BEHIND_LOAD
 } bank_situation_e;
 
 class jm_bank_cover;

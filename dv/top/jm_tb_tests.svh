@@ -1984,6 +1984,7 @@ class jm_tests;
   endtask
 
   `include "jm_tb_bank_tests.svh"
+  `include "jm_tb_swap_random.svh"
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -2034,6 +2035,7 @@ class jm_tests;
       "bank_reset_pending": bank_reset_pending();
       "bank_back_to_back": bank_back_to_back();
       "bank_ring_full": bank_ring_full();
+      "bank_swap_random": bank_swap_random();
       default: begin
         jm_report::error($sformatf("unknown test '%s'", name));
         env.finish_now();
