@@ -78,6 +78,9 @@ endclass
 //
 // The epoch is the one of these that the bank bit names; when two do (two
 // swaps apart), the lowest whose program gives the observed record is taken.
+// A packet whose records were all dropped at admission and whose epochs
+// differ takes, at the end, the lowest epoch from which the flow's later
+// packets give their own records.
 // The expected records are then computed exactly from that epoch's program,
 // in arrival order per flow. A packet without a record (dropped, or its
 // record dropped at admission) is resolved once the block is idle, when the
@@ -540,10 +543,13 @@ class jm_model;
         lowest = evaluate(pending, candidates[0]);
         for (int i = 1; i < candidates.size(); i++) if (!same_effect(lowest, evaluate(pending, candidates[i]))) alike = 0;
         if (!alike && level < 3) break;
-        if (!alike)
+        chosen = candidates[0];
+        if (!alike) chosen = fitting_epoch(name, pending, candidates);
+        if (chosen < 0) begin
           problem($sformatf("port %0d seq %0d: no record tells whether it ran in epoch %0d or %0d, which differ",
                             pending.packet.port, pending.packet.seq, candidates[0], candidates[candidates.size()-1]));
-        chosen = candidates[0];
+          chosen = candidates[0];
+        end
       end
 
       void'(commit(pending, chosen));
@@ -555,6 +561,53 @@ class jm_model;
       foreach (pending.stash[i]) replay.push_back(pending.stash[i]);
     end
     if (waiting.exists(name) && waiting[name].size() == 0) waiting.delete(name);
+  endfunction
+
+  // A packet whose records were all dropped at admission: the lowest of its
+  // epochs from whose outcome the flow's later packets, up to the first one
+  // with records, can give those records, or -1
+  function int fitting_epoch(string name, jm_lazy_packet pending, int candidates[$]);
+    foreach (candidates[i]) begin
+      jm_outcome outcome = evaluate(pending, candidates[i]);
+      if (later_fit(name, 1, outcome, candidates[i])) return candidates[i];
+    end
+    return -1;
+  endfunction
+
+  // Outcome of a packet in one epoch from the context its predecessor left
+  function jm_outcome evaluate_after(jm_lazy_packet pending, int epoch, jm_outcome earlier);
+    jm_flow_handle flow = new();
+    jm_outcome     outcome;
+    flow_ctx_t     ctx;
+    flow.has_flow = pending.flow.has_flow;
+    flow.new_flow = pending.flow.new_flow;
+    flow.transient = pending.flow.transient;
+    flow.flow_index = pending.flow.flow_index;
+    flow.key = pending.flow.key;
+    flow.ctx = pending.flow.ctx;
+    flow.program_number = pending.flow.program_number;
+    if (flow.has_flow && !flow.transient && !flow.new_flow) begin
+      flow.ctx = earlier.ctx_out;
+      flow.program_number = earlier.program_number;
+    end
+    outcome = engine.run(pending.packet, flow, epoch_prog[epoch], bank_t'(epoch_bank[epoch]), ctx);
+    outcome.epoch = epoch;
+    return outcome;
+  endfunction
+
+  function bit later_fit(string name, int position, jm_outcome earlier, int epoch);
+    jm_lazy_packet later;
+    int            last;
+    if (position >= waiting[name].size()) return 0;
+    later = waiting[name][position];
+    last = (later.hi >= 0) ? later.hi : swaps_written();
+    for (int e = (later.lo > epoch) ? later.lo : epoch; e <= last; e++) begin
+      jm_outcome outcome;
+      if (later.bank >= 0 && epoch_bank[e] != later.bank) continue;
+      outcome = evaluate_after(later, e, earlier);
+      if (later.stash.size() > 0 ? fits_records(later, outcome) : later_fit(name, position + 1, outcome, e)) return 1;
+    end
+    return 0;
   endfunction
 
   function string bank_conflict(jm_lazy_packet pending, int first, int last);
