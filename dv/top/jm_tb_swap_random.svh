@@ -227,8 +227,9 @@
     swap_expect(!irq[IRQ_SWAP_DONE], $sformatf("IRQ_STATUS %08h: SWAP_DONE not cleared by its write", irq));
   endtask
 
-  // Accepted swap, written right away. A held swap's bound starts when its
-  // runaway is stopped.
+  // Accepted swap, written right away. With no update in progress the flip
+  // is in the cycle of the write's response, so every later read shows the
+  // new bank. A held swap's bound starts when its runaway is stopped.
   task random_swap(bit held = 0);
     bit          done;
     logic [31:0] status;
@@ -240,7 +241,7 @@
     swap_release = env.cycle;
     swap_release_known = !held && !swap_update_before;
     swap_release_update = !held && swap_update_before;
-    swap_flip_known = 0;
+    swap_flip_known = !swap_update_before;
     read_swap_status(done, status);
   endtask
 
@@ -328,7 +329,6 @@
     int          standby = 1 - env.model.active_bank();
     jm_program   prog = env.model.bank_for_write(standby);
     int          index;
-    logic [31:0] word;
     update_running = 0;
     op_standby_writes++;
     case ($urandom_range(7))
@@ -463,7 +463,6 @@
     int          active = env.model.active_bank();
     jm_program   prog = env.model.bank_for_write(active);
     jm_tx_frame  frame;
-    bit          done;
     logic [31:0] status;
     running = 0;
     if (prog.budget != 0 && prog.budget < RANDOM_PATH_SEARCHES) return;
@@ -760,6 +759,11 @@
     join
     env.wait_drained();
 
+    // Every packet resolved before the counts and the table
+    env.model.settle(3);
+    env.scoreboard.check_replays();
+    env.report_model_problems();
+
     // What the run did and what it checked
     count_restarts(first_order, restarted, continued);
     if (restarted > 0) jm_bank_cover::note(BANK_RESTART);
@@ -771,7 +775,7 @@
                               op_standby_writes, op_active_writes, op_old_taken, op_refused, op_barriers));
     jm_report::info($sformatf("bank_swap_random: longest swap %0d cycles from its release (%0d held), bound %0d",
                               swap_longest, swap_held_longest, SWAP_BOUND));
-    jm_report::info($sformatf("bank_swap_random: %0d flows restarted by program number and %0d continued across a swap",
+    jm_report::info($sformatf("bank_swap_random: %0d packets restarted their flow by program number and %0d continued it across a swap",
                               restarted, continued));
     jm_report::info($sformatf("bank_swap_random: %0d register checks over %0d STATUS reads, %0d records matched, %0d packets resolved to their bank",
                               swap_checks, op_status_reads, records, env.model.lazy_resolved));
@@ -790,11 +794,6 @@
     swap_expect(env.scoreboard.bank_records[0] > 0 && env.scoreboard.bank_records[1] > 0,
                 $sformatf("records on bank 0: %0d, bank 1: %0d", env.scoreboard.bank_records[0],
                           env.scoreboard.bank_records[1]));
-
-    // Every packet resolved before the table is compared
-    env.model.settle(3);
-    env.scoreboard.check_replays();
-    env.report_model_problems();
     env.set_enable(0);
     env.flush_and_check_table();
   endtask
