@@ -77,7 +77,9 @@ endclass
 //      most, and never back unless a second swap was written.
 //
 // The epoch is the one of these that the bank bit names; when two do (two
-// swaps apart), the lowest whose program gives the observed record is taken.
+// swaps apart), the lowest whose program gives the observed records is taken.
+// While the records seen so far fit two epochs that would give different
+// records or context, the packet waits for the rest of its records.
 // A packet whose records were all dropped at admission and whose epochs
 // differ takes, at the end, the lowest epoch from which the flow's later
 // packets give their own records.
@@ -531,8 +533,36 @@ class jm_model;
           chosen = latest_epoch(pending.bank, pending.hi);
           if (chosen < 0) chosen = first;
         end else begin
-          foreach (candidates[i]) if (chosen < 0 && fits_records(pending, evaluate(pending, candidates[i]))) chosen = candidates[i];
-          if (chosen < 0) chosen = candidates[0];
+          int        fitting[$];
+          jm_outcome first_fit;
+          bit        alike = 1;
+          foreach (candidates[i]) if (fits_records(pending, evaluate(pending, candidates[i]))) fitting.push_back(candidates[i]);
+          if (fitting.size() == 0) fitting.push_back(candidates[0]);
+
+          // Epochs that its records so far cannot tell apart wait for the
+          // rest of them, unless they would give the same. Once every record
+          // is in, an epoch that gives no more records than arrived is taken
+          // first.
+          first_fit = evaluate(pending, fitting[0]);
+          for (int i = 1; i < fitting.size(); i++) begin
+            jm_outcome other = evaluate(pending, fitting[i]);
+            if (!same_effect(first_fit, other) || !same_records(first_fit, other)) alike = 0;
+          end
+          if (!alike && level < 2) break;
+          chosen = fitting[0];
+          if (!alike) begin
+            int exact[$];
+            int later;
+            foreach (fitting[i]) begin
+              jm_record list[$];
+              records_of(evaluate(pending, fitting[i]), list);
+              if (list.size() == pending.stash.size()) exact.push_back(fitting[i]);
+            end
+            if (exact.size() > 0) fitting = exact;
+            chosen = fitting[0];
+            later = fitting_epoch(name, pending, fitting);
+            if (later >= 0) chosen = later;
+          end
         end
       end else begin
         jm_outcome lowest;
@@ -561,6 +591,17 @@ class jm_model;
       foreach (pending.stash[i]) replay.push_back(pending.stash[i]);
     end
     if (waiting.exists(name) && waiting[name].size() == 0) waiting.delete(name);
+  endfunction
+
+  // The records of two outcomes are alike byte for byte
+  function bit same_records(jm_outcome first, jm_outcome other);
+    jm_record mine[$];
+    jm_record theirs[$];
+    records_of(first, mine);
+    records_of(other, theirs);
+    if (mine.size() != theirs.size()) return 0;
+    foreach (mine[i]) if (mine[i].kind != theirs[i].kind || mine[i].differs(theirs[i]) >= 0) return 0;
+    return 1;
   endfunction
 
   // A packet whose records were all dropped at admission: the lowest of its
