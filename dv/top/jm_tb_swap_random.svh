@@ -216,6 +216,7 @@
 
     done_now = 1;
     swap_open = 0;
+    jm_report::debug($sformatf("swap %0d done, STATUS %08h", env.swaps_accepted, status));
     env.model.swap_done_seen();
     env.swap_done_cycles.push_back(env.cycle);
     if (swap_release_known && env.cycle - swap_release > swap_longest) swap_longest = env.cycle - swap_release;
@@ -236,6 +237,8 @@
     swap_old = env.model.active_bank();
     env.write_swap(1);
     op_swaps++;
+    jm_report::debug($sformatf("swap %0d written, bank %0d to %0d, update before it %0d, held %0d", env.swaps_accepted,
+                               swap_old, 1 - swap_old, swap_update_before, held));
     swap_open = 1;
     swap_hold = held;
     swap_release = env.cycle;
@@ -302,6 +305,9 @@
     last = list[list.size() - 1];
     apply_variant(prog, random_mark(), flow_channel($urandom_range(1)), program_t'($urandom_range(1, 3)),
                   $urandom_range(1), random_budget());
+    jm_report::debug($sformatf("load of bank %0d: mark %h, flow channel %0d, number %0d, default keep %0d, budget %0d",
+                               standby, prog.action[MARK_ENTRY].immediate, prog.classes[0].new_flow.channel,
+                               prog.number, prog.default_keep, prog.budget));
     for (int c = 0; c < 16; c++) env.write_class(c, prog.classes[c], standby);
     env.csr.write_ok(bank_register(standby, BANK_PROGRAM), program_word(prog.number, prog.default_keep));
     env.csr.write_ok(bank_register(standby, BANK_SEARCH_BUDGET), 32'(prog.budget));
@@ -381,6 +387,10 @@
         env.csr.write_ok(class_register(standby, c, 1), {8'h0, prog.classes[c].new_flow});
       end
     endcase
+    jm_report::debug($sformatf("standby write of bank %0d: mark %h, layer channels %0d %0d, new-flow channels %0d, number %0d, default keep %0d, budget %0d",
+                               standby, prog.action[MARK_ENTRY].immediate, prog.entry[7].value[35:24],
+                               prog.entry[8].value[35:24], prog.classes[0].new_flow.channel, prog.number,
+                               prog.default_keep, prog.budget));
     if (env.model.unresolved() > 0) jm_bank_cover::note(BANK_STANDBY_WRITE);
   endtask
 
