@@ -109,7 +109,7 @@ module jm_cover_bank_tests
       bins swap_after_done     = {BANK_SWAP_AFTER_DONE};
       bins swap_ring_full      = {BANK_SWAP_RING_FULL};
       bins loop_mixed          = {BANK_LOOP_MIXED};
-      bins swap_behind_load    = {BANK_SWAP_BEHIND_LOAD};
+      bins swap_after_load     = {BANK_SWAP_AFTER_LOAD};
     }
   endgroup
 

@@ -122,7 +122,7 @@ typedef enum int {
   BANK_SWAP_AFTER_DONE,
   BANK_SWAP_RING_FULL,
   BANK_LOOP_MIXED,
-  BANK_SWAP_BEHIND_LOAD
+  BANK_SWAP_AFTER_LOAD
 } bank_situation_e;
 
 class jm_bank_cover;

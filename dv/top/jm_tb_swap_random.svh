@@ -323,8 +323,7 @@
       swap_update_before = 1;
       op_loads_behind++;
       random_swap();
-      if (env.last_status[STATUS_ENTRY_BUSY] && env.last_status[STATUS_SWAP_PENDING])
-        jm_bank_cover::note(BANK_SWAP_BEHIND_LOAD);
+      jm_bank_cover::note(BANK_SWAP_AFTER_LOAD);
       return;
     end
     env.wait_entry_idle();
@@ -423,6 +422,20 @@
     env.csr.read_ok(CSR_IRQ_STATUS, irq);
     swap_expect(!irq[IRQ_BANK_REJECTED], $sformatf("IRQ_STATUS %08h after a write of the active bank %0d", irq,
                                                    active));
+  endtask
+
+  // A junk entry of the active bank, an ordered update, with the swap
+  // written while it may still be in progress, so that the flip waits
+  task ordered_write_then_swap();
+    int        active = env.model.active_bank();
+    jm_program prog = env.model.bank_for_write(active);
+    int        index = junk_index();
+    op_active_writes++;
+    prog.set_entry(index, junk_entry(), action_t'({$urandom, $urandom, $urandom}));
+    env.stage_entry(index, prog.entry[index], prog.action[index], active);
+    env.csr.write_ok(CSR_ENTRY_COMMAND, 32'h1);
+    swap_update_before = 1;
+    random_swap();
   endtask
 
   // Writes to the old bank that a pending swap takes, and that change no
@@ -738,9 +751,11 @@
               end
               env.wait_entry_idle();
             end
-          end else if (pick < 60) begin
+          end else if (pick < 50) begin
             repeat ($urandom_range(400)) @(env.ctrl.monitor);
             random_swap();
+          end else if (pick < 60) begin
+            ordered_write_then_swap();
           end else if (pick < 75) begin
             held_swap();
           end else if (pick < 85) begin
