@@ -9,8 +9,8 @@
   // ---------------------------------------------------------------------------
 
   // Searches of the longest path of every program this test loads: the
-  // opening event and the eight of the mark path
-  localparam int RANDOM_PATH_SEARCHES = 9;
+  // opening event and snap and the eight of the mark path
+  localparam int RANDOM_PATH_SEARCHES = 10;
 
   // A swap is done once every engine holds the new bank, one cycle after the
   // flip, and the last thread on the old bank has ended. That thread was
@@ -23,12 +23,16 @@
   localparam int SWAP_BOUND     = 1 + RANDOM_PATH_SEARCHES * 12 + SWAP_ALLOWANCE;
 
   // Every packet opens with an event in its own state, so that each has a
-  // record naming its bank whatever its verdict. A runaway leaves for its
-  // loop first, so that it has none until it is stopped. The mark path's own
-  // event becomes a no-op, which halves the event records.
+  // record naming its bank whatever its verdict, and a snap of 64 bytes, so
+  // that a packet kept by the default verdict makes a short record too. A
+  // runaway leaves for its loop first, so that it has none until it is
+  // stopped. The mark path's own event becomes a no-op, which halves the
+  // event records.
   localparam int OPEN_STATE       = 12'h020;
+  localparam int SNAP_STATE       = 12'h021;
   localparam int OPEN_LOOP_ENTRY  = 9;
   localparam int OPEN_EVENT_ENTRY = 10;
+  localparam int OPEN_SNAP_ENTRY  = 11;
   localparam int MARK_EVENT_ENTRY = 5;
 
   // Junk entries sit on channels no packet reaches
@@ -102,7 +106,7 @@
 
   function int junk_index();
     int index;
-    do index = $urandom_range(OPEN_EVENT_ENTRY + 1, 511); while (index == LOOP_ENTRY);
+    do index = $urandom_range(OPEN_SNAP_ENTRY + 1, 511); while (index == LOOP_ENTRY);
     return index;
   endfunction
 
@@ -122,6 +126,7 @@
   function void variant_entries(ref int list[$]);
     list = swap_template.loaded_entries;
     list.push_back(OPEN_LOOP_ENTRY);
+    list.push_back(OPEN_SNAP_ENTRY);
     list.push_back(OPEN_EVENT_ENTRY);
   endfunction
 
@@ -142,7 +147,10 @@
       value = search_key_t'(swap_template.entry[MARK_ENTRY].value);
       value.state = state_t'(OPEN_STATE);
       prog.set_entry(OPEN_EVENT_ENTRY, '{value: value, mask: swap_template.entry[MARK_ENTRY].mask},
-                     make_action(CHAN_STAY, 0, 0, OP_EVENT, 0, SRC_IMMEDIATE, 0, int'(mark[23:0])));
+                     make_action(CHAN_STAY, SNAP_STATE, 0, OP_EVENT, 0, SRC_IMMEDIATE, 0, int'(mark[23:0])));
+      value.state = state_t'(SNAP_STATE);
+      prog.set_entry(OPEN_SNAP_ENTRY, '{value: value, mask: swap_template.entry[MARK_ENTRY].mask},
+                     make_action(CHAN_STAY, 0, 0, OP_SNAP, 0, SRC_IMMEDIATE, 0, 64));
     end
     for (int index = 7; index <= 8; index++) begin
       search_key_t value = search_key_t'(prog.entry[index].value);
@@ -671,22 +679,24 @@
   // ---------------------------------------------------------------------------
 
   // Frames on many flows over the four ports, in bursts of random spacing,
-  // some at line rate, with a few frames without a flow. Bursts are kept
-  // short, because a packet whose records are all dropped at admission
-  // leaves its bank, and so its flow's later contexts, open to the model.
+  // with a few frames without a flow. A port sends at most a third of its
+  // line rate, so that the records stay within the host bus: a packet whose
+  // records are all dropped at admission leaves its bank, and so its flow's
+  // later contexts, open to the model.
   task random_traffic(int frames);
     int n = 0;
     while (n < frames && !swap_traffic_stop) begin
       int burst = $urandom_range(4, 24);
       int spacing = ($urandom_range(3) == 0) ? 0 : $urandom_range(8, 60);
       for (int k = 0; k < burst && n < frames; k++, n++) begin
-        int port = $urandom_range(3);
+        int     port = $urandom_range(3);
+        bytes_t data;
+        int     beats;
         while (env.macs[port].queue.size() >= 2) @(env.ctrl.monitor);
-        if ($urandom_range(99) < 4)
-          void'(env.send(port, plain_frame(n, 8'($urandom_range(8'h98))), -1, $urandom_range(spacing)));
-        else
-          void'(env.send(port, mark_frame($urandom_range(swap_flows - 1), $urandom_range(20, 600)), -1,
-                         $urandom_range(spacing)));
+        if ($urandom_range(99) < 4) data = plain_frame(n, 8'($urandom_range(8'h98)));
+        else data = mark_frame($urandom_range(swap_flows - 1), $urandom_range(20, 600));
+        beats = (data.size() + 4 + BEAT_BYTES - 1) / BEAT_BYTES;
+        void'(env.send(port, data, -1, 2 * beats + $urandom_range(spacing)));
       end
       repeat ($urandom_range(20, 400)) @(env.ctrl.monitor);
     end
