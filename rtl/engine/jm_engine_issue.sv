@@ -109,9 +109,17 @@ module jm_engine_issue
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      out_key_q  <= keys[issue_thread];
+      out_key_q <= keys[issue_thread];
+      out_tag_q <= thread_t'(issue_thread);
+    end
+  end
+
+  // The bank selects the program store's match lines, so it is reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_bank_q <= '0;
+    end else if (issue_valid) begin
       out_bank_q <= banks[issue_thread];
-      out_tag_q  <= thread_t'(issue_thread);
     end
   end
 
