@@ -1989,6 +1989,8 @@ class jm_tests;
   endtask
 
   `include "jm_tb_bank_tests.svh"
+  `include "jm_tb_ring_churn.svh"
+  `include "jm_tb_swap_random.svh"
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -2009,6 +2011,7 @@ class jm_tests;
       "reset_alone": reset_alone();
       "ring_full_rewrite": ring_full_rewrite();
       "ring_disable_reconfig": ring_disable_reconfig();
+      "ring_churn": ring_churn();
       "fill_reorder": fill_reorder();
       "insert_order": insert_order();
       "slice_stall_order": slice_stall_order();
@@ -2039,6 +2042,7 @@ class jm_tests;
       "bank_reset_pending": bank_reset_pending();
       "bank_back_to_back": bank_back_to_back();
       "bank_ring_full": bank_ring_full();
+      "bank_swap_random": bank_swap_random();
       default: begin
         jm_report::error($sformatf("unknown test '%s'", name));
         env.finish_now();
