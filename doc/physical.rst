@@ -275,7 +275,9 @@ at a time on two threads each (``SYNTH_JOBS=3``). The rows of ``jm_csr`` and
 ``jm_capdma`` were measured by the same step, run alone, after the register
 block was split into one more submodule and its ring read pointers made
 to restart with an enable (commit 3c318bf), and after the capture unit's
-fix of two races (commit ce8cd2a). Slack is in ps. The *estimate*
+fix of two races (commit ce8cd2a). The row of ``jm_engine`` was measured
+the same way after its search bank register was given a reset (commit
+0cec314). Slack is in ps. The *estimate*
 column is the synthesis tool's slack with an estimate of the layout (wires
 by placement, clock tree and port buffers). The group columns take ideal
 clocks, wires by fan-out and the port budgets of section 2, and count the
@@ -291,7 +293,7 @@ Unit             Cells      Registers  Area (um2)  Macros  Estimate  in2reg  reg
 ``jm_parse``       157,280     45,009     114,309     376         9     397     -122      394                57        1,234
 ``jm_tcam``      1,263,074    238,055     204,386      64       206     762      534      714               366        5,309
 ``jm_window``       18,763      3,665       4,800       8         2      23      -35      980                13          212
-``jm_engine``      113,300     25,836      20,703      19         9     101     -108       83     744        52          813
+``jm_engine``      113,152     25,836      20,695      19        13      73      -92       42     744        23          803
 ``jm_dispatch``    241,420     65,508     132,934     408         7     321   -1,340      293     158        89        1,503
 ``jm_ingress``      99,629     26,871      39,133     108         5     472      -68      411                40          674
 ``jm_capdma``      176,910     44,953     100,913     296        41     392     -180      564                38        1,376
@@ -306,8 +308,8 @@ of ``jm_pktbuf`` and ``jm_dispatch`` end in one gate that drives the address
 pins of 64 and 16 RAM tiles. ``jm_tcam`` holds two program banks and has
 twice the cells of its netlist before them.
 
-The nine other units gave the cells, area and slacks that they gave at
-commit 2d76979. At commit 2336a2c ``jm_capdma`` had 174,427 cells, an
+The eight other units gave the cells, area and slacks that they gave at
+commit 2d76979, and so did ``jm_engine`` at commit 2336a2c. At commit 2336a2c ``jm_capdma`` had 174,427 cells, an
 estimate of 45 ps and a reg2reg slack of -423 ps, from the count of records
 lost at its input (commit ba85311), and the race fix brings it to the row
 above. The split of ``jm_csr`` alone (commit 7356592) changes no
@@ -467,8 +469,8 @@ earlier block netlist ``m_host_wlast`` was unknown in reset. It was the
 
 The results on the unit netlists are given in the table below. The rows of
 ``jm_csr`` and ``jm_capdma`` are of the netlists of commits 3c318bf and
-ce8cd2a, checked by the unit steps of ``make pnr`` (section 5.1), and the
-others of commit 2336a2c. The netlists of ``jm_csr`` at commit 7356592 and
+ce8cd2a, checked by the unit steps of ``make pnr`` (section 5.1), the row
+of ``jm_engine`` of commit 0cec314, and the others of commit 2336a2c. The netlists of ``jm_csr`` at commit 7356592 and
 of ``jm_capdma`` at commit 2336a2c passed both checks as well.
 
 ===============  ===========  ========  ========  ========================  ========  ========
@@ -479,7 +481,7 @@ Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time
 ``jm_parse``     pass              1.3       349  ``unit/parse`` passes          151       458
 ``jm_tcam``      pass               13     1,629  ``unit/tcam`` passes           430     2,625
 ``jm_window``    pass              0.4       100  none
-``jm_engine``    fails             1.2       285  ``unit/engine`` passes          44       423
+``jm_engine``    pass              0.6       266  ``unit/engine`` passes          25       438
 ``jm_dispatch``  pass              1.8       423  ``unit/dispatch`` passes        48       528
 ``jm_ingress``   pass              0.7       238  none
 ``jm_capdma``    pass              0.9       384  ``unit/capdma`` passes          65       750
@@ -487,9 +489,9 @@ Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time
 ``jm_pktbuf``    pass              1.4       411  ``unit/pktbuf`` passes         204       768
 ===============  ===========  ========  ========  ========================  ========  ========
 
-The reset check of ``jm_engine`` fails on the output ``search_bank``, which
-is unknown in reset and in each of the four cycles after it. The log
-(``build/pnr/gatesim/jm_engine/reset.log``) reads as follows.
+The reset check of the ``jm_engine`` netlist of commit 2336a2c failed on
+the output ``search_bank``, which was unknown in reset and in each of the
+four cycles after it. Its log read as follows.
 
 .. code-block:: text
 
@@ -500,18 +502,14 @@ is unknown in reset and in each of the four cycles after it. The log
    FAIL: search_bank unknown after reset
    ERROR: build/pnr/gatesim/jm_engine//tb_reset.sv:99: 5 unknown control outputs
 
-The output came with the second program bank and is one bit wide, so the
-check takes it as a control output. It is driven by ``out_bank_q`` of the
-issue stage (``u_issue``), which loads with the search key and tag when a
-search is issued and has no reset, as the key and tag registers have none.
-``search_valid`` is known throughout, and the TCAM reads the bank only
-together with ``search_valid``, so the unknown value reaches no control
-state. The reset check of the block netlist, in which the output is
-internal, passes. The register has no reset in the RTL either, so the
-failure does not come from synthesis, and the check stays failed (section 6,
-item 22). A reset of ``out_bank_q`` would meet it at the cost of one
-register of each engine. ``jm_engine`` was not laid out again, and its
-layout of section 5.1 has the same RTL.
+The output came with the second program bank. It was driven by
+``out_bank_q`` of the issue stage (``u_issue``), which loaded with the
+search key and tag when a search was issued and had no reset, in the RTL as
+in the netlist. The reset check of the block netlist, in which the output is
+internal, passed. ``main`` now resets that register (commit 8cb02d0), and
+the netlist of commit 0cec314 passes the reset check and ``unit/engine``, as
+the table gives. The block checks and the layout of ``jm_engine`` were not
+run on that change.
 
 The packet buffer's testbench also instantiates ``jm_ingress``, which runs
 as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
@@ -652,7 +650,8 @@ the input ``ring_stats[183]`` into an event counter
 bits of ``enable_history_q``.
 
 Every layout of the tables has the RTL that ``main`` held at commit 3c318bf
-for its unit. ``jm_window``, ``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``
+for its unit. The reset of the engine's search bank register (commit
+8cb02d0) came later and is not in the layout of ``jm_engine``. ``jm_window``, ``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``
 were laid out from commits 39d6114 and 50a5969, whose RTL is that of commit
 63661a6, and ``main`` has not changed these units since. The others were
 laid out after the program bank change of ``main`` had been merged,
@@ -1148,12 +1147,10 @@ No.   Issue                                        Best figure and reason
                                                    (section 4.4). The unit netlist of commit
                                                    3c318bf passes its reset check and
                                                    ``unit/csr``
-22    Reset check of the ``jm_engine`` netlist     ``search_bank`` is unknown in reset and
-      fails                                        the four cycles after it (section 4.4).
-                                                   It is one bit wide, so the check counts
-                                                   it as control. Its register
-                                                   ``out_bank_q`` has no reset and the TCAM
-                                                   reads it only with ``search_valid``. A
-                                                   reset of that register would meet the
-                                                   check
+22    Reset check of the ``jm_engine`` netlist,    ``search_bank`` was unknown in reset at
+      met after the reset of its search bank       commit 2336a2c (section 4.4). With
+                                                   ``out_bank_q`` reset (commit 8cb02d0) the
+                                                   reset check passes. The block checks and
+                                                   the layout of ``jm_engine`` are of the RTL
+                                                   before that change
 ====  ===========================================  ==========================================
