@@ -42,11 +42,15 @@ module jm_capdma_desc
     output logic [AXI_DATA_W/8-1:0] desc_beat_strb,
 
     // Writes retired in order
-    input logic               retired_valid,
-    input logic               retired_desc,
-    input ring_t              retired_ring,
-    input ring_offset_t       retired_end,
-    input logic         [2:0] retired_count,
+    input logic         retired_valid,
+    input logic         retired_desc,
+    input ring_t        retired_ring,
+    input ring_offset_t retired_end,
+
+    // Descriptor responses as they arrive
+    input logic       delivered_valid,
+    input ring_t      delivered_ring,
+    input logic [2:0] delivered_count,
 
     // Ring status
     output logic [NR-1:0] ring_bursts_busy,
@@ -321,9 +325,10 @@ module jm_capdma_desc
 
         // Moderation counts from the last clear. Both outcomes of a clear
         // are formed first and the clear only picks one, because it is an
-        // input of the unit and arrives late.
-        added = (retired_valid && retired_desc && (32'(retired_ring) == index)) ?
-            retired_count : '0;
+        // input of the unit and arrives late. Descriptors are counted at
+        // their response and not at retirement, which can hold them behind
+        // a data burst answered later.
+        added = (delivered_valid && (32'(delivered_ring) == index)) ? delivered_count : '0;
         delivered = 17'(irq_delivered_q[index]) + 17'(added);
         started = (irq_delivered_q[index] != '0);
         elapsed = started ? 33'(irq_elapsed_q[index]) + 1'b1 : '0;

@@ -155,6 +155,11 @@ module jm_capdma_host
   logic         [AXI_DATA_W/8-1:0] desc_beat_strb;
   logic                            retired_q;
   slot_t                           retired_entry_q;
+  logic                            response_q;
+  logic         [      SLOT_W-1:0] response_slot_q;
+  logic                            response_desc;
+  ring_t                           response_ring;
+  logic         [             2:0] response_count;
 
   jm_capdma_desc #(
       .CFG(CFG)
@@ -181,7 +186,9 @@ module jm_capdma_host
       .retired_desc    (retired_entry_q.is_desc),
       .retired_ring    (retired_entry_q.ring),
       .retired_end     (retired_entry_q.end_offset),
-      .retired_count   (retired_entry_q.count),
+      .delivered_valid (response_q && response_desc),
+      .delivered_ring  (response_ring),
+      .delivered_count (response_count),
       .ring_bursts_busy(ring_bursts_busy),
       .ring_irq        (ring_irq),
       .ring_irq_clear  (ring_irq_clear)
@@ -456,6 +463,24 @@ module jm_capdma_host
     end
   end
 
+  // A response is looked up in its slot from a register. The slot is read
+  // before it can retire and be issued again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_q <= 1'b0;
+    end else begin
+      response_q <= response_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    response_slot_q <= SLOT_W'(m_host_bid);
+  end
+
+  assign response_desc  = slot_q[response_slot_q].is_desc;
+  assign response_ring  = slot_q[response_slot_q].ring;
+  assign response_count = slot_q[response_slot_q].count;
+
   // Retired writes take effect from a register, a cycle after their slot
   // frees, which keeps the slot array select off the ring updates
   always_ff @(posedge clk or negedge rst_n) begin
@@ -492,6 +517,20 @@ module jm_capdma_host
       && (((SLOT_COUNT_W'(SLOT_W'(m_host_bid) - retire_slot_q) & SLOT_COUNT_W'(MB - 1))
       < slots_used_q) || (MB == 1)))
   else $error("%m: write response for an idle ID %0d", m_host_bid);
+
+  // A descriptor response is counted for the ring interrupts in the next
+  // cycle, from its slot before the slot can be issued again
+  slot_t response_check_q;
+
+  always_ff @(posedge clk) begin
+    response_check_q <= slot_q[SLOT_W'(m_host_bid)];
+  end
+
+  desc_response_counted_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      response_taken && slot_q[SLOT_W'(m_host_bid)].is_desc |=> response_q && response_desc
+      && (slot_q[response_slot_q] == response_check_q))
+  else $error("%m: descriptor response not counted in the next cycle");
 
   bid_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) m_host_bvalid |-> (32'(m_host_bid) < MB))
