@@ -288,6 +288,7 @@ module tb_capdma;
   int unsigned open_beats = 0;
   burst_item_t waiting            [$];
   burst_item_t responding;
+  bit          hold_data          [NR];
 
   function automatic bit inside_rings(longint unsigned addr);
     for (int ring = 0; ring < NR; ring++) begin
@@ -299,6 +300,21 @@ module tb_capdma;
         if (addr >= ring_cfg[ring].desc_base && addr < ring_cfg[ring].desc_base + desc_size)
           return 1'b1;
       end
+    end
+    return 1'b0;
+  endfunction
+
+  // Data writes of a held ring get no response until the hold ends
+  function automatic bit response_held(burst_item_t item, int ring);
+    longint unsigned data_size;
+    data_size = 64'd1 << ring_cfg[ring].data_size_log2;
+    return hold_data[ring] && (item.addr >= ring_cfg[ring].data_base)
+        && (item.addr < ring_cfg[ring].data_base + data_size);
+  endfunction
+
+  function automatic bit any_response_held(burst_item_t item);
+    for (int ring = 0; ring < NR; ring++) begin
+      if (response_held(item, ring)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -610,7 +626,8 @@ module tb_capdma;
         candidates.delete();
         bvalid <= 1'b0;
         for (int index = 0; index < waiting.size(); index++) begin
-          if (waiting[index].due <= cycle) candidates.push_back(index);
+          if (waiting[index].due <= cycle && !any_response_held(waiting[index]))
+            candidates.push_back(index);
         end
         if (candidates.size() != 0 && (rate_on || $urandom_range(0, 3) != 0)) begin
           int pick;
@@ -1604,6 +1621,80 @@ module tb_capdma;
     repeat (10) @(posedge clk);
   endtask
 
+  // A descriptor counts when its write is answered, also while a data write
+  // issued before it is still unanswered, and a clear covers every
+  // descriptor answered before it
+  task automatic wait_held_write(int ring);
+    bit found;
+    found = 1'b0;
+    for (int step = 0; step < 5000 && !found; step++) begin
+      @(posedge clk);
+      foreach (waiting[index]) found |= response_held(waiting[index], ring);
+    end
+    if (!found) fail($sformatf("ring %0d: no data write held", ring));
+  endtask
+
+  task automatic run_irq_order_case(int ring, int other);
+    draining[ring] = 1'b0;
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    configure_ring(ring);
+    consume_rate[ring] = 100;
+    consume_rate[other] = 100;
+    host_irq_count[ring] <= 16'd1;
+    host_irq_timer[ring] <= 32'd0;
+    burst_length = 128;
+    irq_directed[ring] = 1'b1;
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (4) @(posedge clk);
+    clear_irq(ring);
+
+    for (int round = 0; round < 2; round++) begin
+      int unsigned target;
+      target = answered[ring] + 1;
+
+      // The ring's data write, then one of the other ring, both held
+      hold_data[ring]  = 1'b1;
+      hold_data[other] = 1'b1;
+      burst_ring = ring;
+      burst_left = 1;
+      wait_held_write(ring);
+      burst_ring = other;
+      burst_left = 1;
+      wait_held_write(other);
+
+      // The ring's data write is answered, and its descriptor after it,
+      // while the later write of the other ring is still held
+      hold_data[ring] = 1'b0;
+      for (int step = 0; step < 5000 && answered[ring] < target; step++) @(posedge clk);
+      if (answered[ring] != target)
+        fail($sformatf("ring %0d: %0d descriptors answered, expected %0d", ring, answered[ring],
+                       target));
+      expect_irq(ring, 0, IRQ_SETTLE_CYCLES,
+                 $sformatf("IRQ_COUNT 1 with a data write of ring %0d unanswered", other));
+
+      // A clear after the answer, then the held write is answered
+      clear_irq(ring);
+      hold_data[other] = 1'b0;
+      for (int step = 0; step < 1000 && waiting.size() != 0; step++) @(posedge clk);
+      repeat (4 * IRQ_SETTLE_CYCLES) @(posedge clk);
+      if (ring_irq[ring])
+        fail($sformatf("ring %0d interrupt set after a clear that followed its only answer", ring));
+    end
+    $display("capdma interrupt order: ring %0d counted at the answer with ring %0d held", ring,
+             other);
+
+    burst_length = 0;
+    irq_directed[ring] = 1'b0;
+    host_enable[ring] <= 1'b0;
+    wait_ring_idle(ring);
+    configure_ring(ring);
+    @(posedge clk);
+    host_enable[ring] <= 1'b1;
+    repeat (10) @(posedge clk);
+  endtask
+
   // Throughput: large rings, prompt host, kept 1,500-byte frames at the
   // given wire rate, utilization and delivery over a window after warm-up
   task automatic run_rate_phase(int unsigned gbps, int unsigned rings, bit lossless);
@@ -1741,6 +1832,8 @@ module tb_capdma;
     run_reconfig_case(NR - 1);
     run_fill_case(NR - 2);
     run_irq_case(0);
+    if (NR > 1) run_irq_order_case(0, 1);
+    else $display("capdma interrupt order: not run, the case needs two rings");
     run_quick_disable_case((NR > 1) ? 1 : 0);
     run_drain_edge_case(int'(cfg.event_ring));
     if (NR >= RATE_SATURATED_RINGS) begin
