@@ -48,9 +48,9 @@ module jm_capdma_desc
     input ring_offset_t retired_end,
 
     // Descriptor responses as they arrive
-    input logic       delivered_valid,
-    input ring_t      delivered_ring,
-    input logic [2:0] delivered_count,
+    input logic        delivered_valid,
+    input ring_t       delivered_ring,
+    input logic  [2:0] delivered_count,
 
     // Ring status
     output logic [NR-1:0] ring_bursts_busy,
