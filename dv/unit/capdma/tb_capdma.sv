@@ -45,6 +45,7 @@ module tb_capdma;
   // Interrupt moderation case
   localparam int unsigned IRQ_SETTLE_CYCLES = 8;
   localparam int unsigned IRQ_TIMER_CYCLES = 400;
+  localparam int unsigned ORDER_FLUSH_CYCLES = 1000;
 
   // Drain edge case: offsets of a disable after a record's offer, enough to
   // cover the input path of an event record
@@ -1660,6 +1661,11 @@ module tb_capdma;
       burst_ring = ring;
       burst_left = 1;
       wait_held_write(ring);
+
+      // A record that reaches into a second block has a second write. It is
+      // flushed within BLOCK_IDLE cycles, so both are held before the other
+      // ring's record is offered.
+      repeat (ORDER_FLUSH_CYCLES) @(posedge clk);
       burst_ring = other;
       burst_left = 1;
       wait_held_write(other);
