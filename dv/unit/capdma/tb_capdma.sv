@@ -1680,9 +1680,12 @@ module tb_capdma;
       expect_irq(ring, 0, IRQ_SETTLE_CYCLES,
                  $sformatf("IRQ_COUNT 1 with a data write of ring %0d unanswered", other));
 
-      // A clear after the answer, then the held write is answered
+      // A clear after the answer, then the held writes are answered. The
+      // other ring's record may have a second write still to come, which
+      // must not be held in the next round.
       clear_irq(ring);
       hold_data[other] = 1'b0;
+      repeat (ORDER_FLUSH_CYCLES) @(posedge clk);
       for (int step = 0; step < 1000 && waiting.size() != 0; step++) @(posedge clk);
       repeat (4 * IRQ_SETTLE_CYCLES) @(posedge clk);
       if (ring_irq[ring])
