@@ -138,10 +138,9 @@ The table below holds the findings of the first review.
        Enabling restarts pointers and phase (sections 8.8, 9.5).
      - ``top/ring_disable_reconfig`` (passes), ``top/ring_churn`` (random
        disables, reconfigurations and refused writes on four rings under
-       kept traffic, fails and is a known issue: a block opened in
-       mid-region let block writes overwrite records not yet released, and
-       ring interrupts count some descriptors late), unit test of
-       ``jm_capdma`` (disable and
+       kept traffic, passes), unit test of ``jm_capdma`` (a disable in the
+       cycles after an enable, a record admitted in the last cycle before a
+       drain, descriptors answered ahead of earlier data writes, disable and
        reconfigure under traffic, no write outside a ring, passes).
    * - R10
      - A reset in mid-frame left the MAC sending the frame's tail, which was

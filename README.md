@@ -212,7 +212,7 @@ are the requirements' figures.
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
 | Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit dd7a07f: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
-| Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 2 proved equivalent (m19, m34), 2 waived (m04, m28), m35 survives and is listed | `make mutants` |
+| Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 3 proved equivalent (m19, m34, m35), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.0% of branches, every one of the 119 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input (`doc/physical.rst`, section 4.3) | `make synth` |
@@ -309,7 +309,12 @@ other known issues are:
   its own bank is checked in simulation only. A thread writes its context
   back with the program number that its bank holds at retirement, so a
   write of `PROGRAM[b].NUMBER` to the active bank reaches packets in flight.
-  Mutant m35 survives and is listed in `dv/known_issues.txt`.
+  Mutant m35 changes the reset value of a thread's bank, and is proved
+  equivalent by a miter proof of the engine and its copy at the proof size
+  (`dv/mutants/m35.sby`). The proof compares `thread_bank` only for busy
+  threads and `event_record` only while `event_valid`, as their receivers
+  read them, and takes the program store's result five cycles after its
+  search, as `bank.tcam` proves.
 - The pre-repair register-to-register slack of `jm_ingress` is -183 ps, on a
   path in the cell pool from the rotation counter through the refill slot
   search into a class FIFO. The synthesis estimate meets the clock by 7 ps.
