@@ -275,9 +275,10 @@ at a time on two threads each (``SYNTH_JOBS=3``). The rows of ``jm_csr`` and
 ``jm_capdma`` were measured by the same step, run alone, after the register
 block was split into one more submodule and its ring read pointers made
 to restart with an enable (commit 3c318bf), and after the capture unit's
-fix of two races (commit ce8cd2a). The row of ``jm_engine`` was measured
-the same way after its search bank register was given a reset (commit
-0cec314). Slack is in ps. The *estimate*
+fix of two races (commit ce8cd2a), and that of ``jm_capdma`` again after
+its ring interrupt count moved to the write response (commit 857c000). The
+row of ``jm_engine`` was measured the same way after its search bank
+register was given a reset (commit 0cec314). Slack is in ps. The *estimate*
 column is the synthesis tool's slack with an estimate of the layout (wires
 by placement, clock tree and port buffers). The group columns take ideal
 clocks, wires by fan-out and the port budgets of section 2, and count the
@@ -296,7 +297,7 @@ Unit             Cells      Registers  Area (um2)  Macros  Estimate  in2reg  reg
 ``jm_engine``      113,152     25,836      20,695      19        13      73      -92       42     744        23          803
 ``jm_dispatch``    241,420     65,508     132,934     408         7     321   -1,340      293     158        89        1,503
 ``jm_ingress``      99,629     26,871      39,133     108         5     472      -68      411                40          674
-``jm_capdma``      176,910     44,953     100,913     296        41     392     -180      564                38        1,376
+``jm_capdma``      173,372     44,959     100,670     296         3     344     -276      423               188        1,380
 ``jm_flowctx``     494,883    128,206     255,114     852        69    -920   -1,966       64     583       201        2,774
 ``jm_pktbuf``      174,689     30,894     784,234     576       112     657   -1,608      904     106        99        1,428
 ===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
@@ -311,8 +312,10 @@ twice the cells of its netlist before them.
 The eight other units gave the cells, area and slacks that they gave at
 commit 2d76979, and so did ``jm_engine`` at commit 2336a2c. At commit 2336a2c ``jm_capdma`` had 174,427 cells, an
 estimate of 45 ps and a reg2reg slack of -423 ps, from the count of records
-lost at its input (commit ba85311), and the race fix brings it to the row
-above. The split of ``jm_csr`` alone (commit 7356592) changes no
+lost at its input (commit ba85311). The race fix of commit ce8cd2a gave
+176,910 cells, an estimate of 41 ps and a reg2reg slack of -180 ps, and
+the count of interrupt descriptors at the write response brings it to the
+row above. The split of ``jm_csr`` alone (commit 7356592) changes no
 behaviour, and gave 55,176 cells, an estimate of 17 ps and a reg2reg slack
 of 64 ps. With the restart of the ring read pointers the reg2reg group
 misses by 87 ps, from the bus write slice (``u_bus.u_w_slice.out_data_q``)
@@ -440,8 +443,10 @@ started as separate targets and ran side by side.
 The block netlist (``build/pnr/block/jm_top.v``) of the table below has
 the RTL of commit ce8cd2a. It holds the units of commit 2336a2c, the
 ``jm_csr`` of commit 7356592 and the ``jm_capdma`` of commit ce8cd2a. The
-restart of the ring read pointers of ``jm_csr`` (commit 3c318bf) came
-later, and the block checks were not run on it.
+restart of the ring read pointers of ``jm_csr`` (commit 3c318bf), the
+reset of the engine's search bank register (commit 8cb02d0) and the
+capture unit's ring interrupt count at the write response (commit 857c000)
+came later, and the block checks were not run on them.
 
 ============  ============================================  ================
 Check         Result                                        Run
@@ -469,9 +474,9 @@ earlier block netlist ``m_host_wlast`` was unknown in reset. It was the
 
 The results on the unit netlists are given in the table below. The rows of
 ``jm_csr`` and ``jm_capdma`` are of the netlists of commits 3c318bf and
-ce8cd2a, checked by the unit steps of ``make pnr`` (section 5.1), the row
+857c000, checked by the unit steps of ``make pnr`` (section 5.1), the row
 of ``jm_engine`` of commit 0cec314, and the others of commit 2336a2c. The netlists of ``jm_csr`` at commit 7356592 and
-of ``jm_capdma`` at commit 2336a2c passed both checks as well.
+of ``jm_capdma`` at commits 2336a2c and ce8cd2a passed both checks as well.
 
 ===============  ===========  ========  ========  ========================  ========  ========
 Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
@@ -484,7 +489,7 @@ Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time
 ``jm_engine``    pass              0.6       266  ``unit/engine`` passes          25       438
 ``jm_dispatch``  pass              1.8       423  ``unit/dispatch`` passes        48       528
 ``jm_ingress``   pass              0.7       238  none
-``jm_capdma``    pass              0.9       384  ``unit/capdma`` passes          65       750
+``jm_capdma``    pass              0.6       392  ``unit/capdma`` passes          70       770
 ``jm_flowctx``   pass              2.8       753  not run
 ``jm_pktbuf``    pass              1.4       411  ``unit/pktbuf`` passes         204       768
 ===============  ===========  ========  ========  ========================  ========  ========
@@ -508,8 +513,8 @@ search key and tag when a search was issued and had no reset, in the RTL as
 in the netlist. The reset check of the block netlist, in which the output is
 internal, passed. ``main`` now resets that register (commit 8cb02d0), and
 the netlist of commit 0cec314 passes the reset check and ``unit/engine``, as
-the table gives. The block checks and the layout of ``jm_engine`` were not
-run on that change.
+the table gives. The layout of ``jm_engine`` was run on that change
+(section 5.1) and the block checks were not.
 
 The packet buffer's testbench also instantiates ``jm_ingress``, which runs
 as RTL. ``jm_window`` and ``jm_ingress`` have no testbench of their own, and
@@ -543,9 +548,10 @@ The table below was measured by the steps of ``make pnr`` (layout,
 sign-off timing and equivalence) with the port clock of section 2.1 and the
 settings of section 3.3, three layouts at a time on two threads each
 (``PNR_CORES=2``), on a machine shared with other runs. The rows of
-``jm_csr`` and ``jm_capdma`` were measured by ``make pnr`` restricted to the
-unit (``PNR_UNITS``), one layout at a time on four threads (``PNR_CORES=4``)
-beside the netlist simulation of section 4.4. Setup and hold slack
+``jm_csr``, ``jm_engine`` and ``jm_capdma`` were measured by ``make pnr``
+restricted to the unit (``PNR_UNITS``), one layout at a time on four
+threads (``PNR_CORES=4``), beside the netlist simulation of section 4.4 or
+a run of CI. Setup and hold slack
 is from the routed layout with extracted parasitics, in ps. DRC counts the
 violations that the detailed router leaves, and unrouted counts signal nets
 of two or more pins without wire. Equivalence is that of the routed netlist
@@ -558,10 +564,10 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 ``jm_csr``       full       267.4      30.2     873.5      15.1    0         0  proved             2
 ``jm_verdict``   full       947.3      21.7   1,205.4       7.3    0         0  proved            10
 ``jm_window``    full       420.4      40.3     944.5      16.1    0         0  proved             3
-``jm_engine``    full       228.8      34.0     742.8      10.9    0         0  proved             5
+``jm_engine``    full       269.6      14.2     711.8       8.8    0         0  proved            18
 ``jm_ingress``   full       236.5      23.7     941.0      12.0    0         0  proved            15
 ``jm_parse``     full       313.9      19.2     931.7       2.9    0         0  proved            30
-``jm_capdma``    full       396.7      21.5     920.2       7.7    0         0  proved            10
+``jm_capdma``    full       363.4       7.8     926.9       7.4    0         0  proved             6
 ``jm_tcam``      layout   1,026.4      35.5   1,176.7      14.0    0         0  proved             7
 ``jm_dispatch``  layout     619.0      28.2     715.5       6.0    0         0  proved             2
 ``jm_pktbuf``    layout     111.3      43.7     456.0       8.2    0         0  proved            32
@@ -581,10 +587,10 @@ Unit             Hold buffers  Earlier       Port BC     Port WC     Commit
 ``jm_csr``                273  not recorded       130.7       234.0  3c318bf
 ``jm_verdict``          3,503        25,011       184.7       332.2  2d76979
 ``jm_window``             104  not recorded       142.4       272.6  39d6114
-``jm_engine``           2,259  not recorded       216.5       400.2  f3e5327
+``jm_engine``           1,872  not recorded       223.3       401.0  0cec314
 ``jm_ingress``          2,866  not recorded       184.1       337.5  39d6114
 ``jm_parse``           24,488        42,224       313.1       567.8  50a5969
-``jm_capdma``           9,472   158,122 (a)       285.1       516.7  ce8cd2a
+``jm_capdma``          11,118   158,122 (a)       268.7       504.6  857c000
 ``jm_tcam``                67     6,130 (a)       142.2       258.7  2d76979
 ``jm_dispatch``         2,527        56,636       220.5       412.1  dc4de93
 ``jm_pktbuf``             190  not recorded       270.3       464.7  39d6114
@@ -638,27 +644,29 @@ logic alone, from the input ``write_data[531]`` to the output
 ``write_ready[0]``. Both ends of such a path count from the reference pin,
 so the port clock does not change it. In ``jm_engine`` the worst setup path
 at WC is the output path from ``u_retire.u_event_arb.pointer_q[1]`` to
-``event_record[99]``. In ``jm_capdma`` it runs from the head of a
-descriptor queue of the host writer
-(``u_host.u_desc.g_desc_queue[7].u_queue``) to its pick pointer
-(``u_host.u_desc.u_pick.pointer_q[3]``), and its worst hold path at BC from
-``u_admit.lane[1153]`` to ``u_admit.dec_record_q[1153]``. Before hold
-repair 1,662 endpoints of ``jm_capdma`` missed hold after the clock tree and
-345 after global routing. In ``jm_csr`` the worst setup path at WC runs from
+``event_record[100]``. In ``jm_capdma`` it runs from the head of the copy
+stage's order queue (``u_copy.u_order_head.out_data_q[613]``) to its
+position register (``u_copy.position_q[53]``), and its worst hold path at
+BC from ``u_admit.lane[67]`` to ``u_admit.dec_record_q[67]``. Repair
+inserted 3,613 hold buffers after the clock tree and 7,505 after global
+routing. In ``jm_csr`` the worst setup path at WC runs from
 the input ``ring_stats[183]`` into an event counter
 (``u_counters.count_q[5087]``), and the worst hold path at BC between two
 bits of ``enable_history_q``.
 
 Every layout of the tables has the RTL that ``main`` held at commit 3c318bf
-for its unit. The reset of the engine's search bank register (commit
-8cb02d0) came later and is not in the layout of ``jm_engine``. ``jm_window``, ``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``
+for its unit, but ``jm_engine`` and ``jm_capdma``, which were laid out
+again from commits 0cec314 and 857c000, with the engine's search bank
+register reset (commit 8cb02d0) and the capture unit's ring interrupt
+count at the write response, one at a time on four threads beside a run of
+CI. Their routed netlists pass the reset check and their unit tests. ``jm_window``, ``jm_ingress``, ``jm_pktbuf`` and ``jm_parse``
 were laid out from commits 39d6114 and 50a5969, whose RTL is that of commit
 63661a6, and ``main`` has not changed these units since. The others were
 laid out after the program bank change of ``main`` had been merged,
 ``jm_csr`` from commit 3c318bf with its settings registers, staged entry and
 globals in a submodule of their own and its ring read pointers restarted by
-an enable, and ``jm_capdma`` from commit ce8cd2a with the count of records
-lost at its input (commit ba85311) and the fix of two races. The earlier
+an enable, and ``jm_capdma`` with the count of records lost at its input
+(commit ba85311), the fix of two races and the interrupt count. The earlier
 layouts of the table below met as well, in ps. Those of commits 50a5969 and
 b85618c predate the program bank change, and those of commits 2d76979 and
 7356592 have the bank. Every one of them was proved equal to its RTL.
@@ -670,8 +678,10 @@ Unit             Size    Commit   WC setup  WC hold   BC setup  BC hold   Hold b
 ``jm_csr``       full    2d76979     238.3      20.6     862.7      17.1           277
 ``jm_csr``       full    7356592     231.2      32.7     848.4      14.8           288
 ``jm_engine``    full    b85618c     235.7      20.4     738.9      14.1         2,194
+``jm_engine``    full    f3e5327     228.8      34.0     742.8      10.9         2,259
 ``jm_dispatch``  layout  50a5969     581.3      23.6     695.7       6.6         2,244
 ``jm_capdma``    full    2d76979     429.5      20.4     935.1       6.0        11,515
+``jm_capdma``    full    ce8cd2a     396.7      21.5     920.2       7.7         9,472
 ===============  ======  =======  ========  ========  ========  ========  ============
 
 5.2 Full-size layouts
@@ -1073,8 +1083,8 @@ No.   Issue                                        Best figure and reason
                                                    there. The RTL is unchanged, because the
                                                    register already drives the macro pins
                                                    with no logic between
-11    ``jm_capdma`` layout, met                    Setup 396.7 ps and hold 21.5 ps at WC,
-                                                   setup 920.2 ps and hold 7.7 ps at BC
+11    ``jm_capdma`` layout, met                    Setup 363.4 ps and hold 7.8 ps at WC,
+                                                   setup 926.9 ps and hold 7.4 ps at BC
                                                    (section 5.1), without the second hold
                                                    repair. The first earlier layout missed
                                                    setup at WC by 458.5 ps and hold by 184.9
@@ -1140,17 +1150,20 @@ No.   Issue                                        Best figure and reason
                                                    5.1). The cause was not looked into
 20    Capture unit changes of ``main`` laid        The count of records lost at the capture
       out, met                                     unit's input (commit ba85311) and the fix
-                                                   of two races (commit ce8cd2a) are in the
-                                                   layout of ``jm_capdma`` (section 5.1)
-21    Block netlist checks not run on the ring     The reset check and ``top/smoke`` ran on
-      read pointer change of ``jm_csr``            the block netlist of commit ce8cd2a
-                                                   (section 4.4). The unit netlist of commit
-                                                   3c318bf passes its reset check and
-                                                   ``unit/csr``
+                                                   of two races (commit ce8cd2a) and the
+                                                   interrupt count at the write response
+                                                   (commit 857c000) are in the layout of
+                                                   ``jm_capdma`` (section 5.1)
+21    Block netlist checks not run on the last     The reset check and ``top/smoke`` ran on
+      changes of three units                       the block netlist of commit ce8cd2a
+                                                   (section 4.4). The unit netlists of
+                                                   ``jm_csr``, ``jm_engine`` and
+                                                   ``jm_capdma`` at their present RTL pass
+                                                   their reset checks and unit tests
 22    Reset check of the ``jm_engine`` netlist,    ``search_bank`` was unknown in reset at
       met after the reset of its search bank       commit 2336a2c (section 4.4). With
                                                    ``out_bank_q`` reset (commit 8cb02d0) the
-                                                   reset check passes. The block checks and
-                                                   the layout of ``jm_engine`` are of the RTL
-                                                   before that change
+                                                   reset check passes, and the unit was laid
+                                                   out again with it (section 5.1). The block
+                                                   checks are of the RTL before that change
 ====  ===========================================  ==========================================

@@ -15,10 +15,11 @@ feature of the requirements' first release and the second bank, and its
 known issues hold no known data corruption or hang. The figures that it
 misses are given in the results table and under known issues with their
 best values: the full-size layouts of `jm_tcam`, `jm_flowctx`,
-`jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and
-the gate-level checks and one layout (`jm_capdma`), which were not
-repeated after the last changes. The parser's 24-cycle bound is proved at 45
-cycles, and at 24 only in a bounded form and in simulation.
+`jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, the
+timing of the whole block, which was last measured before the latest
+changes of the register block and the capture unit, and `make test-seeds`,
+which has run seeds 1 to 7 only. The parser's 24-cycle bound is proved at
+45 cycles, and at 24 only in a bounded form and in simulation.
 
 ## Block diagram
 
@@ -128,25 +129,25 @@ time.
 | `formal` | 26 | 2,658 s | 14.2 to 57.0 |
 | `mutants` | 30 | 133 s | 57.3 to 59.1 |
 
-On this machine with 8 cores, `.ci/run` on a clean clone of commit dd7a07f
-passed, with 1,768 s for `make ci`, while one layout ran beside it. `make
-test` gave 108 passed and 0 failed, `formal` 41 passed (34 proofs and 7
-simulation checks), `mutants` 31 killed, 2 proved equivalent, 2 waived and
-1 surviving as a listed known issue (m35), and coverage 98.5% of lines and
-97.0% of branches with all 119 cover points hit but the waived one. The
-closing lines of that run give the time of each check, as the table below
-shows.
+On this machine with 8 cores, `.ci/run` on a clean clone of commit 857c000
+passed, with 1,754 s for `make ci`, while the layouts of two units and, for
+its first 22 minutes, `make test-seeds` ran beside it. `make test` gave 112
+passed and 0 failed, `formal` 41 passed (34 proofs and 7 simulation
+checks), `mutants` 31 killed, 3 proved equivalent and 2 waived, and
+coverage 98.5% of lines and 97.1% of branches with all 120 cover points hit
+but the waived one. The closing lines of that run give the time of each
+check, as the table below shows.
 
 | Check | Jobs | Processor time | Minutes from the start |
 | --- | --- | --- | --- |
-| `lint` | 1 | 47 s | 4.6 to 6.2 |
-| `elab` | 1 | 3 s | 6.2 to 6.3 |
-| `test` | 122 | 7,374 s | 0.0 to 28.3 |
-| `coverage` | 1 | 3 s | 28.3 to 28.4 |
-| `formal` | 41 | 2,801 s | 0.0 to 26.7 |
-| `mutants` | 38 | 396 s | 23.6 to 29.4 |
+| `lint` | 1 | 35 s | 4.2 to 6.4 |
+| `elab` | 1 | 3 s | 6.4 to 6.6 |
+| `test` | 126 | 6,467 s | 0.0 to 28.1 |
+| `coverage` | 1 | 2 s | 28.1 to 28.1 |
+| `formal` | 41 | 2,105 s | 0.0 to 26.3 |
+| `mutants` | 39 | 608 s | 24.4 to 29.2 |
 
-The checks took 177 min of processor time, and half of that, 89 minutes, is
+The checks took 154 min of processor time, and half of that, 77 minutes, is
 the estimate for two cores. The two-core run above was of an earlier commit,
 and the two-core time of this one was not measured.
 
@@ -211,13 +212,13 @@ are the requirements' figures.
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit dd7a07f: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
+| Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit 857c000: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
 | Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 3 proved equivalent (m19, m34, m35), 2 waived (m04, m28) | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.0% of branches, every one of the 119 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 120 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
-| Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input (`doc/physical.rst`, section 4.3) | `make synth` |
-| Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed, and the reset check on every unit netlist, on the netlists before the second program bank; not run since (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
-| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, meet setup and hold at WC and BC and are proved equal to the RTL, four at the layout size; `jm_capdma` laid out from its RTL before its last change; the second full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) missed (`doc/physical.rst`, sections 5.1 and 5.2) | `make pnr` |
+| Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input, on the netlist of commit 2d76979; the later netlists were not timed whole, because each run was ended by the kernel's out-of-memory killer at 13.5 to 18.3 GB (`doc/physical.rst`, sections 4.2 and 4.3) | `make synth` |
+| Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed on the block netlist with the second program bank, before the last changes of the register block and the capture unit; the reset check and unit test pass on every unit netlist (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, meet setup and hold at WC and BC and are proved equal to the RTL, four at the layout size; the second full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) missed (`doc/physical.rst`, sections 5.1 and 5.2) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
 `jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
@@ -227,13 +228,39 @@ full size. `jm_dispatch` and `jm_pktbuf` were each laid out once at full
 size, missed, and stay at the layout size. The whole block is synthesized unit by
 unit and joined into one netlist for timing (`doc/physical.rst`).
 
-`make test-seeds` on commit cd66982 ran seeds 1 and 2, with the results in
-the table below. Seeds 3 to 10 have not run yet.
+`make test-seeds` ran seeds 1 and 2 on commit cd66982, before the second
+program bank, and seeds 3 to 7 on commit 2336a2c, with the results in the
+table below. Seeds 8 to 10 have not run: a seed takes 18 to 37 minutes with
+three or four jobs on this machine beside other work, and runs of seeds 8
+and 10 were stopped to leave memory and cores to the layout, the block
+netlist simulation and CI. One run of the top-level test `insert_curve` in
+the simulator on seed 6 was ended by the kernel's out-of-memory killer and
+passed when run again on its own. The tests added since commit 2336a2c
+(`top/ring_churn`, `top/bank_swap_random`) were run on seeds 1 to 5 in both
+simulators.
 
-| Seed | Verilator | Simulator |
-| --- | --- | --- |
-| 1 | 44 passed, 0 failed | 44 passed, 0 failed |
-| 2 | 44 passed, 0 failed | 44 passed, 0 failed |
+| Seed | Commit | Verilator | Simulator |
+| --- | --- | --- | --- |
+| 1 | cd66982 | 44 passed, 0 failed | 44 passed, 0 failed |
+| 2 | cd66982 | 44 passed, 0 failed | 44 passed, 0 failed |
+| 3 | 2336a2c | 53 passed, 1 failed: `unit/capdma` | 54 passed, 0 failed |
+| 4 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
+| 5 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
+| 6 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
+| 7 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
+
+The failure on seed 3, and one on seed 9 of `unit/capdma` in the simulator
+in an earlier run on commit 1414109, were races of the capture unit, fixed
+since: a record admitted in the last cycle before a ring's drain was
+written after the drain flush had closed the ring's block, and a ring
+disabled within two cycles of its enable drained with the pointers of its
+last configuration. `unit/capdma` passes seeds 1 to 10 in both simulators
+with the fixes and a directed case for each. In Verilator a seed does not
+give the same stimulus in the build with coverage, which `make test` uses,
+and in the build without, which `make test-seeds` uses, because the order
+of the testbench's processes, and so the random numbers each one draws,
+changes with the build. The race of seed 3 was seen in the build without
+coverage only.
 
 ## Known issues
 
@@ -271,8 +298,12 @@ other known issues are:
   synchronized reset at an ideal transition. With the flow cache's settings
   registered at its input and the second program bank, no path between
   units has less than 200 ps of slack (the path from the table size
-  register of `jm_csr` missed by 194 ps before). Paths inside units miss on
-  nets that synthesis leaves to layout (worst -6,975 ps in `jm_capdma`,
+  register of `jm_csr` missed by 194 ps before). These figures are of the
+  netlist of commit 2d76979. The block was not timed whole after the split
+  of `jm_csr`, its ring read pointer change and the fixes of `jm_capdma`
+  and `jm_engine`: each of six runs was ended by the kernel's
+  out-of-memory killer while other runs held part of the memory. Paths
+  inside units miss on nets that synthesis leaves to layout (worst -6,975 ps in `jm_capdma`,
   through a gate that drives 200 loads). Paths from the synchronized reset
   through the ready of the register slices and FIFOs (-237,058 ps into
   `jm_parse`, before the reset net is buffered) are reported apart and were
@@ -285,19 +316,23 @@ other known issues are:
   no DRC violation and no unrouted net, meets setup and hold at WC and BC
   and is proved equal to its RTL, seven at full size and `jm_tcam`,
   `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced layout size.
-  `jm_capdma` was laid out before its count of records lost at its inputs
-  for a disabled ring changed, so that layout is not of its RTL as it
-  stands. The second full-size layouts missed:
+  `jm_csr`, `jm_engine` and `jm_capdma` were laid out again at their
+  present RTL. The second full-size layouts missed:
   `jm_dispatch` ended detailed routing with 346 violations and a hold miss
   of 13.5 ps at BC after global routing, and `jm_pktbuf` missed setup by
   764.5 ps at WC and 499.9 ps at BC after global routing, on a path from a
   register to a bank macro across the die. Both stay at the layout size
   after two attempts each.
 - Gate level (`make synth-gatesim`, `doc/physical.rst` section 4.4): the
-  block netlist and every unit netlist pass the reset check, and
-  `top/smoke` passes on the block netlist (4,098 s in the simulator). The
-  unit tests pass on the netlists of eight units. These runs are of the
-  netlists before the second program bank and were not repeated. `jm_window` and
+  block netlist with the second program bank passes the reset check and
+  `top/smoke` (2,782 s in the simulator), with the RTL of every unit but
+  the later changes of `jm_csr` (ring read pointers restarted by an
+  enable), `jm_engine` (search bank register reset) and `jm_capdma` (ring
+  interrupt count at the response). Every unit netlist passes the reset
+  check, and the unit tests pass on the netlists of eight units, those of
+  `jm_csr`, `jm_engine` and `jm_capdma` at their present RTL. The reset
+  check of the engine netlist had found the search bank register without a
+  reset. `jm_window` and
   `jm_ingress` have no testbench of their own, and the testbench of
   `jm_flowctx` times its cases by registers inside the unit, so it is not
   run on the netlist.
@@ -318,3 +353,21 @@ other known issues are:
 - The pre-repair register-to-register slack of `jm_ingress` is -183 ps, on a
   path in the cell pool from the rotation counter through the refill slot
   search into a class FIFO. The synthesis estimate meets the clock by 7 ps.
+- `top/bank_swap_random` compares every record with the reference model,
+  and to do so it runs with each port at a third of line rate, captures
+  snapped to 64 bytes and no event of the mark path's own. At line rate
+  over half of the event records were dropped as overload (about 0.1 events
+  a cycle offered), which the interface specification allows, and a packet
+  whose records were all dropped leaves nothing that tells its bank. Swaps
+  at line rate are covered by `top/bank_swap_line_rate`. Its swap bound of
+  521 cycles holds a margin of 400 cycles that the test chose, because the
+  specification gives no figure for the hand-off and update time, and its
+  writes to the active or old bank are only those that no packet sees.
+- `top/ring_churn` writes registers one access at a time, so a disable
+  comes at least four cycles after an enable. A disable within two cycles
+  is covered by the unit test of `jm_capdma`. No capture was dropped as
+  overload in its runs.
+- The same test on the same seed runs for a different number of cycles in
+  Verilator and in the simulator (`top/bank_refusals` by 41 cycles),
+  because the two draw different random numbers for the testbench's memory
+  latency and ready signals.
