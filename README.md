@@ -16,9 +16,8 @@ known issues hold no known data corruption or hang. The figures that it
 misses are given in the results table and under known issues with their
 best values: the full-size layouts of `jm_tcam`, `jm_flowctx`,
 `jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, the
-timing of the whole block, which was last measured before the latest
-changes of the register block and the capture unit, and `make test-seeds`,
-which has run seeds 1 to 7 only. The parser's 24-cycle bound is proved at
+and the timing of the whole block, which was last measured before the
+latest changes of the register block and the capture unit. The parser's 24-cycle bound is proved at
 45 cycles, and at 24 only in a bounded form and in simulation.
 
 ## Block diagram
@@ -229,11 +228,10 @@ size, missed, and stay at the layout size. The whole block is synthesized unit b
 unit and joined into one netlist for timing (`doc/physical.rst`).
 
 `make test-seeds` ran seeds 1 and 2 on commit cd66982, before the second
-program bank, and seeds 3 to 7 on commit 2336a2c, with the results in the
-table below. Seeds 8 to 10 have not run: a seed takes 18 to 37 minutes with
-three or four jobs on this machine beside other work, and runs of seeds 8
-and 10 were stopped to leave memory and cores to the layout, the block
-netlist simulation and CI. One run of the top-level test `insert_curve` in
+program bank, and seeds 3 to 10 on commit 2336a2c, with the results in the
+table below. A seed took 18 to 37 minutes with three or four jobs on this
+machine beside other work, and seeds 8 to 10 ran side by side, each in a
+build folder of its own (`BUILD`). One run of the top-level test `insert_curve` in
 the simulator on seed 6 was ended by the kernel's out-of-memory killer and
 passed when run again on its own. The tests added since commit 2336a2c
 (`top/ring_churn`, `top/bank_swap_random`) were run on seeds 1 to 5 in both
@@ -248,9 +246,13 @@ simulators.
 | 5 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
 | 6 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
 | 7 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
+| 8 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
+| 9 | 2336a2c | 54 passed, 0 failed | 53 passed, 1 failed: `unit/capdma` |
+| 10 | 2336a2c | 54 passed, 0 failed | 54 passed, 0 failed |
 
-The failure on seed 3, and one on seed 9 of `unit/capdma` in the simulator
-in an earlier run on commit 1414109, were races of the capture unit, fixed
+The failures of `unit/capdma` on seed 3 in Verilator and on seed 9 in the
+simulator, the second seen also in an earlier run on commit 1414109, were
+races of the capture unit, fixed
 since: a record admitted in the last cycle before a ring's drain was
 written after the drain flush had closed the ring's block, and a ring
 disabled within two cycles of its enable drained with the pointers of its
