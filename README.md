@@ -15,10 +15,11 @@ feature of the requirements' first release and the second bank, and its
 known issues hold no known data corruption or hang. The figures that it
 misses are given in the results table and under known issues with their
 best values: the full-size layouts of `jm_tcam`, `jm_flowctx`,
-`jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, the
-and the timing of the whole block, which was last measured before the
-latest changes of the register block and the capture unit. The parser's 24-cycle bound is proved at
-45 cycles, and at 24 only in a bounded form and in simulation.
+`jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and
+the timing of the whole block, which was last measured before the latest
+changes of the register block and the capture unit. The parser's 24-cycle
+bound is proved at 45 cycles, and at 24 only in a bounded form and in
+simulation.
 
 ## Block diagram
 
