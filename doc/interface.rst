@@ -44,8 +44,8 @@ Lengths and offsets are in bytes.
 The top level ``jm_top`` takes one configuration parameter ``CFG``. The table
 below gives the two configurations built. Register addresses and record
 formats are the same in both. Registers and counters of ports, engines,
-slices and rings that a configuration does not have read 0 and ignore writes,
-with an OKAY response.
+slices and rings that a configuration does not have are not defined
+(section 9.1).
 
 .. list-table::
    :header-rows: 1
@@ -480,7 +480,10 @@ after any port last took a cell, and while no other frame is open until its
 last beat, is therefore accepted if at least *n* + 6 cells are free and it
 passes the other checks, whatever the start banks of the free cells. It is
 dropped as ``no_cell`` if fewer than *n* cells are free, and either may occur
-between these figures.
+between these figures. These figures are of the full configuration. The proof
+configuration has none, and there a frame of *n* cells is dropped as
+``no_cell`` if fewer than *n* cells are free and may be accepted or dropped
+otherwise.
 
 The figure covers a frame received alone. A class gives at most three cells in
 any four cycles at full size, because it is never taken in the cycle before it
@@ -607,7 +610,7 @@ runs with a null context (section 6.4).
      - 3
      - 0
      - 0
-     - Key all zero, ``truncated`` = 1
+     - Key all zero, ``truncated`` = 1, every other flag 0
    * - IPv4 or IPv6, TCP or UDP
      - 1 or 2
      - 1 or 2
@@ -1289,7 +1292,8 @@ Codes 5 to 7 are never produced.
 
 The verdict is the last KEEP or DROP of the packet, with ``explicit_verdict``
 set. Without one it is ``PROGRAM[b].DEFAULT_KEEP`` of the thread's bank *b*,
-with ``explicit_verdict`` clear. Reasons STACK and FILL always give drop with
+with ``explicit_verdict`` clear, and a packet kept so goes to ring 0 with
+``ring_from_hash`` clear. Reasons STACK and FILL always give drop with
 ``explicit_verdict`` clear. A kept packet is captured with
 ``captured_length`` = min(snap length, ``length``). The verdict carries the
 thread's bank, which the capture trailer reports in its ``bank`` flag, and
@@ -1471,6 +1475,10 @@ accepted but not yet looked up, or the block time when there is none.
 Because it depends on when the fill returns, a model must accept either
 outcome for a way whose record expires between the arrival of the packet that
 caused the fill and the return of the fill.
+
+Replacement is free. Any line that no packet references and no fill waits on
+may be evicted, so a model must accept either outcome for a way whose flow
+may still have a line.
 
 The flow index of a transient context is bucket x 2. A packet without a flow
 context has flow index all ones (0xFFFFFF in the trailer, 0xFFFFFFFF in event
@@ -2158,7 +2166,7 @@ given in hexadecimal.
      - ``TABLE_BASE_LO``
      - RW
      - 00000000
-     - Table base [31:0], bits [7:0] taken as zero
+     - Table base [31:0], bits [7:0] read 0 and are taken as zero
    * - 0x0044
      - ``TABLE_BASE_HI``
      - RW
@@ -2322,8 +2330,11 @@ table below and stay set until software writes 1 to them.
    * - BANK_REJECTED
      - A write to the old bank of a pending swap is refused
 
-The block time counts in ns with 24 fraction bits. It is 0 after reset and
-grows by ``TIME_INCREMENT`` every cycle. Reads return its integer part. A
+The block time counts in ns with 24 fraction bits. It is 0 in the first
+cycle after reset and grows by ``TIME_INCREMENT`` in every cycle after it.
+Reads return its integer part, which takes each carry out of the fraction
+one cycle late, so in the cycle after a carry it reads 1 below the integer
+part of the exact sum. A
 ``TIME_LO`` read returns bits [31:0] and latches bits [63:32] of the same
 cycle for the next ``TIME_HI`` read. A ``TIME_HI`` write loads the block time
 with the written high word and the low word last written to ``TIME_LO``, all
@@ -2503,7 +2514,8 @@ offset. Offset 0x3C is not defined.
      - 00000000
      - [0] descriptor interrupt pending
 
-The base and size registers configure the ring. A write to one of them while
+The base and size registers configure the ring, and the base registers read
+back as written. A write to one of them while
 the ring's ENABLE is 1 or its IDLE is 0 is rejected. So is a write of
 ``RING_CTRL`` that sets ENABLE while IDLE is 0. A rejected write has no
 effect, gets SLVERR, sets ``RING_STATUS.CONFIG_REJECTED`` and
@@ -2603,6 +2615,9 @@ each.
      - Rules M1 to M4 of section 7.4.
    * - Several new flows on one fill
      - Matching first, then insertion in arrival order (section 7.3).
+   * - Cache line replacement
+     - Free among the lines that no packet references and no fill waits on
+       (section 7.3).
    * - Scanner and packets on one flow
      - The scanner skips referenced, pending and transient lines and ages
        against the slice's reference time (section 7.7).
