@@ -649,7 +649,8 @@ The parser gives three offsets of 8 bits each, as the table below shows. Here
      - ``l3_offset + 4 x IHL`` for IPv4, ``l3_offset + 40`` for IPv6
    * - ``payload_offset``
      - ``l4_offset`` plus 4 x the TCP data offset field (used as found) for
-       TCP, 8 for UDP, and 0 otherwise. A later fragment gets ``l4_offset``.
+       TCP and 8 for UDP. Other protocols and later fragments get
+       ``l4_offset``.
 
 4.4 Flow key and hashes
 -----------------------
