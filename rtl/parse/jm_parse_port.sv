@@ -41,6 +41,8 @@ module jm_parse_port
   localparam int unsigned L3_BYTES = 40;
   localparam int unsigned KEY_BYTES = 38;
   localparam int unsigned OFFSET_MAX = 255;
+  localparam int unsigned TCP_BYTES = 13;
+  localparam int unsigned UDP_BYTES = 4;
 
   localparam logic [15:0] TPID_CUSTOMER = 16'h8100;
   localparam logic [15:0] TPID_SERVICE = 16'h88A8;
@@ -267,6 +269,7 @@ module jm_parse_port
   logic        [           3:0]      tcp_data_offset;
   logic                              ip;
   logic                              ports_wanted;
+  logic        [        LEN_W-1:0]   ports_needed;
   logic                              ports_truncated;
   l4_type_e                          l4;
   logic        [HDR_OFFSET_W:0]      payload_offset;
@@ -275,7 +278,7 @@ module jm_parse_port
   flow_key_t                         key;
   parse_t                            parse;
 
-  // L4 starts at byte 82 at most, so the fields read here are in the header
+  // L4 starts at byte 82 at most, so the TCP bytes read here end in the header
   always_comb begin
     for (int unsigned index = 0; index < 4; index++) begin
       l4_bytes[index] = ((32'(s3_l4_offset_q) + index) < HEADER_BYTES)
@@ -288,8 +291,9 @@ module jm_parse_port
   assign ip = (s3_l3_q == L3_IPV4) || (s3_l3_q == L3_IPV6);
   assign ports_wanted = ip && !s3_later_fragment_q
       && ((s3_protocol_q == PROTOCOL_TCP) || (s3_protocol_q == PROTOCOL_UDP));
+  assign ports_needed = (s3_protocol_q == PROTOCOL_TCP) ? LEN_W'(TCP_BYTES) : LEN_W'(UDP_BYTES);
   assign ports_truncated = ports_wanted
-      && ((LEN_W'(s3_l4_offset_q) + LEN_W'(4)) > s3_packet_q.length);
+      && ((LEN_W'(s3_l4_offset_q) + ports_needed) > s3_packet_q.length);
   assign malformed = (s3_l3_q == L3_MALFORMED) || ports_truncated;
 
   always_comb begin
@@ -297,12 +301,9 @@ module jm_parse_port
     payload_offset = (HDR_OFFSET_W + 1)'(s3_l4_offset_q);
     if (ip && !malformed && !s3_later_fragment_q) begin
       if (s3_protocol_q == PROTOCOL_TCP) begin
-        l4 = L4_TCP;
-        if (((32'(s3_l4_offset_q) + 13) <= HEADER_BYTES)
-            && ((LEN_W'(s3_l4_offset_q) + LEN_W'(13)) <= s3_packet_q.length)) begin
-          payload_offset = (HDR_OFFSET_W + 1)'(s3_l4_offset_q)
-              + (HDR_OFFSET_W + 1)'({tcp_data_offset, 2'b00});
-        end
+        l4             = L4_TCP;
+        payload_offset = (HDR_OFFSET_W + 1)'(s3_l4_offset_q)
+            + (HDR_OFFSET_W + 1)'({tcp_data_offset, 2'b00});
       end else if (s3_protocol_q == PROTOCOL_UDP) begin
         l4             = L4_UDP;
         payload_offset = (HDR_OFFSET_W + 1)'(s3_l4_offset_q) + (HDR_OFFSET_W + 1)'(8);
@@ -498,6 +499,8 @@ module jm_parse_port
   initial begin
     assert (STAGE_W >= 3)
     else $fatal(1, "%m: stage width %0d cannot number six stages", STAGE_W);
+    assert (14 + 4 * 2 + 4 * 15 + TCP_BYTES <= HEADER_BYTES)
+    else $fatal(1, "%m: the last TCP byte lies past the %0d header bytes", HEADER_BYTES);
   end
 
   frame_end_has_header :
@@ -507,6 +510,15 @@ module jm_parse_port
   slots_never_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(open_q) <= SLOTS)
   else $error("%m: more than %0d frames between beat 0 and frame end", SLOTS);
+
+  transport_bytes_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4_valid_q && ((s4_packet_q.parse.flow_class.l4 == L4_TCP)
+      || (s4_packet_q.parse.flow_class.l4 == L4_UDP))
+      |-> ((LEN_W'(s4_packet_q.parse.l4_offset)
+      + LEN_W'((s4_packet_q.parse.flow_class.l4 == L4_TCP) ? TCP_BYTES : UDP_BYTES))
+      <= s4_packet_q.length))
+  else $error("%m: transport header of a flow packet cut short");
 
   header_index_known :
   assert property (@(posedge clk) disable iff (!rst_n) header_valid |-> (header.index != 2'd3))

@@ -192,7 +192,8 @@ module tb_parse;
 
     is_ip   = (l3_type == L3_IPV4 || l3_type == L3_IPV6);
     payload = l4;
-    if (is_ip && !later && (protocol == 6 || protocol == 17) && l4 + 4 > length) malformed = 1;
+    if (is_ip && !later && protocol == 6 && l4 + 13 > length) malformed = 1;
+    if (is_ip && !later && protocol == 17 && l4 + 4 > length) malformed = 1;
     if (is_ip && !malformed) begin
       key.protocol = 8'(protocol);
       if (later) begin
@@ -202,7 +203,7 @@ module tb_parse;
         key.src_port = {frame[l4], frame[l4+1]};
         key.dst_port = {frame[l4+2], frame[l4+3]};
         if (protocol == 17) payload = l4 + 8;
-        else if (l4 + 13 <= 96 && l4 + 13 <= length) payload = l4 + 4 * (frame[l4+12] >> 4);
+        else payload = l4 + 4 * (frame[l4+12] >> 4);
       end else begin
         l4_type = L4_OTHER;
       end
@@ -351,6 +352,64 @@ module tb_parse;
     while (frame.size() < 96) frame.push_back(8'h00);
   endfunction
 
+  // Short transport headers: every tag count, IHL and fragment kind, with
+  // lengths around the last transport byte the parser must read
+  class directed_frame_c;
+    byte unsigned bytes [$];
+    int unsigned  length;
+  endclass
+
+  directed_frame_c directed_queue[NP][$];
+  int unsigned     directed_cut;
+
+  function automatic void build_short_frames();
+    int unsigned port;
+    port = 0;
+    directed_cut = 0;
+    for (int unsigned tags = 0; tags < 3; tags++) begin
+      for (int unsigned ihl = 4; ihl < 16; ihl++) begin
+        for (int unsigned protocol = 6; protocol <= 17; protocol += 11) begin
+          for (int unsigned fragment = 0; fragment < 3; fragment++) begin
+            int unsigned l3;
+            int unsigned l4;
+            int unsigned needed;
+            // IHL 4 stands for IPv6, which has no fragment field
+            if (ihl == 4 && fragment != 0) continue;
+            l3     = 14 + 4 * tags;
+            l4     = (ihl == 4) ? l3 + 40 : l3 + 4 * ihl;
+            needed = (protocol == 6) ? 13 : 4;
+            for (int unsigned length = (l4 > 60) ? l4 - 1 : 60; length <= l4 + 14; length++) begin
+              directed_frame_c item;
+              item = new();
+              for (int index = 0; index < 96; index++) item.bytes.push_back(8'($urandom()));
+              for (int tag = 0; tag < tags; tag++) begin
+                item.bytes[12+4*tag] = 8'h81;
+                item.bytes[13+4*tag] = 8'h00;
+              end
+              if (ihl == 4) begin
+                item.bytes[l3-2] = 8'h86;
+                item.bytes[l3-1] = 8'hDD;
+                item.bytes[l3]   = 8'h60;
+                item.bytes[l3+6] = 8'(protocol);
+              end else begin
+                item.bytes[l3-2] = 8'h08;
+                item.bytes[l3-1] = 8'h00;
+                item.bytes[l3]   = 8'(8'h40 | ihl);
+                item.bytes[l3+6] = (fragment == 1) ? 8'h20 : 8'h40;
+                item.bytes[l3+7] = (fragment == 2) ? 8'h10 : 8'h00;
+                item.bytes[l3+9] = 8'(protocol);
+              end
+              item.length = length;
+              if (fragment != 2 && length >= l4 + 4 && length < l4 + needed) directed_cut++;
+              directed_queue[port].push_back(item);
+              port = (port + 1) % NP;
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   // ===========================================================================
   // Port drivers
   // ===========================================================================
@@ -376,6 +435,8 @@ module tb_parse;
   // Held-flow case: frames queued per port (1 for the flow), lookups seen
   bit              held_queue          [NP] [  $];
   bit              held_frame          [NP];
+  int unsigned     directed_sent = 0;
+  int unsigned     directed_truncated = 0;
   bit              hold_lookups = 1'b0;
   bit              held_on = 1'b0;
   pkt_id_t         held_seen           [ $];
@@ -431,7 +492,17 @@ module tb_parse;
         end
 
         // Beats
-        if (!in_frame[port] && held_queue[port].size() != 0) begin
+        if (!in_frame[port] && directed_queue[port].size() != 0) begin
+          directed_frame_c item;
+          item = directed_queue[port].pop_front();
+          current[port]        = item.bytes;
+          current_length[port] = item.length;
+          in_frame[port]       = 1'b1;
+          held_frame[port]     = 1'b1;
+          beat_index[port]     = 0;
+          beats_total[port]    = (current_length[port] + 31) / 32;
+          directed_sent++;
+        end else if (!in_frame[port] && held_queue[port].size() != 0) begin
           build_held_frame(current[port], current_length[port], held_queue[port].pop_front());
           in_frame[port]    = 1'b1;
           held_frame[port]  = 1'b1;
@@ -447,7 +518,8 @@ module tb_parse;
           beats_total[port] = (current_length[port] + 31) / 32;
           frames_sent++;
         end
-        // A held-case frame ends only with a free ID, and is always accepted
+        // A held-case or directed frame ends only with a free ID, and is
+        // always accepted
         id_wait = held_frame[port] && (beat_index[port] + 1 == beats_total[port]) &&
             (free_id(port) < 0);
         if (in_frame[port] && !id_wait && (held_frame[port] || $urandom_range(0, 7) != 0)) begin
@@ -485,6 +557,7 @@ module tb_parse;
             packet.mac_time = {$urandom(), $urandom()};
             packet.arrival_time = 64'(cycle) * 2;
             item.wanted = reference(current[port], current_length[port], packet);
+            if (held_frame[port] && item.wanted.packet.parse.flow_class.truncated) directed_truncated++;
             item.flow = item.wanted.packet.parse.flow_valid;
             item.due = cycle + END_DELAY;
             if (item.accepted) begin
@@ -653,6 +726,28 @@ module tb_parse;
              PASSING_FRAMES, cycle - start);
   endtask
 
+  // Frames cut inside the transport bytes the parser must read are
+  // malformed, and every result is checked against the reference
+  task automatic run_short_headers();
+    int unsigned total;
+    watchdog_limit = cycle + HELD_WATCHDOG_CYCLES;
+    build_short_frames();
+    total = 0;
+    for (int port = 0; port < NP; port++) total += directed_queue[port].size();
+    directed_sent      = 0;
+    directed_truncated = 0;
+    wait_ports_idle();
+    for (int slice = 0; slice < NS; slice++) begin
+      while (slice_expect[slice].size() != 0) @(posedge clk);
+    end
+    if (directed_sent != total) fail($sformatf("short headers: %0d of %0d frames sent", directed_sent, total));
+    if (directed_cut == 0 || directed_truncated < directed_cut)
+      fail($sformatf("short headers: %0d malformed, %0d cut in the transport header",
+                     directed_truncated, directed_cut));
+    $display("parse short headers: %0d frames, %0d malformed, %0d of them cut in the transport header",
+             total, directed_truncated, directed_cut);
+  endtask
+
   initial begin
     int unsigned accepted;
     process::self().srandom(SEED);
@@ -681,6 +776,7 @@ module tb_parse;
     $display("parse: %0d frames, %0d lookups, %0d bypass in %0d cycles", frames_sent, lookups_seen,
              bypass_seen, cycle);
     run_held_flow();
+    run_short_headers();
     $display("PASS");
     $finish;
   end
