@@ -195,6 +195,7 @@ module jm_ingress_port
   logic                     drop_now;
   reason_e                  start_reason;
   reason_e                  drop_reason;
+  reason_e                  early_reason;
   reason_e                  final_reason;
   logic                     close;
   logic                     accepted;
@@ -227,10 +228,10 @@ module jm_ingress_port
           start_reason = REASON_DISABLED;
         end else if (in_last_q) begin
           start_reason = REASON_RUNT;
-        end else if (!id_valid) begin
-          start_reason = REASON_NO_ID;
         end else if (!stash_valid || !write_room || !owned_room || !close_room) begin
           start_reason = REASON_NO_CELL;
+        end else if (!id_valid) begin
+          start_reason = REASON_NO_ID;
         end else begin
           begin_frame = 1'b1;
           alloc       = 1'b1;
@@ -257,24 +258,31 @@ module jm_ingress_port
     end
   end
 
-  // Outcome at the last beat
+  // Outcome at the last beat, in counting order
+  // A frame dropped early for a cell, an ID or its length still counts as
+  // giant, runt or bad FCS when one of those applies, because the beat count
+  // goes on through the drop and the FCS flag comes with the last beat.
   always_comb begin
+    if (first) begin
+      early_reason = start_reason;
+    end else if (!accepting_q || dropped_q) begin
+      early_reason = reason_q;
+    end else begin
+      early_reason = drop_reason;
+    end
+
     if (resync_now) begin
       final_reason = REASON_RESYNC;
-    end else if (first) begin
-      final_reason = start_reason;
-    end else if (!accepting_q || dropped_q) begin
-      final_reason = reason_q;
-    end else if (drop_now) begin
-      final_reason = drop_reason;
-    end else if (length < WIDE_LEN_W'(MIN_BYTES)) begin
-      final_reason = REASON_RUNT;
+    end else if (early_reason == REASON_DISABLED) begin
+      final_reason = REASON_DISABLED;
     end else if (length > WIDE_LEN_W'(MAX_BYTES)) begin
       final_reason = REASON_GIANT;
+    end else if (length < WIDE_LEN_W'(MIN_BYTES)) begin
+      final_reason = REASON_RUNT;
     end else if (in_user_q[TIME_W]) begin
       final_reason = REASON_BAD_FCS;
     end else begin
-      final_reason = REASON_NONE;
+      final_reason = early_reason;
     end
   end
 
@@ -619,7 +627,27 @@ module jm_ingress_port
   initial begin
     assert (FRAME_END_DELAY >= 3 && FRAME_END_DELAY < (1 << (NOW_W - 1)))
     else $fatal(1, "%m: frame end delay %0d out of range", FRAME_END_DELAY);
+    assert (MIN_BYTES > BEAT_BYTES)
+    else $fatal(1, "%m: a one-beat frame of %0d bytes would not be a runt", BEAT_BYTES);
+    assert (BEAT_LIMIT * BEAT_BYTES > MAX_BYTES)
+    else $fatal(1, "%m: beat count saturates at or below %0d bytes", MAX_BYTES);
   end
+
+  dropped_frame_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_beat |-> first || (accepting_q && !dropped_q && !drop_now))
+  else $error("%m: beat of a dropped frame pushed for writing");
+
+  length_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last && !resync_now && ((early_reason == REASON_GIANT) || (early_reason == REASON_RUNT))
+      |-> (final_reason == early_reason))
+  else $error("%m: frame dropped for its length counted in another class");
+
+  resync_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last && (early_reason == REASON_RESYNC) |-> resync_now)
+  else $error("%m: frame dropped for resync counted otherwise");
 
   write_fifo_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n) push_beat |-> write_room)

@@ -190,6 +190,7 @@ module tb_pktbuf;
     int unsigned                  length;
     int unsigned                  beats;
     logic                         bad_fcs;
+    logic                         expect_drop;
     longint unsigned              mac_time;
     byte unsigned                 bytes          [];
     logic            [BEAT_W-1:0] beat_data      [];
@@ -208,8 +209,9 @@ module tb_pktbuf;
       port      = port_number;
       length    = frame_length;
       beats     = (frame_length + BEAT_BYTES - 1) / BEAT_BYTES;
-      bad_fcs   = fcs_error;
-      mac_time  = {$urandom, $urandom};
+      bad_fcs     = fcs_error;
+      expect_drop = 1'b0;
+      mac_time    = {$urandom, $urandom};
       bytes     = new[beats * BEAT_BYTES];
       beat_data = new[beats];
       for (int unsigned index = 0; index < beats * BEAT_BYTES; index++) begin
@@ -291,6 +293,8 @@ module tb_pktbuf;
 
   // Counts
   int unsigned     outcome_count       [            8];
+  int unsigned     port_no_id          [           NP];
+  frame_c          directed            [           NP] [$];
   int unsigned     frames_started;
   int unsigned     packets_released;
   int unsigned     beats_read;
@@ -474,7 +478,11 @@ module tb_pktbuf;
       // A beat on the bus stays until taken
       if (!(s_axis_tvalid[port] && !s_axis_tready[port])) begin
         s_axis_tvalid[port] <= 1'b0;
-        if (drive_frame[port] == null && traffic_on) begin
+        if (drive_frame[port] == null && directed[port].size() != 0) begin
+          drive_frame[port] = directed[port].pop_front();
+          drive_beat[port]  = 0;
+          frames_started++;
+        end else if (drive_frame[port] == null && traffic_on) begin
           if (drive_gap[port] > 0) begin
             drive_gap[port]--;
           end else if (cycle >= next_start[port]) begin
@@ -575,18 +583,24 @@ module tb_pktbuf;
     end
     seen = stats_outcome(stats[port]);
     rule = model_outcome(frame, frame.resync_at_last);
+    // A shortage can only replace acceptance: giant, runt and bad FCS
+    // come first in the counting order
     if (seen != rule) begin
       if (!(pressure && (seen == OUT_NO_CELL || seen == OUT_NO_ID)
-            && frame.start == START_CANDIDATE && rule != OUT_RESYNC)) begin
+            && frame.start == START_CANDIDATE && rule == OUT_ACCEPTED)) begin
         $fatal(1, "FAIL: port %0d frame of %0d bytes counted %s, expected %s", port, frame.length,
                seen.name(), rule.name());
       end
     end
-    if (frame.start == START_CANDIDATE && !frame.header_seen && seen != OUT_NO_CELL
-        && seen != OUT_NO_ID && !(seen == OUT_RESYNC && frame.resync_at_last)) begin
+    if (frame.expect_drop && seen != OUT_NO_CELL && seen != OUT_NO_ID) begin
+      $fatal(1, "FAIL: port %0d frame sent to an empty pool counted %s", port, seen.name());
+    end
+    if (frame.start == START_CANDIDATE && !frame.header_seen && (seen == OUT_ACCEPTED || !pressure)
+        && !(seen == OUT_RESYNC && frame.resync_at_last)) begin
       $fatal(1, "FAIL: port %0d frame without header counted %s", port, seen.name());
     end
     outcome_count[seen]++;
+    if (seen == OUT_NO_ID) port_no_id[port]++;
     if (frame.header_seen) begin
       end_expect_t item_end;
       item_end.due      = frame.last_cycle + FRAME_END_DELAY;
@@ -1140,6 +1154,47 @@ module tb_pktbuf;
     release_burst = 1'b0;
   endtask
 
+  // With every ID pool empty, each port gets a frame that must be dropped,
+  // then a two-beat runt, short and long bad-FCS frames and a giant, which
+  // must be counted in their own classes, then another frame to drop.
+  task automatic empty_pool_classes();
+    int unsigned counted[8];
+    foreach (counted[index]) counted[index] = outcome_count[index];
+    for (int unsigned port = 0; port < NP; port++) begin
+      frame_c frame;
+      frame             = new(port, 100, 1'b0);
+      frame.expect_drop = 1'b1;
+      directed[port].push_back(frame);
+      frame = new(port, MIN_BYTES - 10, 1'b0);
+      directed[port].push_back(frame);
+      frame = new(port, 100, 1'b1);
+      directed[port].push_back(frame);
+      frame = new(port, 2000, 1'b1);
+      directed[port].push_back(frame);
+      frame = new(port, MAX_BYTES + 100, 1'b0);
+      directed[port].push_back(frame);
+      frame             = new(port, 100, 1'b0);
+      frame.expect_drop = 1'b1;
+      directed[port].push_back(frame);
+    end
+    for (int unsigned port = 0; port < NP; port++) begin
+      wait (directed[port].size() == 0 && drive_frame[port] == null);
+    end
+    repeat (FRAME_END_DELAY + 10) @(posedge clk);
+    if (outcome_count[OUT_RUNT] - counted[OUT_RUNT] != NP
+        || outcome_count[OUT_BAD_FCS] - counted[OUT_BAD_FCS] != 2 * NP
+        || outcome_count[OUT_GIANT] - counted[OUT_GIANT] != NP
+        || outcome_count[OUT_ACCEPTED] != counted[OUT_ACCEPTED]) begin
+      $fatal(1, "FAIL: empty ID pools: %0d runt, %0d bad FCS, %0d giant, %0d accepted",
+             outcome_count[OUT_RUNT] - counted[OUT_RUNT],
+             outcome_count[OUT_BAD_FCS] - counted[OUT_BAD_FCS],
+             outcome_count[OUT_GIANT] - counted[OUT_GIANT],
+             outcome_count[OUT_ACCEPTED] - counted[OUT_ACCEPTED]);
+    end
+    $display("tb_pktbuf: empty ID pools: runt, bad FCS and giant frames counted so on %0d ports",
+             NP);
+  endtask
+
   initial begin
     int unsigned seed;
     seed = SEED;
@@ -1177,6 +1232,7 @@ module tb_pktbuf;
     zero_reads          = 0;
     resets              = 0;
     foreach (outcome_count[index]) outcome_count[index] = 0;
+    foreach (port_no_id[index]) port_no_id[index] = 0;
     traffic_on    = 1'b0;
     pressure      = 1'b0;
     hold_releases = 1'b0;
@@ -1291,6 +1347,15 @@ module tb_pktbuf;
     short_only = 1'b1;
     wait (outcome_count[OUT_NO_ID] > 4);
     run_frames(FRAMES_PER_PHASE / 8);
+    for (int unsigned port = 0; port < NP; port++) begin
+      wait (port_no_id[port] != 0);
+    end
+    traffic_on = 1'b0;
+    for (int unsigned port = 0; port < NP; port++) begin
+      wait (drive_frame[port] == null);
+    end
+    repeat (FRAME_END_DELAY + 10) @(posedge clk);
+    empty_pool_classes();
 
     // Release every held single-cell packet at once and measure the rate
     traffic_on = 1'b0;
