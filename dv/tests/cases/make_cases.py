@@ -264,6 +264,63 @@ def counters():
     write("counters.pcap", frames)
 
 
+# -----------------------------------------------------------------------------
+# short_l4: transport headers cut short, at every length around the limit
+# -----------------------------------------------------------------------------
+
+def tagged(index, tags):
+    """Ethernet header with no tag, one 802.1Q tag, or an 802.1ad and an 802.1Q tag."""
+    if tags == 0:
+        return Ether(src=mac(index), dst=mac(index + 1))
+    if tags == 1:
+        return Ether(src=mac(index), dst=mac(index + 1)) / Dot1Q(vlan=100 + index % 50)
+    return Ether(src=mac(index), dst=mac(index + 1), type=0x88A8) / Dot1Q(vlan=200) / Dot1Q(vlan=300 + index % 50)
+
+
+def short_l4():
+    """Frames whose wire length with the FCS is the pcap length plus 4, from
+    l4_offset - 1 to l4_offset + 14 (60 at least), so that the TCP header is
+    cut inside its first 13 bytes or the UDP header inside its first 4, and
+    the next lengths just hold them. IPv4 with IHL 5, 10 and 15 and IPv6,
+    each with 0, 1 and 2 tags, then IPv4 first and later fragments of TCP
+    with IHL 15. No frame is padded."""
+    rng = random.Random(7)
+    frames = []
+
+    def add(header, l4_offset):
+        lowest = max(60, l4_offset - 1)
+        for length in range(lowest, max(lowest + 1, l4_offset + 14) + 1):
+            whole = bytes(header(len(frames)) / Raw(text(rng, 40)))
+            frame = Ether(whole[:length - 4])
+            assert bytes(frame) == whole[:length - 4]
+            frames.append(frame)
+
+    for tags in range(3):
+        l3_offset = 14 + 4 * tags
+        for ihl in (5, 10, 15):
+            options = b"\x01" * (4 * (ihl - 5))
+            for protocol in (TCP, UDP):
+                add(lambda index, tags=tags, options=options, protocol=protocol:
+                    tagged(index, tags) / IP(src="10.30.%d.%d" % (tags, ihl), dst="10.31.0.1", options=options) /
+                    protocol(sport=10000 + index, dport=80 if protocol is TCP else 53),
+                    l3_offset + 4 * ihl)
+        for protocol in (TCP, UDP):
+            add(lambda index, tags=tags, protocol=protocol:
+                tagged(index, tags) / IPv6(src="2001:db8:30::%d" % (tags + 1), dst="2001:db8:31::1") /
+                protocol(sport=10000 + index, dport=80 if protocol is TCP else 53),
+                l3_offset + 40)
+
+    options = b"\x01" * 40
+    add(lambda index: tagged(index, 0) / IP(src="10.32.0.1", dst="10.31.0.1", options=options, flags="MF", frag=0) /
+        TCP(sport=10000 + index, dport=80), 74)
+    add(lambda index: tagged(index, 0) / IP(src="10.32.0.2", dst="10.31.0.1", options=options, frag=8, proto=6) /
+        Raw(text(rng, 20)), 74)
+
+    for index, frame in enumerate(frames):
+        frame.time = index
+    wrpcap(os.path.join(HERE, "short_l4.pcap"), frames)
+
+
 def main():
     smoke()
     cellcount()
@@ -271,6 +328,7 @@ def main():
     pattern2()
     nonflow_mix()
     counters()
+    short_l4()
     return 0
 
 
