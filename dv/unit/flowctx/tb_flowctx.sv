@@ -374,6 +374,18 @@ module tb_flowctx;
   logic                       burst_failed;
   logic        [MEM_ID_W-1:0] ids_reading         [$];
 
+  // Interleaved read data: beats of up to OPEN_BURSTS open bursts in random
+  // order, each burst still in its own beat order and ending with rlast
+  localparam int unsigned OPEN_BURSTS = 4;
+  logic                       interleave_reads = 1'b0;
+  read_req_t                  open_bursts         [$];
+  int unsigned                open_beats          [$];
+  int unsigned                open_error_beat     [$];
+  int unsigned                open_pick;
+  int unsigned                interleaved_beats = 0;
+  logic        [MEM_ID_W-1:0] last_beat_id;
+  logic                       last_beat_last = 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     read_req_t   request;
     write_req_t  write_req;
@@ -410,8 +422,56 @@ module tb_flowctx;
       end
       arready <= steady_reads || ($urandom_range(99) < 80);
 
+      // Read data, interleaved between open bursts
+      if (interleave_reads) begin
+        if (rvalid && rready) begin
+          if (!last_beat_last && rid != last_beat_id) begin
+            interleaved_beats++;
+          end
+          last_beat_id   = rid;
+          last_beat_last = rlast;
+          rvalid <= 1'b0;
+          open_beats[open_pick]++;
+          if (rlast) begin
+            foreach (ids_reading[index]) begin
+              if (ids_reading[index] == rid) begin
+                ids_reading.delete(index);
+                break;
+              end
+            end
+            open_bursts.delete(open_pick);
+            open_beats.delete(open_pick);
+            open_error_beat.delete(open_pick);
+          end
+        end
+        for (int index = 0; index < reads_waiting.size(); index++) begin
+          if (open_bursts.size() < OPEN_BURSTS && reads_waiting[index].due <= cycle
+              && !hold_reads) begin
+            open_bursts.push_back(reads_waiting[index]);
+            open_beats.push_back(0);
+            // A failed read has its error on one beat only
+            if ($urandom_range(99) < read_error_percent) begin
+              open_error_beat.push_back($urandom_range(3));
+              reads_failed++;
+            end else begin
+              open_error_beat.push_back(4);
+            end
+            reads_waiting.delete(index);
+            index--;
+          end
+        end
+        if (!(rvalid && !rready) && open_bursts.size() != 0 && $urandom_range(3) != 0) begin
+          open_pick = $urandom_range(open_bursts.size() - 1);
+          rvalid <= 1'b1;
+          rid    <= open_bursts[open_pick].id;
+          rdata  <= read_beat(open_bursts[open_pick].address + 64'(open_beats[open_pick] * 64));
+          rresp  <= (open_error_beat[open_pick] == open_beats[open_pick]) ? 2'b10 : 2'b00;
+          rlast  <= (open_beats[open_pick] == 3);
+        end
+      end
+
       // Read data, one whole burst at a time
-      if (rvalid && rready) begin
+      if (!interleave_reads && rvalid && rready) begin
         burst_beat++;
         if (rlast) begin
           rvalid <= 1'b0;
@@ -424,7 +484,7 @@ module tb_flowctx;
           end
         end
       end
-      if (!burst_active) begin
+      if (!interleave_reads && !burst_active) begin
         pick = reads_waiting.size();
         for (int index = 0; index < reads_waiting.size(); index++) begin
           if (reads_waiting[index].due <= cycle
@@ -452,7 +512,8 @@ module tb_flowctx;
           end
         end
       end
-      if (burst_active && !(rvalid && !rready) && !(rvalid && rready && rlast)) begin
+      if (!interleave_reads && burst_active && !(rvalid && !rready)
+          && !(rvalid && rready && rlast)) begin
         rvalid <= 1'b1;
         rid    <= burst.id;
         rdata  <= read_beat(burst.address + 64'(burst_beat * 64));
@@ -2776,6 +2837,9 @@ module tb_flowctx;
     // line_aging_behind_full_end_queue
     case_age_after_hit(AGE_FIRST);
 
+    // interleaved_fills
+    case_interleaved_fills();
+
     // cache flush, then every live context must be in memory
     @(posedge clk);
     cache_flush <= 1'b1;
@@ -2864,6 +2928,39 @@ module tb_flowctx;
       age_stuck <= 0;
     end
   end
+
+  // ===========================================================================
+  // Fills with interleaved read data
+  // ===========================================================================
+
+  // Packets of random flows at a tenth above one per cycle, while the memory
+  // interleaves the beats of up to four open bursts. Every hand-off is
+  // checked against its flow's context, so a bucket assembled from the beats
+  // of another ID fails the check.
+  task automatic case_interleaved_fills();
+    localparam int unsigned INTERLEAVE_CYCLES = 4000;
+    int unsigned failed_before;
+
+    wait_idle();
+    failed_before      = reads_failed;
+    interleave_reads   = 1'b1;
+    read_error_percent = 2;
+    line_rate_percent  = 10;
+    last_progress      = cycle;
+    wait_cycles(INTERLEAVE_CYCLES);
+    line_rate_percent = 0;
+    wait_idle();
+    read_error_percent = 0;
+    interleave_reads   = 1'b0;
+    if (interleaved_beats == 0) begin
+      fail("interleaved fills: no read beat came between the beats of another burst");
+    end
+    if (reads_failed == failed_before) begin
+      fail("interleaved fills: no read error in an interleaved burst");
+    end
+    $display("interleaved fills: %0d interleaved beats, %0d failed reads", interleaved_beats,
+             reads_failed - failed_before);
+  endtask
 
   // ===========================================================================
   // Idle after a disable under scanner load
