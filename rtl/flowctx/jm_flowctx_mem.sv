@@ -173,56 +173,125 @@ module jm_flowctx_mem
   // Read data
   // ===========================================================================
 
-  // Beats of one burst are gathered whole; bursts of other IDs may come in
-  // any order between them but not interleaved with them.
-  logic                                     gather_full_q;
-  logic [GATHER_BEAT_W-1:0]                 gather_beat_q;
-  logic                                     running_q;
-  logic [   FILL_BEATS-1:0][AXI_DATA_W-1:0] gather_data_q;
-  logic                                     gather_error_q;
-  logic [     MEM_ID_W-1:0]                 gather_id_q;
-  logic [     SLICE_IW-1:0]                 gather_slice;
-  logic                                     gather_taken;
-  logic                                     beat_taken;
+  // Each ID gathers its first beats in its own row of the part RAMs, one RAM
+  // per beat, and the last beat reads them out. A beat is either written or,
+  // as the last one, read, so single-port RAMs take one beat every cycle.
+  localparam int unsigned TAG_W = FID_W + ((NS > 1) ? SLICE_IW : 0);
+  localparam int unsigned TAGS = 1 << TAG_W;
+  localparam int unsigned PART_BEATS = FILL_BEATS - 1;
 
-  assign gather_slice = id_slice(gather_id_q, FID_W);
-  assign gather_taken = gather_full_q && fill_ready_slot[gather_slice];
-  assign m_mem_rready = running_q && (!gather_full_q || gather_taken);
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [GATHER_BEAT_W-1:0] beat_count_t;
+
+  logic                                         running_q;
+  logic                                         beat_taken;
+  logic                                         beat_go;
+  logic                                         beat_valid_q;
+  tag_t                                         beat_tag_q;
+  logic                                         beat_last_q;
+  logic                                         beat_error_q;
+  logic        [AXI_DATA_W-1:0]                 beat_data_q;
+  beat_count_t [      TAGS-1:0]                 part_count_q;
+  logic        [      TAGS-1:0]                 part_error_q;
+  beat_count_t                                  beat_count;
+  logic                                         beat_error;
+  logic        [PART_BEATS-1:0]                 part_write;
+  logic                                         part_read;
+  logic        [PART_BEATS-1:0][AXI_DATA_W-1:0] part_data;
+  logic                                         fill_full_q;
+  tag_t                                         fill_tag_q;
+  logic                                         fill_error_q;
+  logic        [AXI_DATA_W-1:0]                 fill_last_q;
+  logic        [  SLICE_IW-1:0]                 fill_slice;
+  logic                                         fill_taken;
+
+  // Beat register
+  assign fill_slice   = id_slice(MEM_ID_W'(fill_tag_q), FID_W);
+  assign fill_taken   = fill_full_q && fill_ready_slot[fill_slice];
+  assign beat_go      = beat_valid_q && (!beat_last_q || !fill_full_q || fill_taken);
+  assign m_mem_rready = running_q && (!beat_valid_q || beat_go);
   assign beat_taken   = m_mem_rvalid && m_mem_rready;
+  assign beat_count   = part_count_q[beat_tag_q];
+  assign beat_error   = part_error_q[beat_tag_q] || beat_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gather_full_q  <= 1'b0;
-      gather_beat_q  <= '0;
-      gather_error_q <= 1'b0;
-    end else begin
-      if (beat_taken) begin
-        gather_beat_q  <= m_mem_rlast ? '0 : gather_beat_q + 1'b1;
-        gather_error_q <= ((gather_beat_q == '0) ? 1'b0 : gather_error_q) || m_mem_rresp[1];
-      end
-      if (beat_taken && m_mem_rlast) begin
-        gather_full_q <= 1'b1;
-      end else if (gather_taken) begin
-        gather_full_q <= 1'b0;
-      end
+      beat_valid_q <= 1'b0;
+    end else if (beat_taken) begin
+      beat_valid_q <= 1'b1;
+    end else if (beat_go) begin
+      beat_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_taken) begin
-      gather_data_q[gather_beat_q] <= m_mem_rdata;
-      gather_id_q                  <= m_mem_rid;
+      beat_tag_q   <= tag_t'(m_mem_rid);
+      beat_last_q  <= m_mem_rlast;
+      beat_error_q <= m_mem_rresp[1];
+      beat_data_q  <= m_mem_rdata;
+    end
+  end
+
+  // Beat count and error of each ID
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_count_q <= '0;
+      part_error_q <= '0;
+    end else if (beat_go) begin
+      part_count_q[beat_tag_q] <= beat_last_q ? '0 : beat_count + 1'b1;
+      part_error_q[beat_tag_q] <= !beat_last_q && beat_error;
+    end
+  end
+
+  // Part RAMs
+  assign part_read = beat_go && beat_last_q;
+
+  for (genvar beat = 0; beat < PART_BEATS; beat++) begin : g_part
+    assign part_write[beat] = beat_go && !beat_last_q && (beat_count == beat_count_t'(beat));
+
+    jm_ram_sp #(
+        .DEPTH(TAGS),
+        .WIDTH(AXI_DATA_W)
+    ) u_ram (
+        .clk  (clk),
+        .req  (part_write[beat] || part_read),
+        .we   (part_write[beat]),
+        .addr (beat_tag_q),
+        .wdata(beat_data_q),
+        .rdata(part_data[beat])
+    );
+  end
+
+  // Assembled bucket
+  // The first beats stay on the RAM outputs, which hold until the next read.
+  // No read is made while a bucket waits for its slice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_full_q <= 1'b0;
+    end else if (part_read) begin
+      fill_full_q <= 1'b1;
+    end else if (fill_taken) begin
+      fill_full_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (part_read) begin
+      fill_tag_q   <= beat_tag_q;
+      fill_error_q <= beat_error;
+      fill_last_q  <= beat_data_q;
     end
   end
 
   always_comb begin
     fill_valid = '0;
-    fill_valid[gather_slice] = gather_full_q;
+    fill_valid[fill_slice] = fill_full_q;
   end
 
-  assign fill.id    = gather_id_q & MEM_ID_W'((1 << FID_W) - 1);
-  assign fill.error = gather_error_q;
-  assign fill.data  = gather_data_q;
+  assign fill.id    = MEM_ID_W'(fill_tag_q[FID_W-1:0]);
+  assign fill.error = fill_error_q;
+  assign fill.data  = {fill_last_q, part_data};
 
   // ===========================================================================
   // Table clear
@@ -409,16 +478,12 @@ module jm_flowctx_mem
     end
   end
 
-  logic burst_error;
-
-  assign burst_error = ((gather_beat_q != '0) && gather_error_q) || m_mem_rresp[1];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bus_error <= '0;
     end else begin
       bus_error <= stat_count_t'(response_taken && m_mem_bresp[1])
-          + stat_count_t'(beat_taken && m_mem_rlast && burst_error);
+          + stat_count_t'(part_read && beat_error);
     end
   end
 
@@ -443,16 +508,41 @@ module jm_flowctx_mem
   ))
   else $error("%m: write address changed before it was taken");
 
-  // Read bursts arrive whole
-  no_interleave :
+  // Reads outstanding by ID
+  logic [TAGS-1:0] read_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open_q <= '0;
+    end else begin
+      if (beat_taken && m_mem_rlast) begin
+        read_open_q[tag_t'(m_mem_rid)] <= 1'b0;
+      end
+      if (m_mem_arvalid && m_mem_arready) begin
+        read_open_q[tag_t'(m_mem_arid)] <= 1'b1;
+      end
+    end
+  end
+
+  read_id_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   beat_taken && (gather_beat_q != '0) |-> (m_mem_rid == gather_id_q))
-  else $error("%m: read data interleaved between IDs");
+                   m_mem_arvalid && m_mem_arready |-> !read_open_q[tag_t'(m_mem_arid)])
+  else $error("%m: read issued on an ID already outstanding");
+
+  read_data_of_open_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat_taken |-> (32'(m_mem_rid) < TAGS) && read_open_q[tag_t'(m_mem_rid)])
+  else $error("%m: read data for ID %0h with no read outstanding", m_mem_rid);
+
+  beats_within_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat_valid_q && !beat_last_q |-> (beat_count < beat_count_t'(PART_BEATS)))
+  else $error("%m: more beats than the burst for ID %0h", beat_tag_q);
 
   last_beat_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   beat_taken && m_mem_rlast |-> (gather_beat_q == GATHER_BEAT_W'(FILL_BEATS - 1)))
-  else $error("%m: fill burst of the wrong length");
+                   beat_valid_q && beat_last_q |-> (beat_count == beat_count_t'(PART_BEATS)))
+  else $error("%m: last beat of ID %0h after %0d beats", beat_tag_q, beat_count);
 
   clear_id_free :
   assert property (@(posedge clk) disable iff (!rst_n) clear_response |-> (clear_owed_q != '0))

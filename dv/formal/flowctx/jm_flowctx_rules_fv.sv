@@ -487,13 +487,21 @@ module jm_flowctx_rules_fv
       .g_column[RETURN_COLUMN].g_32x46.u_macro.mem_q;
 
   logic ar_valid;
-  logic gather_full;
+  logic beat_valid;
+  logic beat_last;
+  logic [1:0] beat_tag;
+  logic fill_full;
+  logic [1:0] fill_tag;
   logic job_active;
   logic job_address_sent;
   logic job_data_sent;
 
   assign ar_valid         = u_flowctx.u_mem.ar_valid_q;
-  assign gather_full      = u_flowctx.u_mem.gather_full_q;
+  assign beat_valid       = u_flowctx.u_mem.beat_valid_q;
+  assign beat_last        = u_flowctx.u_mem.beat_last_q;
+  assign beat_tag         = u_flowctx.u_mem.beat_tag_q;
+  assign fill_full        = u_flowctx.u_mem.fill_full_q;
+  assign fill_tag         = u_flowctx.u_mem.fill_tag_q;
   assign job_active       = u_flowctx.u_mem.job_active_q;
   assign job_address_sent = u_flowctx.u_mem.job_address_sent_q;
   assign job_data_sent    = u_flowctx.u_mem.job_data_sent_q;
@@ -524,6 +532,8 @@ module jm_flowctx_rules_fv
   int                             queue_count;
   int                             owed_count;
   int                             open_count;
+  int                             beats_gathered;
+  int                             beats_expected;
   int                             returned_level;
   logic    [      4:0][FID_W-1:0] return_id;
   logic    [      4:0]            return_used;
@@ -580,11 +590,11 @@ module jm_flowctx_rules_fv
       fill_place[id][2] = fill_ready_now[id];
       fill_place[id][3] = ar_valid && (m_mem_arid == MEM_ID_W'(id));
       fill_place[id][4] = u_shadow.read_open_q[id];
-      fill_place[id][5] = gather_full && (u_flowctx.u_mem.gather_id_q == MEM_ID_W'(id));
-      fill_place[id][6] = u_entries.fill_back_q[id];
-      fill_place[id][7] = 1'b0;
+      fill_place[id][5] = beat_valid && beat_last && (beat_tag == 2'(id));
+      fill_place[id][6] = fill_full && (fill_tag == 2'(id));
+      fill_place[id][7] = u_entries.fill_back_q[id];
       place_count = 0;
-      for (int place = 0; place < 7; place++) begin
+      for (int place = 0; place < 8; place++) begin
         place_count += 32'(fill_place[id][place]);
       end
       if ((free_count + 32'(fill_held[id])) != 1) begin
@@ -593,7 +603,7 @@ module jm_flowctx_rules_fv
       if (place_count != 32'(fill_held[id])) begin
         fills_placed = 1'b0;
       end
-      if (u_entries.fill_issued_q[id] != (|fill_place[id][6:3])) begin
+      if (u_entries.fill_issued_q[id] != (|fill_place[id][7:3])) begin
         fills_placed = 1'b0;
       end
       queue_count += 32'(u_entries.fill_back_q[id]);
@@ -634,11 +644,19 @@ module jm_flowctx_rules_fv
 
     // Read port and shadow
     reads_consistent = (!ar_valid || (m_mem_arid < MEM_ID_W'(FILLS)))
-        && (!gather_full || (u_flowctx.u_mem.gather_id_q < MEM_ID_W'(FILLS)))
-        && (u_flowctx.u_mem.gather_beat_q == u_shadow.burst_beat_q)
-        && (u_shadow.burst_open_q || (u_shadow.burst_beat_q == '0))
-        && (!u_shadow.burst_open_q || (u_shadow.read_open_q[u_shadow.burst_tag_q] && !gather_full
-            && (u_flowctx.u_mem.gather_id_q == MEM_ID_W'(u_shadow.burst_tag_q))));
+        && (!beat_valid || (32'(beat_tag) < FILLS)) && (!fill_full || (32'(fill_tag) < FILLS));
+    // Beats of an open read are counted by ID, the last one in the beat
+    // register with all the others
+    for (int id = 0; id < FILLS; id++) begin
+      beats_gathered = 32'(u_flowctx.u_mem.part_count_q[id])
+          + 32'(beat_valid && !beat_last && (beat_tag == 2'(id)));
+      beats_expected = u_shadow.read_open_q[id] ? 32'(u_shadow.read_beats_q[id])
+                     : (fill_place[id][5] ? (FILL_BEATS - 1) : 0);
+      if ((beats_gathered != beats_expected)
+          || (!u_shadow.read_open_q[id] && (u_shadow.read_beats_q[id] != '0))) begin
+        reads_consistent = 1'b0;
+      end
+    end
     for (int bucket = 0; bucket < BUCKETS; bucket++) begin
       open_count = 0;
       for (int id = 0; id < FILLS; id++) begin

@@ -126,22 +126,20 @@ module jm_flowctx_shadow
   // Reads and writes in flight at the memory port
   // ===========================================================================
 
-  logic    [   TAGS-1:0]      read_open_q;
-  bucket_t [   TAGS-1:0]      read_bucket_q;
-  logic    [BUCKETS-1:0]      bucket_read_q;
-  logic                       burst_open_q;
-  tag_t                       burst_tag_q;
-  logic    [ BEAT_W-1:0]      burst_beat_q;
-  logic    [   TAGS-1:0]      write_open_q;
-  bucket_t [   TAGS-1:0]      write_bucket_q;
-  logic    [BUCKETS-1:0][2:0] bucket_writes_q;
-  logic    [        3:0]      write_addresses_q;
-  logic    [        3:0]      write_bursts_q;
-  bucket_t                    read_bucket;
-  bucket_t                    write_bucket;
-  logic                       beat_fire;
-  logic                       data_fire;
-  logic                       response_fire;
+  logic    [   TAGS-1:0]             read_open_q;
+  bucket_t [   TAGS-1:0]             read_bucket_q;
+  logic    [BUCKETS-1:0]             bucket_read_q;
+  logic    [   TAGS-1:0][BEAT_W-1:0] read_beats_q;
+  logic    [   TAGS-1:0]             write_open_q;
+  bucket_t [   TAGS-1:0]             write_bucket_q;
+  logic    [BUCKETS-1:0][       2:0] bucket_writes_q;
+  logic    [        3:0]             write_addresses_q;
+  logic    [        3:0]             write_bursts_q;
+  bucket_t                           read_bucket;
+  bucket_t                           write_bucket;
+  logic                              beat_fire;
+  logic                              data_fire;
+  logic                              response_fire;
 
   always_comb begin
     read_fire = arvalid && arready;
@@ -159,10 +157,9 @@ module jm_flowctx_shadow
     one_fill_per_bucket = !bucket_read_q[read_bucket];
     fill_after_bucket_writes = (bucket_writes_q[read_bucket] == '0);
 
-    // Beats of one burst come together, the last with rlast
+    // Beats of different reads may interleave, the last of each with rlast
     response_of_open_read = (rid < MEM_ID_W'(TAGS)) && read_open_q[tag_t'(rid)]
-        && (!burst_open_q || (tag_t'(rid) == burst_tag_q))
-        && (rlast == (burst_beat_q == BEAT_W'(FILL_BEATS - 1)));
+        && (rlast == (read_beats_q[tag_t'(rid)] == BEAT_W'(FILL_BEATS - 1)));
     // A write response follows the data of every write address taken
     response_of_open_write = (bid < MEM_ID_W'(TAGS)) && write_open_q[tag_t'(bid)]
         && (write_addresses_q == write_bursts_q);
@@ -172,18 +169,14 @@ module jm_flowctx_shadow
     if (!rst_n) begin
       read_open_q       <= '0;
       bucket_read_q     <= '0;
-      burst_open_q      <= 1'b0;
-      burst_tag_q       <= '0;
-      burst_beat_q      <= '0;
+      read_beats_q      <= '0;
       write_open_q      <= '0;
       bucket_writes_q   <= '0;
       write_addresses_q <= '0;
       write_bursts_q    <= '0;
     end else begin
       if (beat_fire) begin
-        burst_open_q <= !rlast;
-        burst_tag_q  <= tag_t'(rid);
-        burst_beat_q <= rlast ? '0 : burst_beat_q + 1'b1;
+        read_beats_q[tag_t'(rid)] <= rlast ? '0 : read_beats_q[tag_t'(rid)] + 1'b1;
         if (rlast) begin
           read_open_q[tag_t'(rid)]                  <= 1'b0;
           bucket_read_q[read_bucket_q[tag_t'(rid)]] <= 1'b0;
