@@ -17,7 +17,7 @@ reach: depth 17
 rules: mode prove
 rules: depth 1
 rulescover: mode cover
-rulescover: depth 22
+rulescover: depth 23
 port: mode prove
 port: depth 1
 portcover: mode cover

@@ -152,9 +152,11 @@ module tb_flowctx_sva;
   bit          write_open           [ TAGS];
   int unsigned write_addresses;
   int unsigned write_bursts;
-  bit          burst_open;
-  int unsigned burst_tag;
-  int unsigned burst_beat;
+  int unsigned read_beats           [ TAGS];
+  int unsigned beat_tag;
+  int unsigned interleaved;
+  int unsigned previous_tag;
+  bit          previous_last;
   bit          traffic;
   int unsigned results;
   int unsigned fills;
@@ -206,27 +208,18 @@ module tb_flowctx_sva;
       end
       if (!m_mem_rvalid || read_taken) begin
         m_mem_rvalid <= 1'b0;
-        if (!burst_open) begin
-          int unsigned tag;
-          tag = $urandom_range(TAGS - 1);
-          if (read_open[tag] && ($urandom_range(1) == 1)) begin
-            burst_open = 1'b1;
-            burst_tag  = tag;
-            burst_beat = 0;
-          end
-        end
-        if (burst_open && ($urandom_range(3) != 0)) begin
+        // Beats of open reads interleave in random order
+        beat_tag = $urandom_range(TAGS - 1);
+        if (read_open[beat_tag] && (read_beats[beat_tag] < FILL_BEATS)
+            && ($urandom_range(3) != 0)) begin
           m_mem_rvalid              <= 1'b1;
-          m_mem_rid                 <= MEM_ID_W'(burst_tag);
-          m_mem_rlast               <= (burst_beat == FILL_BEATS - 1);
+          m_mem_rid                 <= MEM_ID_W'(beat_tag);
+          m_mem_rlast               <= (read_beats[beat_tag] == FILL_BEATS - 1);
           m_mem_rresp               <= ($urandom_range(31) == 0) ? 2'b10 : 2'b00;
           m_mem_rdata               <= '0;
           m_mem_rdata[AXI_DATA_W-1] <= 1'($urandom);
           m_mem_rdata[238:235]      <= 4'($urandom);
-          burst_beat++;
-          if (burst_beat == FILL_BEATS) begin
-            burst_open = 1'b0;
-          end
+          read_beats[beat_tag]++;
         end
       end
       if (!m_mem_bvalid || write_response_taken) begin
@@ -265,11 +258,17 @@ module tb_flowctx_sva;
       end
       if (m_mem_arvalid && m_mem_arready) begin
         read_open[m_mem_arid[1:0]] = 1'b1;
+        read_beats[m_mem_arid[1:0]] = 0;
         fills++;
         reused += int'(read_before[m_mem_arid[1:0]]);
         reads_after_write += int'(bucket_written[m_mem_araddr[9:8]]);
         read_before[m_mem_arid[1:0]] = 1'b1;
         bucket_written[m_mem_araddr[9:8]] = 1'b0;
+      end
+      if (m_mem_rvalid && m_mem_rready) begin
+        interleaved += int'(!previous_last && (m_mem_rid[1:0] != 2'(previous_tag)));
+        previous_tag  = int'(m_mem_rid[1:0]);
+        previous_last = m_mem_rlast;
       end
       if (m_mem_rvalid && m_mem_rready && m_mem_rlast) begin
         read_open[m_mem_rid[1:0]] = 1'b0;
@@ -319,9 +318,9 @@ module tb_flowctx_sva;
     m_mem_rlast         = 1'b0;
     write_addresses     = 0;
     write_bursts        = 0;
-    burst_open          = 1'b0;
-    burst_tag           = 0;
-    burst_beat          = 0;
+    interleaved         = 0;
+    previous_tag        = 0;
+    previous_last       = 1'b1;
     results             = 0;
     fills               = 0;
     reused              = 0;
@@ -333,6 +332,7 @@ module tb_flowctx_sva;
     end
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
       read_open[tag]      = 1'b0;
+      read_beats[tag]     = 0;
       write_open[tag]     = 1'b0;
       read_before[tag]    = 1'b0;
       write_bucket[tag]   = 0;
@@ -352,12 +352,15 @@ module tb_flowctx_sva;
     end
     $display("results %0d, fills %0d, fill IDs reused %0d, writes %0d, reads after a write %0d",
              results, fills, reused, write_addresses, reads_after_write);
+    $display("interleaved read beats %0d", interleaved);
     if (open) begin
       $display("FAIL: lookups or references still open after the drain");
     end else if ((results == 0) || (fills == 0)) begin
       $display("FAIL: traffic did not reach results and fills");
     end else if ((reused == 0) || (write_addresses == 0) || (reads_after_write == 0)) begin
       $display("FAIL: traffic did not reuse a fill ID, write a bucket and read it again");
+    end else if (interleaved == 0) begin
+      $display("FAIL: no read beat came between the beats of another read");
     end else begin
       $display("PASS");
     end
