@@ -76,7 +76,8 @@ module tb_flowctx;
   localparam int unsigned RANDOM_CYCLES = 60000;
   localparam int unsigned OFFSET_CYCLES = 6000;
   localparam int unsigned SCAN_CYCLES = 20000;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  // The last case clears the table a second time
+  localparam int unsigned WATCHDOG_CYCLES = 400000 + 6 * BUCKETS;
   localparam int unsigned STALL_LIMIT = 20000;
   localparam int unsigned SEED = 32'h5eed_0001;
 
@@ -2787,6 +2788,8 @@ module tb_flowctx;
     wait_cycles(10);
     check_memory();
 
+    case_clear_with_cached_lines();
+
     // Results
     $display("hand-offs %0d, retirements %0d, new flows %0d, continued %0d", handoffs, retirements,
              new_flows, continued);
@@ -2928,6 +2931,118 @@ module tb_flowctx;
       fail("idle flow cache: no round had memory traffic after the disable");
     end
     $display("idle after scanner: %0d of %0d rounds busy after the disable", busy_rounds, ROUNDS);
+  endtask
+
+  // ===========================================================================
+  // Table clear with lines in the cache
+  // ===========================================================================
+
+  // Flow K and the random flows leave lines in the cache, K's changed three
+  // times and not written back. The block is disabled and, once idle, the
+  // table is cleared. The clear must write back no line, and every flow's
+  // next packet must miss and start a new context in the zeroed table.
+  int unsigned clear_case_writebacks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && !awid[MEM_ID_W-1]) begin
+      clear_case_writebacks++;
+    end
+  end
+
+  task automatic case_clear_with_cached_lines();
+    localparam int unsigned CLEAR_BOUND = 8 * BUCKETS + 4096;
+    int          flow;
+    int unsigned writebacks_before;
+    int unsigned new_before;
+    int unsigned waited;
+
+    flow = directed_flow(410, bucket_in(1800, 1, 0));
+    @(negedge clk);
+    cfg.enable = 1'b1;
+    for (int other = 0; other < FLOWS; other++) begin
+      new_packet(other);
+    end
+    wait_idle();
+    for (int packet = 0; packet < 3; packet++) begin
+      new_packet(flow);
+      wait_drained();
+    end
+    wait_idle();
+    if (flows[flow].f0 != 3 || flow_in_memory(flow)) begin
+      fail($sformatf("clear case: flow K not held changed in the cache (F0 %0d, in memory %0d)",
+                     flows[flow].f0, flow_in_memory(flow)));
+    end
+
+    // Disable and wait for the cache to go idle, as software waits for ready
+    @(negedge clk);
+    cfg.enable = 1'b0;
+    wait_cycles(4);
+    while (!u_flowctx.idle) begin
+      @(posedge clk);
+    end
+
+    // Time stands still over the clear, so an old context would still be live
+    writebacks_before = clear_case_writebacks;
+    clear_writes      = 0;
+    time_step         = 0;
+    @(posedge clk);
+    table_clear <= 1'b1;
+    @(posedge clk);
+    table_clear <= 1'b0;
+    waited = 0;
+    while (!clear_done && waited < CLEAR_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!clear_done) begin
+      fail($sformatf("clear case: no clear done within %0d cycles", CLEAR_BOUND));
+    end else if (clear_busy) begin
+      fail("clear case: clear busy with clear done");
+    end
+    wait_cycles(10);
+    if (clear_case_writebacks != writebacks_before) begin
+      fail($sformatf("clear case: %0d write-backs during the clear",
+                     clear_case_writebacks - writebacks_before));
+    end
+    check_clear();
+
+    // The table is empty, so no flow has a context left
+    for (int other = 0; other < ALL_FLOWS; other++) begin
+      flows[other].context_valid = 1'b0;
+      flows[other].maybe_lost    = 1'b0;
+    end
+
+    @(negedge clk);
+    time_step     = TIME_STEP;
+    cfg.enable    = 1'b1;
+    last_progress = cycle;
+    new_before    = new_flows;
+    new_packet(flow);
+    wait_idle();
+    if (new_flows != new_before + 1 || flows[flow].f0 != 1) begin
+      fail($sformatf("clear case: flow K continued its old context after the clear (F0 %0d)",
+                     flows[flow].f0));
+    end
+    for (int other = 0; other < FLOWS; other++) begin
+      new_packet(other);
+    end
+    wait_idle();
+    if (new_flows != new_before + 1 + FLOWS) begin
+      fail($sformatf("clear case: %0d of %0d flows started afresh after the clear",
+                     new_flows - new_before, 1 + FLOWS));
+    end
+
+    // Only the new contexts reach memory
+    @(posedge clk);
+    cache_flush <= 1'b1;
+    @(posedge clk);
+    cache_flush <= 1'b0;
+    while (!flush_done) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    check_memory();
+    $display("clear with cached lines: %0d new flows after the clear", new_flows - new_before);
   endtask
 
 endmodule
