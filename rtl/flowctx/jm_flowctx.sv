@@ -164,6 +164,7 @@ module jm_flowctx
   logic                          [   NS-1:0]            scan_ready;
   logic                          [   NS-1:0]            flush_idle;
   logic                          [   NS-1:0]            slice_idle;
+  logic                          [   NS-1:0]            slice_walk;
   slice_stats_t                  [   NS-1:0]            slice_stats;
   jm_flowctx_pkg::bucket_t                              scan_bucket;
   logic                                                 flush_start;
@@ -213,6 +214,8 @@ module jm_flowctx
         .write_done_id      (write_done_id),
         .scan_valid         (scan_valid[slice]),
         .scan_ready         (scan_ready[slice]),
+        .clear_start        (table_clear),
+        .walk_busy          (slice_walk[slice]),
         .scan_bucket        (scan_bucket),
         .flush_start        (flush_start),
         .flush_idle         (flush_idle[slice]),
@@ -230,6 +233,9 @@ module jm_flowctx
   // Memory port
   // ===========================================================================
 
+  logic memory_clear_busy;
+  logic memory_clear_done;
+
   jm_flowctx_mem #(
       .CFG(CFG)
   ) u_mem (
@@ -237,8 +243,8 @@ module jm_flowctx
       .rst_n           (rst_n),
       .cfg             (cfg_q),
       .table_clear     (table_clear),
-      .clear_busy      (clear_busy),
-      .clear_done      (clear_done),
+      .clear_busy      (memory_clear_busy),
+      .clear_done      (memory_clear_done),
       .read_valid      (read_valid),
       .read_ready      (read_ready),
       .read_id         (read_id),
@@ -283,6 +289,32 @@ module jm_flowctx
       .m_mem_rvalid    (m_mem_rvalid),
       .m_mem_rready    (m_mem_rready)
   );
+
+  // ===========================================================================
+  // Table clear
+  // ===========================================================================
+
+  // A clear is done once the zero writes are answered and every slice has
+  // walked its sets. The walk is far shorter than the writes, but the done
+  // pulse of the memory port is held back here if it comes first.
+  logic clear_walk_q;
+  logic clear_walk_busy;
+  logic clear_owed_q;
+
+  assign clear_walk_busy = clear_walk_q && (|slice_walk);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_walk_q <= 1'b0;
+      clear_owed_q <= 1'b0;
+    end else begin
+      clear_walk_q <= table_clear || clear_walk_busy;
+      clear_owed_q <= (memory_clear_done || clear_owed_q) && clear_walk_busy;
+    end
+  end
+
+  assign clear_busy = memory_clear_busy || clear_walk_busy;
+  assign clear_done = (memory_clear_done || clear_owed_q) && !clear_walk_busy;
 
   // ===========================================================================
   // Cache flush
@@ -461,6 +493,19 @@ module jm_flowctx
   pending_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pending_q) <= PENDING_MAX)
   else $error("%m: more memory requests out than fill and write-back entries");
+
+  clear_walks_every_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   table_clear |=> (&slice_walk) && clear_walk_busy && clear_busy)
+  else $error("%m: table clear did not start the set walk of every slice");
+
+`ifndef FORMAL
+  // Left out of proofs, whose harnesses never clear and start from any state
+  // of the zero writes
+  clear_done_after_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_done |-> !(|slice_walk))
+  else $error("%m: table clear reported done while a slice walks its sets");
+`endif
 
   one_command_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) !(clear_busy && flush_busy_q))

@@ -26,7 +26,8 @@ module jm_flowctx_issue
 
     input bucket_t bucket_mask,
 
-    // Start-up walk of the set RAM
+    // Walk of the set RAM, after reset and at a table clear
+    input  logic                clear_start,
     output logic                init_busy,
     output logic [SET_BITS-1:0] init_set,
 
@@ -137,15 +138,20 @@ module jm_flowctx_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
-  // Start-up walk
+  // Set walk
   // ===========================================================================
 
-  // Set state lives in a RAM with no reset, so every set is cleared first
+  // Set state lives in a RAM with no reset, so every set is cleared first. A
+  // table clear walks the sets again, which invalidates every line without
+  // write-back.
   logic       init_busy_q;
   set_index_t init_set_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      init_busy_q <= 1'b1;
+      init_set_q  <= '0;
+    end else if (clear_start) begin
       init_busy_q <= 1'b1;
       init_set_q  <= '0;
     end else if (init_busy_q) begin
@@ -579,6 +585,23 @@ module jm_flowctx_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       (!b_valid || (b_set_q == b_set)) && (!c_valid || (c_set_q == c_set)))
   else $error("%m: set copy of the pass check differs from its stage");
+
+  // A clear is issued only when the block is ready, so it finds no op, fill,
+  // write-back, lookup or visit in the slice
+  clear_on_quiet_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   clear_start |-> !a_valid && !b_valid && !c_valid && !d_valid && !e_valid
+                                   && !f_valid && (lookup_count_q == '0) && !head_valid
+                                   && !context_write_valid && !end_valid && !visit_valid_q
+                                   && !age_valid_q && (flush_state_q == FLUSH_IDLE)
+                                   && (fills_free == FCNT_W'(FILLS))
+                                   && (writes_free == WCNT_W'(WRITES)) && (write_level == '0))
+  else $error("%m: table clear with work in the slice");
+
+  clear_walks_every_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   clear_start |=> init_busy_q && (init_set_q == '0))
+  else $error("%m: table clear did not restart the set walk");
 
   lookup_buffer_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -292,6 +292,38 @@ module jm_flowctx_sets
       line_hit
   ))
   else $error("%m: flow held by two lines of set %0d", c_q.op.set);
+
+`ifndef FORMAL
+  // A set walked after reset or a clear is read back empty by its first op.
+  // The set marks start from the walk, so this is left out of proofs.
+  logic [SETS-1:0] walked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q <= '0;
+    end else if (init_busy) begin
+      walked_q[init_set] <= 1'b1;
+    end else if (c_valid_q) begin
+      walked_q[c_q.op.set] <= 1'b0;
+    end
+  end
+
+  logic walked_set_has_line;
+
+  always_comb begin
+    walked_set_has_line = 1'b0;
+    for (int way = 0; way < LINES; way++) begin
+      if (cur[way].valid || cur[way].pending || cur[way].dirty || (cur[way].refs != '0)) begin
+        walked_set_has_line = 1'b1;
+      end
+    end
+  end
+
+  walked_set_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c_valid_q && walked_q[c_q.op.set] |-> !walked_set_has_line)
+  else $error("%m: line of set %0d outlived the set walk", c_q.op.set);
+`endif
 `endif
 
 endmodule

@@ -66,6 +66,10 @@ module jm_flowctx_slice
     input  logic                      write_done_valid,
     input  logic          [WID_W-1:0] write_done_id,
 
+    // Table clear, and the walk that invalidates every line
+    input  logic clear_start,
+    output logic walk_busy,
+
     // Scanner visits and cache flush
     input  logic    scan_valid,
     output logic    scan_ready,
@@ -372,6 +376,7 @@ module jm_flowctx_slice
       .clk                (clk),
       .rst_n              (rst_n),
       .bucket_mask        (bucket_mask),
+      .clear_start        (clear_start),
       .init_busy          (init_busy),
       .init_set           (init_set),
       .lookup_valid       (lookup_valid),
@@ -586,6 +591,8 @@ module jm_flowctx_slice
   );
 
   assign head_pop = pass_done && pass_final;
+
+  assign walk_busy = init_busy;
 
   // ===========================================================================
   // Idle
