@@ -12,6 +12,14 @@ typedef struct {
   int              serial;
 } jm_burst_t;
 
+// Read data order: whole bursts, or beats of bursts of different IDs
+// interleaved in turn or at random
+typedef enum int {
+  INTERLEAVE_OFF,
+  INTERLEAVE_TURNS,
+  INTERLEAVE_RANDOM
+} jm_interleave_e;
+
 // Address window that the block may write
 typedef struct {
   longint unsigned base;
@@ -33,6 +41,7 @@ class jm_axi_slave;
   int unsigned     ar_ready_percent = 100;
   int unsigned     r_valid_percent = 100;
   bit              reorder = 1;
+  jm_interleave_e  interleave = INTERLEAVE_OFF;
   longint unsigned cycle;
 
   // Injected error responses by 256-byte block address, SLVERR unless the
@@ -66,12 +75,19 @@ class jm_axi_slave;
   // Statistics
   longint unsigned read_bursts, write_bursts, write_beats, busy_write_cycles;
   int              max_reads_outstanding, reads_in_flight;
+  longint unsigned interleaved_beats;
+  int              max_reads_open;
 
   // Drive state
   local bit        ar_ready, aw_ready, w_ready;
   local bit        r_active, b_active;
   local jm_burst_t r_burst, b_burst;
   local int        r_index;
+
+  // Bursts started and not finished while interleaving; r_slot is the one
+  // whose beat is on the bus
+  local jm_burst_t r_open[$];
+  local int        r_slot;
 
   function new(string name, virtual jm_axi_if #(8) vif);
     this.name = name;
@@ -124,6 +140,44 @@ class jm_axi_slave;
     if (eligible.size() == 0) return -1;
     if (!reorder) return eligible[0];
     return eligible[$urandom_range(eligible.size() - 1)];
+  endfunction
+
+  // Due bursts join the open ones, the oldest of each ID first and none of an
+  // ID that already has one open. In random order each joins by chance.
+  local function void open_reads();
+    bit busy[logic [7:0]];
+    foreach (r_open[i]) busy[r_open[i].id] = 1;
+    for (int i = 0; i < read_queue.size();) begin
+      jm_burst_t burst = read_queue[i];
+      if (busy.exists(burst.id)) begin
+        i++;
+        continue;
+      end
+      busy[burst.id] = 1;
+      if (burst.due <= cycle && (interleave == INTERLEAVE_TURNS || $urandom_range(1))) begin
+        burst.done = 0;
+        r_open.push_back(burst);
+        read_queue.delete(i);
+      end else begin
+        i++;
+      end
+    end
+    if (r_open.size() > max_reads_open) max_reads_open = r_open.size();
+  endfunction
+
+  // Next beat while interleaving: the open burst at the head of the turn,
+  // or any at random
+  local function void next_interleaved_beat();
+    open_reads();
+    if (r_open.size() == 0 || $urandom_range(99) >= r_valid_percent) return;
+    r_slot = (interleave == INTERLEAVE_TURNS) ? 0 : $urandom_range(r_open.size() - 1);
+    r_burst = r_open[r_slot];
+    r_index = r_burst.done;
+    r_active = 1;
+    foreach (r_open[i]) if (i != r_slot && r_open[i].done > 0) begin
+      interleaved_beats++;
+      break;
+    end
   endfunction
 
   function logic [1:0] response_for(bit failing, longint unsigned address);
@@ -190,6 +244,7 @@ class jm_axi_slave;
     pending_bytes.delete();
     burst_strobes.delete();
     reads_in_flight = 0;
+    r_open.delete();
     r_active = 0;
     b_active = 0;
     ar_ready = 0;
@@ -259,6 +314,13 @@ class jm_axi_slave;
       apply_writes();
       if (r_active && vif.slave.rready) begin
         r_index++;
+        if (interleave != INTERLEAVE_OFF) begin
+          jm_burst_t burst = r_open[r_slot];
+          burst.done = r_index;
+          r_open.delete(r_slot);
+          if (r_index < burst.beats) r_open.push_back(burst);
+          r_active = 0;
+        end
         if (r_index == r_burst.beats) begin
           if (r_burst.response[1]) failed_reads.push_back(r_burst);
           r_active = 0;
@@ -291,7 +353,8 @@ class jm_axi_slave;
       vif.slave.awready <= aw_ready;
       vif.slave.wready <= w_ready;
 
-      if (!r_active) begin
+      if (!r_active && interleave != INTERLEAVE_OFF) next_interleaved_beat();
+      if (!r_active && interleave == INTERLEAVE_OFF) begin
         int index = pick(read_queue);
         if (index >= 0 && $urandom_range(99) < r_valid_percent) begin
           r_burst = read_queue[index];
@@ -326,7 +389,8 @@ class jm_axi_slave;
   endtask
 
   function bit quiet();
-    return read_queue.size() == 0 && write_queue.size() == 0 && response_queue.size() == 0 && !r_active &&
+    return read_queue.size() == 0 && r_open.size() == 0 && write_queue.size() == 0 && response_queue.size() == 0 &&
+        !r_active &&
         !b_active && wdata_queue.size() == 0;
   endfunction
 endclass
@@ -336,10 +400,16 @@ endclass
 // -----------------------------------------------------------------------------
 
 class jm_flow_memory extends jm_axi_slave;
-  bit records_outstanding[longint unsigned];
+  bit              records_outstanding[longint unsigned];
+
+  // Reads by bucket and two-beat writes (write-backs and scanner deletes)
+  int              bucket_reads[longint unsigned];
+  longint unsigned record_writes;
 
   function new(virtual jm_axi_if #(8) vif);
+    int order;
     super.new("flow memory", vif);
+    if ($value$plusargs("MEM_INTERLEAVE=%d", order)) interleave = jm_interleave_e'(order);
   endfunction
 
   // Rules M1 to M4 of the flow table
@@ -353,6 +423,8 @@ class jm_flow_memory extends jm_axi_slave;
                                  burst.address));
     else reads_outstanding[bucket] = 0;
     reads_outstanding[bucket]++;
+    if (!bucket_reads.exists(bucket)) bucket_reads[bucket] = 0;
+    bucket_reads[bucket]++;
   endfunction
 
   virtual function void on_reset();
@@ -361,6 +433,7 @@ class jm_flow_memory extends jm_axi_slave;
 
   virtual function void on_write_address(jm_burst_t burst);
     longint unsigned bucket = burst.address >> 8;
+    if (burst.beats == 2) record_writes++;
     if (reads_outstanding.exists(bucket))
       jm_report::error($sformatf("flow memory: write to bucket at %h while a read of it is outstanding (M2)",
                                  burst.address));

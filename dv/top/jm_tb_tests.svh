@@ -1991,6 +1991,7 @@ class jm_tests;
   `include "jm_tb_bank_tests.svh"
   `include "jm_tb_ring_churn.svh"
   `include "jm_tb_swap_random.svh"
+  `include "jm_tb_flow_tests.svh"
 
   // ---------------------------------------------------------------------------
   // Dispatch
@@ -2043,6 +2044,8 @@ class jm_tests;
       "bank_back_to_back": bank_back_to_back();
       "bank_ring_full": bank_ring_full();
       "bank_swap_random": bank_swap_random();
+      "fill_interleave": fill_interleave();
+      "clear_cached": clear_cached();
       default: begin
         jm_report::error($sformatf("unknown test '%s'", name));
         env.finish_now();
