@@ -85,9 +85,10 @@ class jm_axi_slave;
   local int        r_index;
 
   // Bursts started and not finished while interleaving; r_slot is the one
-  // whose beat is on the bus
+  // whose beat is on the bus when r_interleaved is set
   local jm_burst_t r_open[$];
   local int        r_slot;
+  local bit        r_interleaved;
 
   function new(string name, virtual jm_axi_if #(8) vif);
     this.name = name;
@@ -144,8 +145,10 @@ class jm_axi_slave;
 
   // Due bursts join the open ones, the oldest of each ID first and none of an
   // ID that already has one open. In random order each joins by chance.
+  // With interleaving turned off the open bursts are finished first.
   local function void open_reads();
     bit busy[logic [7:0]];
+    if (interleave == INTERLEAVE_OFF) return;
     foreach (r_open[i]) busy[r_open[i].id] = 1;
     for (int i = 0; i < read_queue.size();) begin
       jm_burst_t burst = read_queue[i];
@@ -174,6 +177,7 @@ class jm_axi_slave;
     r_burst = r_open[r_slot];
     r_index = r_burst.done;
     r_active = 1;
+    r_interleaved = 1;
     foreach (r_open[i]) if (i != r_slot && r_open[i].done > 0) begin
       interleaved_beats++;
       break;
@@ -245,6 +249,7 @@ class jm_axi_slave;
     burst_strobes.delete();
     reads_in_flight = 0;
     r_open.delete();
+    r_interleaved = 0;
     r_active = 0;
     b_active = 0;
     ar_ready = 0;
@@ -314,12 +319,13 @@ class jm_axi_slave;
       apply_writes();
       if (r_active && vif.slave.rready) begin
         r_index++;
-        if (interleave != INTERLEAVE_OFF) begin
+        if (r_interleaved) begin
           jm_burst_t burst = r_open[r_slot];
           burst.done = r_index;
           r_open.delete(r_slot);
           if (r_index < burst.beats) r_open.push_back(burst);
           r_active = 0;
+          r_interleaved = 0;
         end
         if (r_index == r_burst.beats) begin
           if (r_burst.response[1]) failed_reads.push_back(r_burst);
@@ -353,8 +359,8 @@ class jm_axi_slave;
       vif.slave.awready <= aw_ready;
       vif.slave.wready <= w_ready;
 
-      if (!r_active && interleave != INTERLEAVE_OFF) next_interleaved_beat();
-      if (!r_active && interleave == INTERLEAVE_OFF) begin
+      if (!r_active && (interleave != INTERLEAVE_OFF || r_open.size() > 0)) next_interleaved_beat();
+      if (!r_active && interleave == INTERLEAVE_OFF && r_open.size() == 0) begin
         int index = pick(read_queue);
         if (index >= 0 && $urandom_range(99) < r_valid_percent) begin
           r_burst = read_queue[index];
@@ -390,8 +396,7 @@ class jm_axi_slave;
 
   function bit quiet();
     return read_queue.size() == 0 && r_open.size() == 0 && write_queue.size() == 0 && response_queue.size() == 0 &&
-        !r_active &&
-        !b_active && wdata_queue.size() == 0;
+        !r_active && !b_active && wdata_queue.size() == 0;
   endfunction
 endclass
 
