@@ -184,8 +184,8 @@ the unit's port list unless the table calls it a restriction.
    * - ``flowctx``
      - Sixteen flows (four bits of the source port) map to four buckets by
        their two low bits. The memory answers every read with four beats of
-       one ID in a row, the last with ``rlast``, in any order between IDs,
-       and may return read errors. It answers a write only after the data
+       its ID, the last with ``rlast``, in any order between IDs and with
+       the beats of different IDs interleaved, and may return read errors. It answers a write only after the data
        of every write address taken. Read data is zero except each
        record's valid bit and four key bits. Times, timeouts and the
        scanner interval are zero, and table clear and cache flush are not
@@ -337,8 +337,10 @@ are these:
 - Every fill ID is either free (at or past the never-used counter, or once
   in the free list) or held. A held ID is in exactly one place: the setup
   register, waiting for writes, ready, the read address register, the
-  memory (the memory shadow's open reads), the gather register or the
-  returned-bucket queue, and it counts as issued exactly in the last four.
+  memory (the memory shadow's open reads, with the beats gathered for it
+  counted by ID), the reader's beat register holding its last beat, the
+  assembled bucket or the returned-bucket queue, and it counts as issued
+  exactly in the last five.
   A returned fill is held exactly once in the returned-bucket queue.
 - Each place keeps the bucket that the fill was allocated for, every bucket
   is one of the four, and no two held fills of one bucket are both
@@ -854,7 +856,7 @@ gives each depth and what it covers.
        and a hand-off of a packet of port 1 while a packet of port 0 waits
        on its line.
    * - ``flowctx.rulescover``
-     - 22
+     - 23
      - A fill allocated, a miss sharing a pending fill, and a fill resolved
        and popped.
    * - ``flowctx.portcover``
@@ -1089,7 +1091,7 @@ The next table gives each proof's result and its wall-clock time.
      - 222
    * - ``flowctx.rulescover``
      - ``smtbmc yices``
-     - 22
+     - 23
      - Every cover reached
      - 228
    * - ``flowctx.portcover``

@@ -247,7 +247,10 @@ slave should take their default values.
        ``m_mem_rvalid``, ``m_mem_rready``
      - in (``rready`` out)
      - 8, 512, 2, 1, 1, 1
-     - Read data. Responses to different IDs may return in any order.
+     - Read data. Responses to different IDs may return in any order, and
+       the beats of reads with different IDs may be interleaved. Each beat
+       must carry the ID of an outstanding read, and ``rlast`` must be set
+       on the last beat of each read.
 
 The block issues the four kinds of transaction in the table below. Addresses
 are given in section 7.1.
@@ -441,7 +444,7 @@ table below.
      - No free cell when a beat needed one. The frame is discarded to its last
        beat and every cell it took is returned.
    * - ``no_id``
-     - No free packet ID in the port's pool at the last beat.
+     - No free packet ID in the port's pool at the first beat.
 
 A dropped frame gets no sequence number, no verdict and no record. Whether a
 frame meets ``no_cell`` or ``no_id`` depends on the occupancy of the block,
@@ -1529,7 +1532,7 @@ same status bit. The write still counts as complete for rule M1.
 ``COMMAND.TABLE_CLEAR`` writes zeros to every bucket of the configured table,
 one 4-beat write per bucket, in any order. Lines still in the cache are
 invalidated without write-back. ``STATUS.CLEAR_BUSY`` is 1 until every write
-has its response. Then ``STATUS.CLEAR_DONE`` and ``IRQ_STATUS.CLEAR_DONE``
+has its response and every line of the cache has been invalidated. Then ``STATUS.CLEAR_DONE`` and ``IRQ_STATUS.CLEAR_DONE``
 are set. Memory contents are not trusted after power-up, so software must
 clear the table before the first enable and after any change of base or size.
 
