@@ -1492,7 +1492,9 @@ records).
 ------------------------------------
 
 The cache writes a line back when it is evicted or flushed and was changed
-since it was filled. Inserted lines always count as changed. The memory
+since it was filled. Inserted lines always count as changed, and so does a
+line to which a packet has written its context back (section 6.9), whatever
+the values written. The memory
 transactions obey the rules in the table below, which a bus monitor can
 check.
 
