@@ -945,6 +945,10 @@ those processes.
    * - ``parse.cover``
      - 128
 
+The four flow cache rows come from one run of ``make ci`` with eight jobs,
+after the memory reader came to gather the beats of each read by its ID and
+the harnesses to interleave read data.
+
 The bank rows come from one run of their seven targets with two jobs
 (``make -j2 build/formal/results/proof/bank.engine.result`` and the same for
 the other bank tasks), after the last change to the logic of the bank harnesses, while
@@ -1088,22 +1092,22 @@ The next table gives each proof's result and its wall-clock time.
      - ``smtbmc bitwuzla``
      - 1
      - Proved
-     - 222
+     - 127
    * - ``flowctx.rulescover``
      - ``smtbmc yices``
      - 23
      - Every cover reached
-     - 228
+     - 140
    * - ``flowctx.portcover``
      - ``smtbmc bitwuzla``
      - 20
      - Every cover reached
-     - 122
+     - 126
    * - ``flowctx.cover``
      - ``smtbmc yices``
      - 16
      - Every cover reached
-     - 63
+     - 81
    * - ``verdict.known``
      - ``smtbmc bitwuzla``
      - 1
