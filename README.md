@@ -129,25 +129,25 @@ time.
 | `formal` | 26 | 2,658 s | 14.2 to 57.0 |
 | `mutants` | 30 | 133 s | 57.3 to 59.1 |
 
-On this machine with 8 cores, `.ci/run` on a clean clone of commit 857c000
-passed, with 1,754 s for `make ci`, while the layouts of two units and, for
-its first 22 minutes, `make test-seeds` ran beside it. `make test` gave 112
-passed and 0 failed, `formal` 41 passed (34 proofs and 7 simulation
-checks), `mutants` 31 killed, 3 proved equivalent and 2 waived, and
-coverage 98.5% of lines and 97.1% of branches with all 120 cover points hit
-but the waived one. The closing lines of that run give the time of each
-check, as the table below shows.
+On this machine with 8 cores, `.ci/run` on a clean clone of commit 4325a26
+passed, with 2,209 s for `make ci`, while up to two unit layouts and the
+synthesis of the units ran beside it. `make test` gave 120 passed and 0
+failed, `formal` 41 passed (34 proofs and 7 simulation checks), `mutants`
+31 killed, 3 proved equivalent and 2 waived, and coverage 98.5% of lines
+and 97.2% of branches with all 120 cover points hit but the waived one.
+The closing lines of that run give the time of each check, as the table
+below shows.
 
 | Check | Jobs | Processor time | Minutes from the start |
 | --- | --- | --- | --- |
-| `lint` | 1 | 35 s | 4.2 to 6.4 |
-| `elab` | 1 | 3 s | 6.4 to 6.6 |
-| `test` | 126 | 6,467 s | 0.0 to 28.1 |
-| `coverage` | 1 | 2 s | 28.1 to 28.1 |
-| `formal` | 41 | 2,105 s | 0.0 to 26.3 |
-| `mutants` | 39 | 608 s | 24.4 to 29.2 |
+| `lint` | 1 | 27 s | 1.9 to 2.6 |
+| `elab` | 1 | 2 s | 2.6 to 2.7 |
+| `test` | 134 | 6,843 s | 0.0 to 36.6 |
+| `coverage` | 1 | 2 s | 36.6 to 36.7 |
+| `formal` | 41 | 2,505 s | 0.0 to 32.2 |
+| `mutants` | 39 | 760 s | 26.2 to 36.8 |
 
-The checks took 154 min of processor time, and half of that, 77 minutes, is
+The checks took 169 min of processor time, and half of that, 85 minutes, is
 the estimate for two cores. The two-core run above was of an earlier commit,
 and the two-core time of this one was not measured.
 
@@ -212,9 +212,9 @@ are the requirements' figures.
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit 857c000: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
+| Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit 4325a26: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
 | Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 3 proved equivalent (m19, m34, m35), 2 waived (m04, m28) | `make mutants` |
-| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 120 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
+| Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.2% of branches, every one of the 120 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
 | Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input, on the netlist of commit 2d76979; the later netlists were not timed whole, because each run was ended by the kernel's out-of-memory killer at 13.5 to 18.3 GB (`doc/physical.rst`, sections 4.2 and 4.3) | `make synth` |
 | Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed on the block netlist with the second program bank, before the last changes of the register block and the capture unit; the reset check and unit test pass on every unit netlist (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
@@ -236,7 +236,11 @@ build folder of its own (`BUILD`). One run of the top-level test `insert_curve` 
 the simulator on seed 6 was ended by the kernel's out-of-memory killer and
 passed when run again on its own. The tests added since commit 2336a2c
 (`top/ring_churn`, `top/bank_swap_random`) were run on seeds 1 to 5 in both
-simulators.
+simulators. The fixes of the flow memory reader, the table clear, the
+parser's TCP rule and the drop-class order came after these runs. With them,
+the whole suite ran on seed 1 (`make ci`), and their four top-level tests
+and the unit tests of the flow cache, the parser and the packet buffer on
+seeds 2 and 3 in both simulators, as given under known issues.
 
 | Seed | Commit | Verilator | Simulator |
 | --- | --- | --- | --- |
@@ -370,6 +374,22 @@ other known issues are:
   comes at least four cycles after an enable. A disable within two cycles
   is covered by the unit test of `jm_capdma`. No capture was dropped as
   overload in its runs.
+- The flow memory model interleaves read data between IDs only in
+  `top/fill_interleave` (`+MEM_INTERLEAVE` turns it on in any test), and
+  the event records that test loses as overload are counted but not compared
+  one by one. The unit test of the flow cache interleaves in its own case.
+- `top/clear_cached` has no line that is certainly unchanged at the clear,
+  because every context write-back changes its line. The clear invalidates
+  the cache by the slices' set walk and relies on `STATUS.READY`, which the
+  register block enforces, so the assertion that a slice is quiet at a clear
+  is checked in simulation only. The flow cache proofs do not clear.
+- `top/drop_class_order` cannot tell whether a long frame ran out of cells
+  at its first beat or at a later one, and does not send a frame that meets
+  both an empty ID pool and a full buffer. The proof configuration's case (a
+  12,000-byte frame, then a bad-FCS frame into a full buffer) is not run,
+  because the top-level testbench builds the full configuration only, and
+  the drop-class case of the packet buffer's unit test runs at full size
+  only.
 - The same test on the same seed runs for a different number of cycles in
   Verilator and in the simulator (`top/bank_refusals` by 41 cycles),
   because the two draw different random numbers for the testbench's memory
