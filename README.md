@@ -240,7 +240,8 @@ simulators. The fixes of the flow memory reader, the table clear, the
 parser's TCP rule and the drop-class order came after these runs. With them,
 the whole suite ran on seed 1 (`make ci`), and their four top-level tests
 and the unit tests of the flow cache, the parser and the packet buffer on
-seeds 2 and 3 in both simulators, as given under known issues.
+seeds 2 and 3 in both simulators, where all 28 runs passed (commit
+4325a26, built without coverage).
 
 | Seed | Commit | Verilator | Simulator |
 | --- | --- | --- | --- |
