@@ -6,8 +6,9 @@
 
 // Assertions read the reset in disable iff, and the FIFO and register slice
 // hold in_ready low with it, which the linter counts as synchronous uses of
-// an asynchronous reset. The reset leaves a synchronizer register, so these
-// uses are timed paths. Only reset nets are waived.
+// an asynchronous reset. The reset leaves a synchronizer register, and each
+// unit's layout times these uses from its rst_n port. Only reset nets are
+// waived.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
 
 // The shared package holds every encoding of the interface specification,

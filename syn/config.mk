@@ -19,6 +19,7 @@ export DESIGN_NAME      = $(JM_TOP)
 export DESIGN_NICKNAME  = $(JM_TOP)
 export VERILOG_FILES    = $(strip $(call read_files,$(JM_FILE_LIST)))
 export SDC_FILE         = $(PROJECT_ROOT)/syn/jm_top.sdc
+export JM_SYN_DIR       = $(PROJECT_ROOT)/syn
 
 # -----------------------------------------------------------------------------
 # Macros

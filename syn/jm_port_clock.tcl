@@ -17,22 +17,10 @@
 # fail outputs for hold by the difference between the two corners' trees.
 # A reference pin is timed at each corner with that corner's tree.
 
-# Port delay values of jm_top.sdc, read by running it with every SDC
-# command ignored. The flow's steps drop SDC_FILE, so the file is found
-# beside this one.
-set ::jm_port_sdc [file join [file dirname [file normalize [info script]]] jm_top.sdc]
-
-proc jm_port_delay_values {} {
-  set reader [interp create]
-  $reader eval {proc unknown {args} {return ""}}
-  $reader eval [list source $::jm_port_sdc]
-  set values {}
-  foreach name {input_delay_max input_delay_min output_delay_max output_delay_min} {
-    dict set values $name [$reader eval [list set $name]]
-  }
-  interp delete $reader
-  return $values
-}
+# Port delays of jm_top.sdc, from the same budget table. The flow's steps
+# drop SDC_FILE, so the files are found beside this one.
+set ::jm_syn_dir [file dirname [file normalize [info script]]]
+source [file join $::jm_syn_dir jm_ports.tcl]
 
 # Mean arrival of clk at the unit's register clock pins, early at BC and
 # late at WC, and the pin nearest both
@@ -76,16 +64,21 @@ proc jm_port_clock_pin {} {
 
 proc jm_port_clock {} {
   set pin     [jm_port_clock_pin]
-  set values  [jm_port_delay_values]
-  set inputs  [all_inputs -no_clocks]
-  set outputs [all_outputs]
+  set period  [get_property [get_clocks clk] period]
+  set groups  [jm_port_delays [file join $::jm_syn_dir port_budgets.txt] [jm_design_name] $period]
 
-  unset_input_delay  -clock clk_ports $inputs
-  unset_output_delay -clock clk_ports $outputs
-  set_input_delay  -clock clk -reference_pin $pin -max [dict get $values input_delay_max] $inputs
-  set_input_delay  -clock clk -reference_pin $pin -min [dict get $values input_delay_min] $inputs
-  set_output_delay -clock clk -reference_pin $pin -max [dict get $values output_delay_max] $outputs
-  set_output_delay -clock clk -reference_pin $pin -min [dict get $values output_delay_min] $outputs
+  unset_input_delay  -clock clk_ports [all_inputs -no_clocks]
+  unset_output_delay -clock clk_ports [all_outputs]
+  foreach group $groups {
+    lassign $group direction max min ports
+    if {$direction eq "input"} {
+      set_input_delay  -clock clk -reference_pin $pin -max $max $ports
+      set_input_delay  -clock clk -reference_pin $pin -min $min $ports
+    } else {
+      set_output_delay -clock clk -reference_pin $pin -max $max $ports
+      set_output_delay -clock clk -reference_pin $pin -min $min $ports
+    }
+  }
 }
 
 # The flow repairs timing right after the tree, with no hook in between, so

@@ -7,13 +7,12 @@ source [file join [file dirname [info script]] jm_port_clock.tcl]
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
+# Sign-off slacks come from extracted parasitics only
 set spef $::env(RESULTS_DIR)/6_final.spef
-if {[file exists $spef]} {
-  read_spef $spef
-} else {
-  puts "signoff: no extracted parasitics, global route estimate used"
-  estimate_parasitics -global_routing
+if {![file exists $spef]} {
+  error "signoff: no extracted parasitics ($spef)"
 }
+read_spef $spef
 
 # Port clock of the routed tree, beside the pin that the ports count from
 jm_port_clock_pin
@@ -45,7 +44,7 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -format full_clock_expanded
 }
 
-# Port paths, which count from clk_ports
+# Port paths, which count from the reference pin of the tree
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     puts "signoff: worst $check path from an input at $corner"
@@ -54,6 +53,23 @@ foreach corner $::env(CORNERS) {
     puts "signoff: worst $check path to an output at $corner"
     report_checks -path_delay $delay -corner $corner -to [all_outputs] -format full_clock_expanded
   }
+}
+
+# Synchronized reset: recovery and removal at the reset pins, and the paths
+# from rst_n into logic and through the ready outputs
+foreach corner $::env(CORNERS) {
+  set slacks {}
+  foreach delay {max min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -from [get_ports rst_n]]
+    if {[llength $paths] == 0} {
+      error "signoff: no timed path from rst_n at $corner"
+    }
+    lappend slacks [get_property [lindex $paths 0] slack]
+  }
+  puts [format "signoff: corner %s reset setup %.1f hold %.1f" $corner {*}$slacks]
+  puts "signoff: worst reset paths at $corner"
+  report_checks -path_delay max -corner $corner -from [get_ports rst_n] -format full_clock_expanded
+  report_checks -path_delay min -corner $corner -from [get_ports rst_n] -format full_clock_expanded
 }
 
 # -----------------------------------------------------------------------------

@@ -25,30 +25,43 @@ set_clock_uncertainty $clock_uncertainty [get_clocks {clk clk_ports}]
 # Ports
 # -----------------------------------------------------------------------------
 
-# Logic outside the block takes 30 % of the cycle on each side. Its minimum
-# delay keeps hold checks on the input registers, and the negative output
-# minimum stands for a 20 ps hold time of the register outside. Layout reads
-# the four delays by these names.
-set input_delay_max    625
-set input_delay_min    50
-set output_delay_max   625
-set output_delay_min   -20
-set driving_cell       BUFx2_ASAP7_75t_R
-set output_load        2.0
+# Each port's share of the cycle inside the unit comes from
+# port_budgets.txt, and the logic outside takes the rest. The two shares of
+# a connection between units add up to at most the period, and a port of
+# the block leaves 30 % to the logic outside it. The layout's copy of this
+# file lies elsewhere, so it finds syn/ by JM_SYN_DIR.
+if {[info exists ::env(JM_SYN_DIR)]} {
+  set syn_dir $::env(JM_SYN_DIR)
+} else {
+  set syn_dir [file dirname [info script]]
+}
+source [file join $syn_dir jm_ports.tcl]
 
-set data_inputs [all_inputs -no_clocks]
+set design        [jm_design_name]
+set driving_cell  BUFx2_ASAP7_75t_R
+set output_load   2.0
 
-set_input_delay  -clock clk_ports -max $input_delay_max  $data_inputs
-set_input_delay  -clock clk_ports -min $input_delay_min  $data_inputs
-set_output_delay -clock clk_ports -max $output_delay_max [all_outputs]
-set_output_delay -clock clk_ports -min $output_delay_min [all_outputs]
-set_driving_cell -lib_cell $driving_cell $data_inputs
+foreach group [jm_port_delays [file join $syn_dir port_budgets.txt] $design $clock_period] {
+  lassign $group direction max min ports
+  if {$direction eq "input"} {
+    set_input_delay  -clock clk_ports -max $max $ports
+    set_input_delay  -clock clk_ports -min $min $ports
+  } else {
+    set_output_delay -clock clk_ports -max $max $ports
+    set_output_delay -clock clk_ports -min $min $ports
+  }
+}
+set_driving_cell -lib_cell $driving_cell [all_inputs -no_clocks]
 set_load $output_load [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Reset
 # -----------------------------------------------------------------------------
 
-# rst_n is asynchronous and enters only the reset synchronizer. The
-# synchronized reset leaves a register and is timed as a register path.
-set_false_path -from [get_ports rst_n]
+# The block's rst_n is asynchronous and enters only the reset synchronizer.
+# A unit's rst_n is the synchronized reset, which leaves a register in the
+# top level, and is timed like any port between units: recovery and removal
+# at the reset pins and the paths through the ready outputs.
+if {$design eq "jm_top"} {
+  set_false_path -from [get_ports rst_n]
+}

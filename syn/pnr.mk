@@ -29,6 +29,7 @@ SYN_DONT_USE    := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Every unit at full size, each from the whole file list and one SDC
 SYN_SDC         := syn/jm_synth.sdc
+SYN_CONSTRAINTS := $(SYN_SDC) syn/jm_top.sdc syn/jm_ports.tcl syn/port_budgets.txt
 SYN_FILE_LIST   := rtl/jm_top.f
 SYN_UNITS       := jm_csr jm_verdict jm_parse jm_tcam jm_window jm_engine \
                    jm_dispatch jm_ingress jm_capdma jm_flowctx jm_pktbuf
@@ -50,6 +51,11 @@ PNR_TARGET      ?= finish
 # which have no testbench of their own.
 PNR_UNIT_TESTS  := jm_csr:csr jm_parse:parse jm_verdict:verdict jm_tcam:tcam jm_dispatch:dispatch \
                    jm_engine:engine jm_capdma:capdma jm_pktbuf:pktbuf
+
+# Port budgets of every connection between units, from the top level's
+# netlist with the units as instances
+BUDGET_TABLE    := syn/port_budgets.txt
+BUDGET_CHECK     = python3 syn/check_budgets.py --table $(BUDGET_TABLE) $(addprefix --lib ,$(SYN_STD_LIBS))
 
 # Expands nested -f lists into project paths
 expand_list = $(foreach entry,$(shell sed -e 's/\/\/.*//' -e 's/^-f[[:space:]]*/@/' $(1)), \
