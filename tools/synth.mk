@@ -28,7 +28,7 @@ endef
 # Wall time and peak memory of one run, read by the summaries
 RUN_TIMED := /usr/bin/time -f '%e s %M KB'
 
-$(PNR_BUILD)/synth/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.tcl
+$(PNR_BUILD)/synth/%/status: $(SYN_FILES) $(SYN_CONSTRAINTS) tools/synth.tcl
 	@echo "synth: $*"; mkdir -p $(dir $@); \
 	if $(call gatesyn_run,$*,$(dir $@)); then echo ok; \
 	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
@@ -36,7 +36,7 @@ $(PNR_BUILD)/synth/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.
 synth-units: $(SYN_UNITS:%=$(PNR_BUILD)/synth/%/status)
 
 # Units laid out at the reduced size have a netlist of their own
-$(PNR_BUILD)/synth_layout/%/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.tcl
+$(PNR_BUILD)/synth_layout/%/status: $(SYN_FILES) $(SYN_CONSTRAINTS) tools/synth.tcl
 	@echo "synth: $* at $(PNR_LAYOUT_CFG)"; mkdir -p $(dir $@); \
 	if $(call gatesyn_run,$*,$(dir $@),,CFG=$(PNR_LAYOUT_CFG)); then echo ok; \
 	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
@@ -49,8 +49,10 @@ pnr_synth = $(PNR_BUILD)/$(if $(filter $(1),$(PNR_LAYOUT_UNITS)),synth_layout,sy
 # the block report
 synth:
 	@$(MAKE) --no-print-directory -j$(SYNTH_JOBS) synth-units $(BLOCK_DIR)/glue/status
+	@$(MAKE) --no-print-directory $(PNR_BUILD)/budgets.status
 	@$(MAKE) --no-print-directory -j$(SYNTH_JOBS) synth-block
 	@status=0; \
+	[ "$$(cat $(PNR_BUILD)/budgets.status)" = ok ] || { echo "synth: FAIL port budgets"; status=1; }; \
 	$(MAKE) --no-print-directory synth-summary || status=1; \
 	$(MAKE) --no-print-directory synth-block-summary || status=1; \
 	exit $$status
@@ -93,10 +95,19 @@ awk -v netlists='$(1)' -v instances=$(BLOCK_DIR)/instances.txt -f syn/join_netli
   $(BLOCK_DIR)/glue/jm_top.v > $(2).part 2> $(2).log && mv $(2).part $(2)
 endef
 
-$(BLOCK_DIR)/glue/status: $(SYN_FILES) $(SYN_SDC) syn/jm_top.sdc tools/synth.tcl
+$(BLOCK_DIR)/glue/status: $(SYN_FILES) $(SYN_CONSTRAINTS) tools/synth.tcl
 	@echo "synth: jm_top with the units as black boxes"; mkdir -p $(dir $@); \
 	if $(call gatesyn_run,jm_top,$(dir $@),$(SYN_UNITS)); then echo ok; \
 	else echo "FAIL: see $(dir $@)synth.log"; fi > $@
+
+# Port budgets of the connections between units, read from the top level's
+# netlist and the units' declarations that gatesyn writes beside it
+$(PNR_BUILD)/budgets.status: $(BLOCK_DIR)/glue/status $(BUDGET_TABLE) syn/check_budgets.py
+	@echo "synth: port budgets between units"; log=$(PNR_BUILD)/budgets.log; \
+	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no top-level netlist"; \
+	elif $(BUDGET_CHECK) --netlist $(BLOCK_DIR)/glue/jm_top.v --boxes $(BLOCK_DIR)/glue/jm_top.ref.v.boxes \
+	     > $$log 2>&1; then echo ok; \
+	else echo "FAIL: see $$log"; fi > $@; cat $$log
 
 $(BLOCK_DIR)/join.status: $(BLOCK_DIR)/glue/status $(SYN_UNITS:%=$(PNR_BUILD)/synth/%/status) \
                           syn/join_netlist.awk
@@ -108,7 +119,7 @@ $(BLOCK_DIR)/join.status: $(BLOCK_DIR)/glue/status $(SYN_UNITS:%=$(PNR_BUILD)/sy
 
 # The script ends its log with a "done" section, which a Tcl error skips
 $(BLOCK_DIR)/timing.status: $(BLOCK_DIR)/join.status syn/jm_block_timing.tcl syn/jm_block.sdc \
-                            $(SYN_SDC) syn/jm_top.sdc
+                            $(SYN_CONSTRAINTS)
 	@echo "synth: timing of the block netlist"; log=$(BLOCK_DIR)/timing.log; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no block netlist"; \
 	elif BLOCK_TOP=jm_top BLOCK_NETLIST=$(BLOCK_DIR)/jm_top.v BLOCK_LIBS="$(SYN_STD_LIBS)" \
@@ -387,18 +398,25 @@ synth-gatesim:
 pnr-units: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/layout/$(unit)/signoff.log \
              $(PNR_BUILD)/equiv/$(unit)/status $(PNR_BUILD)/gatesim/$(unit)/status)
 
-# One line a unit, and a failure for any check that did not pass or run
+# The port budget check, then one line a unit with the worst reset path
+# slacks over both corners, and a failure for any check that did not pass
+# or run
 pnr:
+	@$(MAKE) --no-print-directory $(PNR_BUILD)/budgets.status
 	@$(MAKE) --no-print-directory -j1 pnr-units
 	@$(MAKE) --no-print-directory pnr-summary
 
 pnr-summary:
 	@status=0; summary=$(PNR_BUILD)/pnr_summary.txt; \
-	{ printf '%-11s %-6s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %-6s\n' unit size WC_setup WC_hold BC_setup BC_hold drc unrouted equiv min reset test; \
+	{ echo "budgets $$(cat $(PNR_BUILD)/budgets.status 2>/dev/null || echo 'FAIL: not run')"; \
+	  [ "$$(cat $(PNR_BUILD)/budgets.status 2>/dev/null)" = ok ] || status=1; \
+	printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %-6s\n' unit size WC_setup WC_hold BC_setup BC_hold rst_setup rst_hold drc unrouted equiv min reset test; \
 	for unit in $(PNR_UNITS); do \
 	  layout=$(PNR_BUILD)/layout/$$unit; signoff=$$layout/signoff.log; \
 	  slack() { sed -n "s/^signoff: corner $$1 setup \([^ ]*\) hold \([^ ]*\)$$/\1 \2/p" $$signoff 2>/dev/null | tail -1; }; \
 	  read wc_setup wc_hold <<< "$$(slack WC)"; read bc_setup bc_hold <<< "$$(slack BC)"; \
+	  read rst_setup rst_hold <<< "$$(sed -n 's/^signoff: corner [A-Z]* reset setup \([^ ]*\) hold \([^ ]*\)$$/\1 \2/p' $$signoff 2>/dev/null | \
+	    awk 'NR == 1 || $$1 < setup { setup = $$1 } NR == 1 || $$2 < hold { hold = $$2 } END { if (NR == 2) print setup, hold }')"; \
 	  drc=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' $$layout/logs/asap7/$$unit/base/5_2_route.log 2>/dev/null | tail -1); \
 	  unrouted=$$(sed -n 's/^signoff: unrouted nets //p' $$signoff 2>/dev/null | tail -1); \
 	  equiv=$$(head -1 $(PNR_BUILD)/equiv/$$unit/status 2>/dev/null | cut -d: -f1); \
@@ -406,10 +424,11 @@ pnr-summary:
 	  test=$$(sed -n 's/^unit //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null); \
 	  size=$$(case " $(PNR_LAYOUT_UNITS) " in *" $$unit "*) echo layout;; *) echo full;; esac); \
 	  minutes=$$(awk '/^Log +Elapsed/ { table = 1; next } table && /^Total / && NF == 3 { total = $$2 } END { if (total != "") printf "%.0f", total / 60 }' $$layout/flow.log 2>/dev/null); \
-	  printf '%-11s %-6s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
-	    "$${bc_setup:-none}" "$${bc_hold:-none}" "$${drc:-none}" "$${unrouted:-none}" "$${equiv:-none}" \
+	  printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
+	    "$${bc_setup:-none}" "$${bc_hold:-none}" "$${rst_setup:-none}" "$${rst_hold:-none}" \
+	    "$${drc:-none}" "$${unrouted:-none}" "$${equiv:-none}" \
 	    "$${minutes:-none}" "$${reset:-none}" "$${test:-none}"; \
-	  for value in "$$wc_setup" "$$wc_hold" "$$bc_setup" "$$bc_hold"; do \
+	  for value in "$$wc_setup" "$$wc_hold" "$$bc_setup" "$$bc_hold" "$$rst_setup" "$$rst_hold"; do \
 	    awk -v slack="$$value" 'BEGIN { exit !(slack == "" || slack + 0 < 0) }' && status=1; done; \
 	  [ "$$drc" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \
 	  case "$$test" in none*|*PASS) ;; *) status=1;; esac; \
