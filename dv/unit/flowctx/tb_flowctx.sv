@@ -76,7 +76,8 @@ module tb_flowctx;
   localparam int unsigned RANDOM_CYCLES = 60000;
   localparam int unsigned OFFSET_CYCLES = 6000;
   localparam int unsigned SCAN_CYCLES = 20000;
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  // The last case clears the table a second time
+  localparam int unsigned WATCHDOG_CYCLES = 400000 + 6 * BUCKETS;
   localparam int unsigned STALL_LIMIT = 20000;
   localparam int unsigned SEED = 32'h5eed_0001;
 
@@ -374,6 +375,18 @@ module tb_flowctx;
   logic                       burst_failed;
   logic        [MEM_ID_W-1:0] ids_reading         [$];
 
+  // Interleaved read data: beats of up to OPEN_BURSTS open bursts in random
+  // order, each burst still in its own beat order and ending with rlast
+  localparam int unsigned OPEN_BURSTS = 4;
+  logic                       interleave_reads = 1'b0;
+  read_req_t                  open_bursts         [$];
+  int unsigned                open_beats          [$];
+  int unsigned                open_error_beat     [$];
+  int unsigned                open_pick;
+  int unsigned                interleaved_beats = 0;
+  logic        [MEM_ID_W-1:0] last_beat_id;
+  logic                       last_beat_last = 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     read_req_t   request;
     write_req_t  write_req;
@@ -410,8 +423,56 @@ module tb_flowctx;
       end
       arready <= steady_reads || ($urandom_range(99) < 80);
 
+      // Read data, interleaved between open bursts
+      if (interleave_reads) begin
+        if (rvalid && rready) begin
+          if (!last_beat_last && rid != last_beat_id) begin
+            interleaved_beats++;
+          end
+          last_beat_id   = rid;
+          last_beat_last = rlast;
+          rvalid <= 1'b0;
+          open_beats[open_pick]++;
+          if (rlast) begin
+            foreach (ids_reading[index]) begin
+              if (ids_reading[index] == rid) begin
+                ids_reading.delete(index);
+                break;
+              end
+            end
+            open_bursts.delete(open_pick);
+            open_beats.delete(open_pick);
+            open_error_beat.delete(open_pick);
+          end
+        end
+        for (int index = 0; index < reads_waiting.size(); index++) begin
+          if (open_bursts.size() < OPEN_BURSTS && reads_waiting[index].due <= cycle
+              && !hold_reads) begin
+            open_bursts.push_back(reads_waiting[index]);
+            open_beats.push_back(0);
+            // A failed read has its error on one beat only
+            if ($urandom_range(99) < read_error_percent) begin
+              open_error_beat.push_back($urandom_range(3));
+              reads_failed++;
+            end else begin
+              open_error_beat.push_back(4);
+            end
+            reads_waiting.delete(index);
+            index--;
+          end
+        end
+        if (!(rvalid && !rready) && open_bursts.size() != 0 && $urandom_range(3) != 0) begin
+          open_pick = $urandom_range(open_bursts.size() - 1);
+          rvalid <= 1'b1;
+          rid    <= open_bursts[open_pick].id;
+          rdata  <= read_beat(open_bursts[open_pick].address + 64'(open_beats[open_pick] * 64));
+          rresp  <= (open_error_beat[open_pick] == open_beats[open_pick]) ? 2'b10 : 2'b00;
+          rlast  <= (open_beats[open_pick] == 3);
+        end
+      end
+
       // Read data, one whole burst at a time
-      if (rvalid && rready) begin
+      if (!interleave_reads && rvalid && rready) begin
         burst_beat++;
         if (rlast) begin
           rvalid <= 1'b0;
@@ -424,7 +485,7 @@ module tb_flowctx;
           end
         end
       end
-      if (!burst_active) begin
+      if (!interleave_reads && !burst_active) begin
         pick = reads_waiting.size();
         for (int index = 0; index < reads_waiting.size(); index++) begin
           if (reads_waiting[index].due <= cycle
@@ -452,7 +513,8 @@ module tb_flowctx;
           end
         end
       end
-      if (burst_active && !(rvalid && !rready) && !(rvalid && rready && rlast)) begin
+      if (!interleave_reads && burst_active && !(rvalid && !rready)
+          && !(rvalid && rready && rlast)) begin
         rvalid <= 1'b1;
         rid    <= burst.id;
         rdata  <= read_beat(burst.address + 64'(burst_beat * 64));
@@ -2776,6 +2838,9 @@ module tb_flowctx;
     // line_aging_behind_full_end_queue
     case_age_after_hit(AGE_FIRST);
 
+    // interleaved_fills
+    case_interleaved_fills();
+
     // cache flush, then every live context must be in memory
     @(posedge clk);
     cache_flush <= 1'b1;
@@ -2786,6 +2851,8 @@ module tb_flowctx;
     end
     wait_cycles(10);
     check_memory();
+
+    case_clear_with_cached_lines();
 
     // Results
     $display("hand-offs %0d, retirements %0d, new flows %0d, continued %0d", handoffs, retirements,
@@ -2866,6 +2933,39 @@ module tb_flowctx;
   end
 
   // ===========================================================================
+  // Fills with interleaved read data
+  // ===========================================================================
+
+  // Packets of random flows at a tenth above one per cycle, while the memory
+  // interleaves the beats of up to four open bursts. Every hand-off is
+  // checked against its flow's context, so a bucket assembled from the beats
+  // of another ID fails the check.
+  task automatic case_interleaved_fills();
+    localparam int unsigned INTERLEAVE_CYCLES = 4000;
+    int unsigned failed_before;
+
+    wait_idle();
+    failed_before      = reads_failed;
+    interleave_reads   = 1'b1;
+    read_error_percent = 2;
+    line_rate_percent  = 10;
+    last_progress      = cycle;
+    wait_cycles(INTERLEAVE_CYCLES);
+    line_rate_percent = 0;
+    wait_idle();
+    read_error_percent = 0;
+    interleave_reads   = 1'b0;
+    if (interleaved_beats == 0) begin
+      fail("interleaved fills: no read beat came between the beats of another burst");
+    end
+    if (reads_failed == failed_before) begin
+      fail("interleaved fills: no read error in an interleaved burst");
+    end
+    $display("interleaved fills: %0d interleaved beats, %0d failed reads", interleaved_beats,
+             reads_failed - failed_before);
+  endtask
+
+  // ===========================================================================
   // Idle after a disable under scanner load
   // ===========================================================================
 
@@ -2928,6 +3028,118 @@ module tb_flowctx;
       fail("idle flow cache: no round had memory traffic after the disable");
     end
     $display("idle after scanner: %0d of %0d rounds busy after the disable", busy_rounds, ROUNDS);
+  endtask
+
+  // ===========================================================================
+  // Table clear with lines in the cache
+  // ===========================================================================
+
+  // Flow K and the random flows leave lines in the cache, K's changed three
+  // times and not written back. The block is disabled and, once idle, the
+  // table is cleared. The clear must write back no line, and every flow's
+  // next packet must miss and start a new context in the zeroed table.
+  int unsigned clear_case_writebacks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && !awid[MEM_ID_W-1]) begin
+      clear_case_writebacks++;
+    end
+  end
+
+  task automatic case_clear_with_cached_lines();
+    localparam int unsigned CLEAR_BOUND = 8 * BUCKETS + 4096;
+    int          flow;
+    int unsigned writebacks_before;
+    int unsigned new_before;
+    int unsigned waited;
+
+    flow = directed_flow(410, bucket_in(1800, 1, 0));
+    @(negedge clk);
+    cfg.enable = 1'b1;
+    for (int other = 0; other < FLOWS; other++) begin
+      new_packet(other);
+    end
+    wait_idle();
+    for (int packet = 0; packet < 3; packet++) begin
+      new_packet(flow);
+      wait_drained();
+    end
+    wait_idle();
+    if (flows[flow].f0 != 3 || flow_in_memory(flow)) begin
+      fail($sformatf("clear case: flow K not held changed in the cache (F0 %0d, in memory %0d)",
+                     flows[flow].f0, flow_in_memory(flow)));
+    end
+
+    // Disable and wait for the cache to go idle, as software waits for ready
+    @(negedge clk);
+    cfg.enable = 1'b0;
+    wait_cycles(4);
+    while (!u_flowctx.idle) begin
+      @(posedge clk);
+    end
+
+    // Time stands still over the clear, so an old context would still be live
+    writebacks_before = clear_case_writebacks;
+    clear_writes      = 0;
+    time_step         = 0;
+    @(posedge clk);
+    table_clear <= 1'b1;
+    @(posedge clk);
+    table_clear <= 1'b0;
+    waited = 0;
+    while (!clear_done && waited < CLEAR_BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!clear_done) begin
+      fail($sformatf("clear case: no clear done within %0d cycles", CLEAR_BOUND));
+    end else if (clear_busy) begin
+      fail("clear case: clear busy with clear done");
+    end
+    wait_cycles(10);
+    if (clear_case_writebacks != writebacks_before) begin
+      fail($sformatf("clear case: %0d write-backs during the clear",
+                     clear_case_writebacks - writebacks_before));
+    end
+    check_clear();
+
+    // The table is empty, so no flow has a context left
+    for (int other = 0; other < ALL_FLOWS; other++) begin
+      flows[other].context_valid = 1'b0;
+      flows[other].maybe_lost    = 1'b0;
+    end
+
+    @(negedge clk);
+    time_step     = TIME_STEP;
+    cfg.enable    = 1'b1;
+    last_progress = cycle;
+    new_before    = new_flows;
+    new_packet(flow);
+    wait_idle();
+    if (new_flows != new_before + 1 || flows[flow].f0 != 1) begin
+      fail($sformatf("clear case: flow K continued its old context after the clear (F0 %0d)",
+                     flows[flow].f0));
+    end
+    for (int other = 0; other < FLOWS; other++) begin
+      new_packet(other);
+    end
+    wait_idle();
+    if (new_flows != new_before + 1 + FLOWS) begin
+      fail($sformatf("clear case: %0d of %0d flows started afresh after the clear",
+                     new_flows - new_before, 1 + FLOWS));
+    end
+
+    // Only the new contexts reach memory
+    @(posedge clk);
+    cache_flush <= 1'b1;
+    @(posedge clk);
+    cache_flush <= 1'b0;
+    while (!flush_done) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    check_memory();
+    $display("clear with cached lines: %0d new flows after the clear", new_flows - new_before);
   endtask
 
 endmodule
