@@ -47,34 +47,46 @@ expected to finish on this machine in about two hours (section 5).
 =============
 
 The constraints are in ``syn/jm_top.sdc`` and hold for the block and for
-each unit alone. They are listed in the table below.
+each unit alone. The delay at each port of a unit comes from the port
+budgets of section 2.2. The constraints are listed in the table below.
 
-==================  =========  ==================================================
-Constraint          Value      Note
-==================  =========  ==================================================
-Clock period        2,083 ps   480 MHz
-Clock uncertainty   20 ps      on ``clk`` and on the port clock
-Port clock          ideal      ``clk_ports``, the registers outside the unit,
-                               from a register of the unit after the clock tree
-                               (section 2.1)
-Input delay, max    625 ps     30 % of the period outside the block
-Input delay, min    50 ps      keeps hold checks on the input registers
-Output delay, max   625 ps
-Output delay, min   -20 ps     hold time of the register outside
+==================  ===========  ==================================================
+Constraint          Value        Note
+==================  ===========  ==================================================
+Clock period        2,083 ps     480 MHz
+Clock uncertainty   20 ps        on ``clk`` and on the port clock
+Port clock          ideal        ``clk_ports``, the registers outside the unit,
+                                 from a register of the unit after the clock tree
+                                 (section 2.1)
+Input delay, max    by port      the period less the unit's share (section 2.2)
+Input delay, min    20 ps        the earliest change that an output may make
+Output delay, max   by port      the period less the unit's share (section 2.2)
+Output delay, min   -20 ps       hold time of the register outside
 Input drive         BUFx2
 Output load         2 fF
-``rst_n``           false      enters the reset synchronizer only
-==================  =========  ==================================================
+Block ``rst_n``     false        enters the reset synchronizer only
+Unit ``rst_n``      416.6 ps     20 % of the period, from the synchronizer's
+                                 register in the top level
+==================  ===========  ==================================================
+
+A unit's ``rst_n`` is the synchronized reset. It drives the asynchronous
+reset pins of the unit and, as data, the ready of every register slice and
+FIFO (``in_ready_q && rst_n``), so the layout of each unit times recovery
+and removal at the reset pins and every path from ``rst_n`` into logic and
+through the ready outputs. ``DFFASRHQNx1``, the library's only flip-flop
+with an asynchronous reset, has recovery and removal arcs at ``RESETN`` and
+``SETN`` at every corner, and the timer reports them as checks against the
+rising clock edge. The sign-off reports the worst path from ``rst_n`` at
+each corner beside the worst slacks, which include these checks.
 
 Before placement the reset net is not buffered, so synthesis and the block
-timing read ``syn/jm_synth.sdc``, which adds false paths to the asynchronous
-reset pins and times data pins only. The block timing also reads
+timing read ``syn/jm_synth.sdc``, which adds false paths from ``rst_n`` and
+to the asynchronous reset pins. The block timing also reads
 ``syn/jm_block.sdc``, which takes the synchronized reset as an ideal network
-(section 3.2). The layout reads ``syn/jm_top.sdc``, in
-which recovery and removal at those pins are timed. A unit alone sees the
-port budgets at every port. In the block a port between two units has no
-budget, and the path is timed from the register in one unit to the register
-in the other.
+(section 3.2). The layout reads ``syn/jm_top.sdc`` alone, with no exception
+on a unit's ``rst_n``. In the block a port between two units has no budget,
+and the path is timed from the register in one unit to the register in the
+other.
 
 2.1 Port clock
 --------------
@@ -117,6 +129,67 @@ against its own tree. What stays of the model's error is the following.
 The block timing of ``make synth`` (section 3.2) has ideal clocks, and its
 ports are those of the block, so the port clock changes nothing there.
 
+2.2 Port budgets
+----------------
+
+Each port of a unit takes a share of the period inside the unit, from the
+clock edge to an output or from an input to the registers and outputs
+behind it, and the port delay is the rest of the period. The shares are
+listed by unit and bus name in ``syn/port_budgets.txt``, where a port takes
+the first row that matches. They obey the following rules.
+
+* For a connection from output *o* of unit A to input *i* of unit B, the two
+  shares add up to at most 100 %, that is, the output delay of *o* and the
+  input delay of *i* add up to at least the period. A path between units
+  that meets both unit sign-offs therefore meets the clock in the block.
+* A path through unit B from input *i* to output *o* has the period less
+  both delays inside B. A path through three units fits one cycle when
+  each of its connections keeps the first rule.
+* A port of the block leaves 30 % of the period to the logic outside it,
+  as does every port of ``jm_window``, which lies inside each engine and is
+  timed there by the layout of ``jm_engine``.
+* The top level takes 20 % from the reset synchronizer's register to the
+  ``rst_n`` of each unit, which leaves 80 % inside the unit, and 5 % on a
+  path through its own gates (the OR of the flow cache's bus error bits
+  into the register block).
+* Every output may change 20 ps after the clock edge at the earliest, which
+  is the minimum input delay at every input.
+
+The wire between two unit pins at the top level lies in no share, because
+the top level has no floorplan yet.
+
+The shares were set from the per-port delays of the unit netlists of
+``make synth``, with ideal clocks and no wires: the worst path from each
+input bus to a register, from the registers to each output bus, and from
+inputs to outputs. Each estimate was raised by 25 % and 150 ps for wires and
+buffers. One factor on every estimate was raised until the first
+connection was full (0.82 of the estimates), and each share was then placed midway between its least
+and greatest value that keeps every rule. The packet buffer's write path
+was set by hand, because its path through logic alone took 702 ps in the
+last layout, more than the estimate. The table below gives the shares of
+the paths through three units.
+
+============================================  ===========  ========  ==========
+Path                                          First unit   Through   Last unit
+============================================  ===========  ========  ==========
+``jm_ingress`` ``write_data`` to              18 %         40 %      42 %
+``jm_pktbuf`` ``write_ready`` to
+``jm_ingress``
+``jm_engine`` ``retire`` to ``jm_dispatch``   18 %         34 %      46 %
+``retire_ready`` to ``jm_engine``
+``jm_dispatch`` ``context_write_valid`` to    32 %         29 %      37 %
+``jm_flowctx`` ``context_write_ready`` to
+``jm_dispatch``
+============================================  ===========  ========  ==========
+
+``syn/check_budgets.py`` reads the top level's netlist with the units as
+instances, follows every net from a unit output, a block input or a
+register of the top level through the top level's gates to each unit input
+and block output, and fails if a connection takes more than the period, if
+a port has no row or if a row cannot be read. ``make synth`` and ``make
+pnr`` run it first (``build/pnr/budgets.status``). On the present RTL it
+finds 319 connections, the fullest at 100 % (the reset into each unit).
+
 3 Flow
 ======
 
@@ -131,26 +204,29 @@ The targets below run outside the per-landing CI and write into
 Target                  Steps
 ======================  ==============================================================
 ``make synth``          Synthesis of every unit and of the top level around them,
-                        the block netlist (``build/pnr/block/jm_top.v``) and the
-                        timing of the whole block netlist. Writes
+                        the port budget check (section 2.2), the block netlist
+                        (``build/pnr/block/jm_top.v``) and the timing of the
+                        whole block netlist. Writes
                         ``build/pnr/synth/summary.txt`` and
                         ``build/pnr/block/summary.txt``.
 ``make synth-gatesim``  The reset check and the top-level tests of ``BLOCK_TESTS``
                         (``smoke``) on the block netlist, then the reset check and
                         the unit test of each unit netlist, in the simulator with
                         the cell models
-``make pnr``            The OpenROAD flow scripts from the unit netlist to GDS for
-                        each unit of ``PNR_UNITS``, timing of the routed layout at
-                        both corners, equivalence of the routed netlist with the
+``make pnr``            The port budget check, then the OpenROAD flow scripts from
+                        the unit netlist to GDS for each unit of ``PNR_UNITS``,
+                        timing of the routed layout at both corners with the
+                        reset paths apart, equivalence of the routed netlist with the
                         RTL, and simulation of the unit netlist
                         (``build/pnr/pnr_summary.txt``)
 ======================  ==============================================================
 
-``make synth`` fails if a unit, the top level, the join or the block timing
-does not finish, or if a figure or a list of paths is missing from a log.
+``make synth`` fails if the port budget check fails, if a unit, the top
+level, the join or the block timing does not finish, or if a figure or a list of paths is missing from a log.
 Negative slack is reported and does not fail it. ``make synth-gatesim``
-fails on any check that does not pass. ``make pnr`` fails if any check of
-section 5 is not met or did not run.
+fails on any check that does not pass. ``make pnr`` fails if the port budget
+check fails or if any check of section 5 is not met or did not run, and the
+sign-off fails without extracted parasitics.
 
 3.2 Block timing
 ----------------
@@ -211,7 +287,8 @@ Port clock            ports counted from a register of the unit before
                       the repair after the clock tree
                       (``syn/jm_port_clock.tcl``, section 2.1)
 Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
-                      ``jm_verdict``, ``jm_parse`` and ``jm_flowctx``
+                      ``jm_verdict``, ``jm_parse``, ``jm_flowctx`` and
+                      ``jm_engine``
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
 Threads               4 (``PNR_CORES``), 2 for the figures of section 5
@@ -243,10 +320,16 @@ instances. Those layouts therefore had a setup repair margin of 100 ps for
 after the clock tree with a buffer limit of 40 % for ``jm_capdma`` and 50 %
 for ``jm_dispatch``. With the port clock neither is set.
 
-The hold repair margin is 20 ps for ``jm_verdict``, ``jm_parse`` and
-``jm_flowctx`` (``HOLD_MARGIN_UNITS`` in ``syn/config.mk``). It stays,
-because its paths lie inside the unit and do not depend on the port clock.
-With 5 ps the
+The hold repair margin is 20 ps for ``jm_verdict``, ``jm_parse``,
+``jm_flowctx`` and ``jm_engine`` (``HOLD_MARGIN_UNITS`` in
+``syn/config.mk``). It stays for the first three, because their paths lie
+inside the unit and do not depend on the port clock. With the port budgets
+of section 2.2, the first layout of ``jm_engine`` missed hold at BC by
+4.0 ps on its path through logic alone, from ``search_hold`` through one
+input buffer, a NOR gate and one hold buffer to ``search_valid``. Such a
+path needs 20 ps plus the uncertainty at the fast corner, because the
+input may change 20 ps after the edge and the output must hold until 20 ps
+after it. With 5 ps the
 layout of ``jm_verdict`` missed hold at BC by 5.1 ps, from the table write
 register ``g_port[1].write_entry_q[256]`` through one inverter to
 ``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is 50 ps.

@@ -61,9 +61,10 @@ export NUM_CORES        ?= 4
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
 # 5 ps past the hold time. In jm_verdict and jm_flowctx a register to that
 # write data through one inverter still missed by 5.1 ps and 3.0 ps after
-# routing, and in jm_parse a register to register path by 5.0 ps, so repair
-# aims 20 ps past the hold time there. These paths lie inside the unit.
-HOLD_MARGIN_UNITS := jm_verdict jm_parse jm_flowctx
+# routing, in jm_parse a register to register path by 5.0 ps, and in
+# jm_engine the path through one gate from search_hold to search_valid by
+# 4.0 ps, so repair aims 20 ps past the hold time there.
+HOLD_MARGIN_UNITS := jm_verdict jm_parse jm_flowctx jm_engine
 ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
 export HOLD_SLACK_MARGIN ?= 20
 endif
