@@ -60,11 +60,16 @@ foreach corner $::env(CORNERS) {
 foreach corner $::env(CORNERS) {
   set slacks {}
   foreach delay {max min} {
+    # One path a group: the reset pins are timed apart from the clock's paths
     set paths [find_timing_paths -path_delay $delay -corner $corner -from [get_ports rst_n]]
     if {[llength $paths] == 0} {
       error "signoff: no timed path from rst_n at $corner"
     }
-    lappend slacks [get_property [lindex $paths 0] slack]
+    set worst [get_property [lindex $paths 0] slack]
+    foreach path $paths {
+      set worst [expr {min($worst, [get_property $path slack])}]
+    }
+    lappend slacks $worst
   }
   puts [format "signoff: corner %s reset setup %.1f hold %.1f" $corner {*}$slacks]
   puts "signoff: worst reset paths at $corner"
