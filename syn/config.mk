@@ -65,6 +65,13 @@ export NUM_CORES        ?= 4
 # jm_engine the path through one gate from search_hold to search_valid by
 # 4.0 ps, so repair aims 20 ps past the hold time there.
 HOLD_MARGIN_UNITS := jm_verdict jm_parse jm_flowctx jm_engine
+
+# With 20 ps, jm_parse missed by 1.2 ps at BC on that kind of write data
+# path, whose macro sees the clock 56 ps after the register, so repair aims
+# 30 ps past the hold time there.
+ifeq ($(DESIGN_NAME),jm_parse)
+export HOLD_SLACK_MARGIN ?= 30
+endif
 ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
 export HOLD_SLACK_MARGIN ?= 20
 endif
