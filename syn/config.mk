@@ -19,6 +19,7 @@ export DESIGN_NAME      = $(JM_TOP)
 export DESIGN_NICKNAME  = $(JM_TOP)
 export VERILOG_FILES    = $(strip $(call read_files,$(JM_FILE_LIST)))
 export SDC_FILE         = $(PROJECT_ROOT)/syn/jm_top.sdc
+export JM_SYN_DIR       = $(PROJECT_ROOT)/syn
 
 # -----------------------------------------------------------------------------
 # Macros
@@ -60,9 +61,17 @@ export NUM_CORES        ?= 4
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
 # 5 ps past the hold time. In jm_verdict and jm_flowctx a register to that
 # write data through one inverter still missed by 5.1 ps and 3.0 ps after
-# routing, and in jm_parse a register to register path by 5.0 ps, so repair
-# aims 20 ps past the hold time there. These paths lie inside the unit.
-HOLD_MARGIN_UNITS := jm_verdict jm_parse jm_flowctx
+# routing, in jm_parse a register to register path by 5.0 ps, and in
+# jm_engine the path through one gate from search_hold to search_valid by
+# 4.0 ps, so repair aims 20 ps past the hold time there.
+HOLD_MARGIN_UNITS := jm_verdict jm_parse jm_flowctx jm_engine
+
+# With 20 ps, jm_parse missed by 1.2 ps at BC on that kind of write data
+# path, whose macro sees the clock 56 ps after the register, so repair aims
+# 30 ps past the hold time there.
+ifeq ($(DESIGN_NAME),jm_parse)
+export HOLD_SLACK_MARGIN ?= 30
+endif
 ifneq ($(filter $(DESIGN_NAME),$(HOLD_MARGIN_UNITS)),)
 export HOLD_SLACK_MARGIN ?= 20
 endif
