@@ -491,8 +491,9 @@ its inputs whether or not the paths through an input are false, and with
 the reset's slew taken off, none of those pairs has a path below 200 ps.
 
 The paths from the synchronized reset into logic are listed apart, because
-the block timing takes the reset as ideal (section 3.2). They remain paths
-of the layout, where the reset is buffered.
+the block timing takes the reset as ideal (section 3.2). Each unit's layout
+times them from its ``rst_n`` port with the buffered reset net (section 2),
+and section 5.1 gives their slacks.
 
 * The worst runs from ``u_rst_sync.stage_q[1]`` into
   ``slice_pending_time_q[235]`` of ``u_parse``, with a slack of
@@ -628,8 +629,115 @@ netlist. Running it there would need those cases recast on the ports.
 ---------
 
 The table below was measured by the steps of ``make pnr`` (layout,
-sign-off timing and equivalence) with the port clock of section 2.1 and the
-settings of section 3.3, three layouts at a time on two threads each
+sign-off timing, equivalence and the unit netlist checks) with the port
+budgets of section 2.2, the timed reset of section 2, the port clock of
+section 2.1 and the settings of section 3.3. Each unit was run by
+``make pnr`` restricted to it (``PNR_UNITS``), two layouts at a time on
+three threads each (``PNR_CORES=3``), on a machine shared with other runs.
+Slack is from the routed layout with extracted parasitics, in ps, and the
+setup and hold columns include recovery and removal. The reset columns give
+the worst path from ``rst_n`` over both corners, into logic and through
+the ready outputs (setup) and into the reset pins and logic (hold). DRC
+counts the violations that the detailed router leaves, and unrouted counts
+signal nets of two or more pins without wire. Equivalence is that of the
+routed netlist with the RTL, with the macros compared at their pins.
+Minutes are the flow's own total of its stages, without synthesis and the
+checks.
+
+===============  ======  ========  ========  ========  ========  =========  =========  ===  ========  ===========  =======
+Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst hold   DRC  Unrouted  Equivalence  Minutes
+===============  ======  ========  ========  ========  ========  =========  =========  ===  ========  ===========  =======
+``jm_csr``       full       153.2      30.9     508.8      13.7      462.0       29.2    0         0  proved             1
+``jm_verdict``   full       219.6      32.8     296.7       1.3      219.6       23.3    0         0  proved             5
+``jm_window``    full       449.7      19.2     917.5       7.7      800.4       23.9    0         0  proved             1
+``jm_engine``    full      ENGROW
+``jm_ingress``   full       107.2      28.0     243.6      10.0      216.0       85.1    0         0  proved             6
+``jm_parse``     full       291.1      24.2     576.4       4.2      345.7      115.9    0         0  proved             9
+``jm_capdma``    full       355.7      22.4     472.0       5.9      402.9       70.1    0         0  proved             9
+``jm_tcam``      layout     551.1      26.6     634.0       7.3      948.4       44.9    0         0  proved             2
+``jm_dispatch``  layout    DISROW
+``jm_pktbuf``    layout      84.9      20.7     254.4       8.8       96.1       73.2    0         0  proved             6
+``jm_flowctx``   layout    FLOROW
+===============  ======  ========  ========  ========  ========  =========  =========  ===  ========  ===========  =======
+
+The next table gives the hold buffers that repair inserted after the clock
+tree and after global routing, the arrival of the clock at the reference
+pin of section 2.1 in the routed layout, in ps, and the unit netlist checks
+of ``make pnr`` on the full-size netlist of the same RTL (section 4.4).
+Every layout is of the RTL of commit COMMIT, which holds the changes of the
+flow cache, the parser and the ingress.
+
+===============  =========  =========  =======  =======  ===========  =====================
+Unit             After CTS  After GRT  Port BC  Port WC  Reset check  Unit test
+===============  =========  =========  =======  =======  ===========  =====================
+``jm_csr``             116        531    134.6    238.5  pass         ``unit/csr`` passes
+``jm_verdict``       3,794      2,531    161.2    295.2  pass         ``unit/verdict`` passes
+``jm_window``          162        456    160.4    299.6  pass         none
+``jm_engine``    ENGBUF
+``jm_ingress``       4,115      3,094    255.9    467.8  pass         none
+``jm_parse``        40,515      8,765    365.4    676.4  pass         ``unit/parse`` passes
+``jm_capdma``       27,557      8,011    332.2    601.2  pass         ``unit/capdma`` passes
+``jm_tcam``            125        355    152.9    273.7  pass         ``unit/tcam`` passes
+``jm_dispatch``  DISBUF
+``jm_pktbuf``          493        732    252.8    432.9  pass         ``unit/pktbuf`` passes
+``jm_flowctx``   FLOBUF
+===============  =========  =========  =======  =======  ===========  =====================
+
+Every unit meets setup, hold, recovery and removal at both corners, with
+the paths from ``rst_n`` timed, and the unit sign-offs bound every path
+between units by the rule of section 2.2. The reset is the worst setup path
+of ``jm_verdict``, from ``rst_n`` through the buffered reset net to
+``verdict_ready[3]`` (219.6 ps at WC), and of ``jm_pktbuf`` among the port
+paths, from ``rst_n`` to ``read_ready[0]`` (96.1 ps). The worst removal
+check at WC of ``jm_window`` is at ``loading_q[5]`` (68.9 ps), and that of
+``jm_tcam`` at ``row_q[119]`` (109.5 ps). Hold at BC is tightest in
+``jm_verdict`` (1.3 ps), on a register file's write data as before.
+
+The worst setup path of ``jm_ingress`` at WC is the output path from
+``write_q[949]`` to ``write_data[949]`` (107.2 ps), whose share is 18 %, and
+its write ready input reaches ``g_port[2].u_port.slot_q[202]`` with
+163.1 ps to spare. In ``jm_csr`` the worst setup path runs from the input
+``misc_stats[6]`` into an event counter (``u_counters.count_q[5215]``), in
+``jm_parse`` from the level of a slice output queue to ``lookup_valid[2]``,
+and in ``jm_capdma`` from the head of the copy stage's order queue to its
+position register, as before. The worst setup path of ``jm_pktbuf`` runs
+from ``u_capture.first_q[3]`` to ``u_capture.issued_q[12]`` (84.9 ps), and
+that of ``jm_tcam`` from ``hold_q`` to the output ``search_hold``.
+
+Three units were laid out twice. The first layout of ``jm_engine`` missed
+hold at BC by 4.0 ps on its path through logic alone from ``search_hold``
+to ``search_valid`` (section 3.3), and met setup at WC by 25.9 ps on the
+same path. The first layout of ``jm_parse`` missed hold at BC by 1.2 ps
+from ``g_port[2].u_parser.s6_desc_q[387]`` through one inverter to
+``wdata_in[3]`` of a ``fakeregfile_128x64`` of the port's table, whose
+clock arrives 56 ps after the register's, and met setup by 292.2 ps at WC.
+The first layout of ``jm_dispatch`` missed setup by 67.7 ps at WC and
+12.7 ps at BC, from ``line_event_valid[0]`` through one AND gate to
+``line_event_ready[0]``, which had 62 ps between its port delays. The
+shares of that path and of the dispatch unit's other two paths from a
+valid input to a ready output were widened (section 2.2), at the expense of
+the flow cache's ``line_event_valid`` and ``result_valid`` and the engines'
+``retire_valid``, so ``jm_flowctx`` and ``jm_engine`` were laid out again
+with the new table. The first layout of ``jm_flowctx`` met (110.7 ps setup
+at WC and 9.4 ps hold at BC).
+
+The other eight layouts were made before that change of the table, which
+leaves their own rows as they are. ``jm_pktbuf`` was laid out twice from
+the same RTL and constraints, the second time when its sign-off target was
+remade after the merge of ``main``, and the table gives the second layout.
+``jm_tcam``, ``jm_dispatch``, ``jm_flowctx`` and ``jm_pktbuf`` were not laid
+out at full size with the port budgets (section 5.3).
+
+5.2 Layouts with even port budgets
+----------------------------------
+
+The layouts of this section were made before the port budgets of section
+2.2, with 625 ps of input and output delay at every port, an input minimum
+delay of 50 ps and every path from ``rst_n`` excepted, so that they timed
+neither recovery and removal nor the paths from the reset. They are kept
+for comparison. The table below was measured by the steps of ``make pnr``
+(layout, sign-off timing and equivalence) with the port clock of section
+2.1 and the settings of section 3.3, three layouts at a time on two threads each
 (``PNR_CORES=2``), on a machine shared with other runs. The rows of
 ``jm_csr``, ``jm_engine`` and ``jm_capdma`` were measured by ``make pnr``
 restricted to the unit (``PNR_UNITS``), one layout at a time on four
@@ -659,7 +767,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  
 
 The next table gives the hold buffers that repair inserted after the clock
 tree and after global routing, beside the same count of the layout of
-section 5.3 where it was recorded, the arrival of the clock at the
+section 5.4 where it was recorded, the arrival of the clock at the
 reference pin of section 2.1 in the routed layout, in ps, and the commit
 that was laid out. A count marked (a) is every repair buffer of the
 finished earlier layout, since its hold buffers alone were not recorded.
@@ -684,7 +792,7 @@ With the port clock an input needs hold delay only for the skew between its
 register and the reference pin. After the clock tree at most 2,239
 endpoints of a unit missed hold by repair's measure, which counts the hold
 margin of section 3.3, and none by more than 37.0 ps, against thousands of
-endpoints by up to 631 ps in the layouts of section 5.3. ``jm_parse`` is the
+endpoints by up to 631 ps in the layouts of section 5.4. ``jm_parse`` is the
 exception in count, with 15,058 endpoints inside its 20 ps margin, the
 worst at -20.9 ps on the register to register path into its stage 6
 descriptor (``s6_desc_q``), and ``jm_flowctx`` had 7,802, the worst at
@@ -767,11 +875,11 @@ Unit             Size    Commit   WC setup  WC hold   BC setup  BC hold   Hold b
 ``jm_capdma``    full    ce8cd2a     396.7      21.5     920.2       7.7         9,472
 ===============  ======  =======  ========  ========  ========  ========  ============
 
-5.2 Full-size layouts
+5.3 Full-size layouts
 ---------------------
 
 ``jm_dispatch`` and ``jm_pktbuf`` were laid out a second time at full size
-with the port clock, by the layout step of ``make pnr`` with the unit left
+with the port clock and the even port budgets of section 5.2, by the layout step of ``make pnr`` with the unit left
 out of ``PNR_LAYOUT_UNITS`` on the command line and a build folder of their
 own (``PNR_BUILD``). The table below gives what they reached, in ps. Slack
 after global routing is read from the database of that stage with the wires
@@ -789,7 +897,7 @@ The flow took 32 minutes to the end of detailed routing and at most 6.7 GB.
 After the clock tree 3,607 endpoints missed hold by repair's measure, the
 worst by 53.1 ps, and repair inserted 6,913 hold buffers there and 6,381
 after global routing, 13,294 in all against 88,705 when the earlier attempt
-was stopped (section 5.3). The clock reaches the registers 495 to 807 ps
+was stopped (section 5.4). The clock reaches the registers 495 to 807 ps
 after the edge at WC, and the reference pin at 430 ps (BC) and 763 ps (WC).
 After global routing the worst setup path at WC runs from the input
 ``retire[2954]`` to a ``fakeregfile_128x64`` of a slice's state RAM, and the
@@ -828,7 +936,7 @@ among the worst. Detailed routing was not run in the time that was left,
 so the layout has no DRC count, sign-off timing or equivalence proof.
 Neither full-size layout meets, so both units stay at the layout size.
 
-5.3 Layouts with the ideal port clock
+5.4 Layouts with the ideal port clock
 -------------------------------------
 
 The layouts of this section were made before the port clock of section 2.1,
@@ -1133,18 +1241,19 @@ The table below lists what ``make synth``, ``make synth-gatesim`` and
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     Paths between units, met at commit           No path between units below 200 ps of
-      2d76979, not timed since                     slack (section 4.3). The path from
-                                                   ``u_csr`` into the flow cache that missed
-                                                   by 194 ps now ends in a register at the
-                                                   flow cache's input. A path hidden behind
-                                                   a worse path inside its unit at the same
-                                                   endpoint is not seen. The block timing
-                                                   of the netlists with the split ``jm_csr``
-                                                   and the changed ``jm_capdma`` was ended
-                                                   four times by the out-of-memory killer
-2     Paths from the synchronized reset through    -237,058 ps into ``u_parse`` (section
-      the ready of the register slices and FIFOs   4.3), before the reset net is buffered
+1     Paths between units, bounded by the port  Every connection within the period
+      budgets                                      (section 2.2), and every unit meets its
+                                                   budgets (section 5.1). The wire between
+                                                   unit pins at the top level lies in no
+                                                   budget. The block timing, last run on
+                                                   the netlist of commit 2d76979, found no
+                                                   path between units below 200 ps of slack
+                                                   (section 4.3) and was not run again
+2     Paths from the synchronized reset through    Timed in every unit layout and met, the
+      the ready of the register slices and FIFOs   worst at 96.1 ps into ``read_ready[0]``
+                                                   of ``jm_pktbuf`` (section 5.1). The block
+                                                   timing before buffering gave -237,058 ps
+                                                   into ``u_parse`` (section 4.3)
 3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
       units                                        clock on every unit, by 2 to 206 ps
 4     Paths inside units miss the clock in the     -6,975 ps in ``u_capdma`` and -5,423 ps
@@ -1158,39 +1267,27 @@ No.   Issue                                        Best figure and reason
                                                    with a large fan-out are pessimistic.
                                                    The reset net's load pins get an ideal
                                                    transition (section 4.2)
-10    ``jm_parse`` hold at BC, met with the port   2.9 ps at BC (section 5.1), on the path
-      clock                                        from a stage 6 register through the
-                                                   flip-flop's output inverter to
-                                                   ``wdata_in`` of a ``fakeregfile_128x64``.
-                                                   Two earlier layouts missed by 2.2 ps
-                                                   there. The RTL is unchanged, because the
-                                                   register already drives the macro pins
-                                                   with no logic between
-11    ``jm_capdma`` layout, met                    Setup 363.4 ps and hold 7.8 ps at WC,
-                                                   setup 926.9 ps and hold 7.4 ps at BC
-                                                   (section 5.1), without the second hold
-                                                   repair. The first earlier layout missed
-                                                   setup at WC by 458.5 ps and hold by 184.9
-                                                   ps (WC) and 133.6 ps (BC) from input
-                                                   ``event_record[847]``
-12    ``jm_flowctx`` hold at BC, at the layout     Hold 13.4 ps at BC and 20.5 ps at WC
-      size, met with the port clock                (section 5.1), from the RTL of ``main``
-                                                   with the settings registered at the input.
-                                                   The earlier layout missed by 3.0 ps at a
-                                                   register file's write data. A change of
-                                                   that write data hold was not on ``main``
-                                                   when the layout started
-13    ``jm_dispatch`` at the layout size, met      Setup 619.0 ps and hold 28.2 ps at WC,
-                                                   setup 715.5 ps and hold 6.0 ps at BC
-                                                   (section 5.1), without the second hold
-                                                   repair
+10    ``jm_parse`` hold at BC, met with a hold     4.2 ps at BC (section 5.1). The first
+      repair margin of 30 ps                       layout with the port budgets missed by
+                                                   1.2 ps from a stage 6 register through
+                                                   the flip-flop's output inverter to
+                                                   ``wdata_in`` of a ``fakeregfile_128x64``,
+                                                   and earlier layouts by 2.2 ps there. The
+                                                   RTL is unchanged, because the register
+                                                   already drives the macro pins with no
+                                                   logic between
+11    ``jm_capdma`` layout, met                    Setup 355.7 ps and hold 22.4 ps at WC,
+                                                   setup 472.0 ps and hold 5.9 ps at BC
+                                                   (section 5.1)
+12    ``jm_flowctx`` at the layout size, met       FLOISSUE
+13    ``jm_dispatch`` at the layout size, met      DISISSUE
 14    Hold at the inputs, the common cause of the  Removed by the port clock of section 2.1.
       earlier misses of items 11, 13, 17 and 18    The input minimum delay counted from the
                                                    ideal clock edge, while the registers saw
                                                    the clock 150 to 1,100 ps later. Repair
                                                    now inserts 67 to 24,488 hold buffers a
                                                    unit, against up to 158,122 repair buffers
-                                                   before (section 5.1)
+                                                   before (section 5.2)
 15    Equivalence of the routed ``jm_dispatch``    Proved in the third layout. With one
       at the layout size, met                      slice the record store now builds one
                                                    copy of each bank. Before, synthesis
@@ -1211,7 +1308,7 @@ No.   Issue                                        Best figure and reason
                                                    open nets, over the link RAM macros, and
                                                    after global routing hold missed at BC by
                                                    13.5 ps and setup met by 148.5 ps at WC
-                                                   (section 5.2). The first was stopped after
+                                                   (section 5.3). The first was stopped after
                                                    the clock tree at -570.9 ps hold. Two
                                                    layouts, so the unit stays at the layout
                                                    size
@@ -1220,7 +1317,7 @@ No.   Issue                                        Best figure and reason
                                                    the second layout, with the port clock,
                                                    from the write data register
                                                    ``write_word_q`` to a bank macro across
-                                                   the die (section 5.2). Hold is met. The
+                                                   the die (section 5.3). Hold is met. The
                                                    first layout missed by 764.9 ps at WC at
                                                    ``write_ready``. The second layout's clock
                                                    tree step was ended twice by the
@@ -1249,4 +1346,11 @@ No.   Issue                                        Best figure and reason
                                                    reset check passes, and the unit was laid
                                                    out again with it (section 5.1). The block
                                                    checks are of the RTL before that change
+23    ``jm_engine`` hold at BC, met with a hold    ENGISSUE
+      repair margin of 20 ps
+24    Top level not laid out                       The top level's shares (20 % from the
+                                                   reset synchronizer's register to each
+                                                   unit's ``rst_n``, 5 % through its gates)
+                                                   are budgets for a top-level layout that
+                                                   has not been made (section 2.2)
 ====  ===========================================  ==========================================

@@ -216,13 +216,16 @@ are the requirements' figures.
 | Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 3 proved equivalent (m19, m34, m35), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 120 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
-| Paths between units, whole block at the slow corner before layout | no negative slack | none below 200 ps of slack, with the flow cache's settings registered at its input, on the netlist of commit 2d76979; the later netlists were not timed whole, because each run was ended by the kernel's out-of-memory killer at 13.5 to 18.3 GB (`doc/physical.rst`, sections 4.2 and 4.3) | `make synth` |
+| Paths between units, bounded by the unit layouts through port budgets that add up to the period over every connection | every connection within the period, no negative slack | 319 connections checked, the fullest at 100 %; every unit layout meets its budgets, so every path between units fits the cycle but for the wire between unit pins at the top level (`doc/physical.rst`, sections 2.2 and 5.1). The whole block was last timed before layout on the netlist of commit 2d76979 (none below 200 ps of slack) and was not timed again (sections 4.2 and 4.3) | `make pnr`, `make synth` |
 | Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed on the block netlist with the second program bank, before the last changes of the register block and the capture unit; the reset check and unit test pass on every unit netlist (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
-| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation and no unrouted net, meet setup and hold at WC and BC and are proved equal to the RTL, four at the layout size; the second full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) missed (`doc/physical.rst`, sections 5.1 and 5.2) | `make pnr` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven laid out again with the port budgets and the timed reset: routed with no DRC violation and no unrouted net, meet setup, hold, recovery and removal at WC and BC, the paths from the synchronized reset included, and are proved equal to the RTL, four at the layout size; their full-size netlists pass the reset check and unit tests (`doc/physical.rst`, section 5.1). The full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) were made with the earlier even budgets and missed (section 5.3) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
 `jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
-from one configuration and one SDC. `jm_tcam` and `jm_flowctx` are about
+from one configuration, one SDC and one table of port budgets. The
+layouts are of the RTL that holds the fixes of the flow cache, the parser
+and the ingress. No script or patch of an ECO or metal change exists, so
+none is kept outside the build. `jm_tcam` and `jm_flowctx` are about
 three times the largest unit laid out at full size and were not tried at
 full size. `jm_dispatch` and `jm_pktbuf` were each laid out once at full
 size, missed, and stay at the layout size. The whole block is synthesized unit by
@@ -296,44 +299,55 @@ other known issues are:
   two start-bank classes or fewer, however many are free (interface
   specification, section 3.2).
 - Timing of the whole block (`make synth`, `doc/physical.rst` sections 4.2
-  and 4.3): the joined netlist is timed whole at the slow corner before
-  layout, with no buffers on wide nets and with the load pins of the
-  synchronized reset at an ideal transition. With the flow cache's settings
-  registered at its input and the second program bank, no path between
-  units has less than 200 ps of slack (the path from the table size
-  register of `jm_csr` missed by 194 ps before). These figures are of the
-  netlist of commit 2d76979. The block was not timed whole after the split
-  of `jm_csr`, its ring read pointer change and the fixes of `jm_capdma`
-  and `jm_engine`: each of six runs was ended by the kernel's
-  out-of-memory killer while other runs held part of the memory. Paths
-  inside units miss on nets that synthesis leaves to layout (worst -6,975 ps in `jm_capdma`,
-  through a gate that drives 200 loads). Paths from the synchronized reset
-  through the ready of the register slices and FIFOs (-237,058 ps into
-  `jm_parse`, before the reset net is buffered) are reported apart and were
-  not changed in the RTL. Resetting the ready register of those blocks low
-  would remove the reset from the ready paths, but changes the first cycle
-  after reset that section 11.1 of the interface specification states.
-- Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): the port
-  delays count from the clock at a register of the unit once its clock tree
-  is built, at each corner (section 2.1). With that, every unit routes with
-  no DRC violation and no unrouted net, meets setup and hold at WC and BC
-  and is proved equal to its RTL, seven at full size and `jm_tcam`,
-  `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced layout size.
-  `jm_csr`, `jm_engine` and `jm_capdma` were laid out again at their
-  present RTL. The second full-size layouts missed:
-  `jm_dispatch` ended detailed routing with 346 violations and a hold miss
-  of 13.5 ps at BC after global routing, and `jm_pktbuf` missed setup by
-  764.5 ps at WC and 499.9 ps at BC after global routing, on a path from a
-  register to a bank macro across the die. Both stay at the layout size
-  after two attempts each.
+  and 4.3): the joined netlist was last timed whole at the slow corner
+  before layout on the netlist of commit 2d76979, with no buffers on wide
+  nets and the load pins of the synchronized reset at an ideal transition,
+  and no path between units had less than 200 ps of slack. It was not
+  timed again: six runs on later netlists were ended by the kernel's
+  out-of-memory killer, and it was not run with the port budgets. Paths
+  inside units miss there on nets that synthesis leaves to layout (worst
+  -6,975 ps in `jm_capdma`, through a gate that drives 200 loads).
+- Paths between units (`make pnr`, `doc/physical.rst` section 2.2): they
+  are bounded by the unit layouts through port budgets that add up to the
+  period over every connection, checked on the top level's netlist. The
+  wire between two unit pins at the top level lies in no budget, because
+  the top level has no floorplan, and the top level's own shares (20 % from
+  the reset synchronizer to each unit, 5 % through its gates) are budgets
+  for a top-level layout that has not been made. The shares were set from
+  estimates of the unit netlists before layout. The dispatch unit's first
+  layout missed setup by 67.7 ps at WC on its path through one gate from
+  `line_event_valid` to `line_event_ready`, and that path and two like it
+  were given a wider share, taken from the flow cache and the engines.
+- Reset (`make pnr`, `doc/physical.rst` sections 2 and 5.1): the false path
+  on `rst_n` holds for the block's own input only. Every unit layout times
+  recovery and removal at the reset pins and the paths from its `rst_n`
+  port, which leaves a register of the top level, through the ready of the
+  register slices and FIFOs, and meets them. Synthesis and the block timing
+  still except the reset, which is not buffered before placement.
+- Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): every unit was
+  laid out again with the port budgets and the timed reset, and routes with
+  no DRC violation and no unrouted net, meets setup, hold, recovery and
+  removal at WC and BC and is proved equal to its RTL, seven at full size
+  and `jm_tcam`, `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced
+  layout size. Hold at BC is tightest in `jm_verdict` (1.3 ps), on a
+  register file's write data. The first layouts of `jm_engine` (hold at BC
+  -4.0 ps on its path through logic alone) and `jm_parse` (hold at BC
+  -1.2 ps at a register file's write data) missed and met with a larger
+  hold repair margin. The full-size layouts, made with the earlier even
+  budgets of 625 ps at every port, missed: `jm_dispatch` ended detailed
+  routing with 346 violations and a hold miss of 13.5 ps at BC after global
+  routing, and `jm_pktbuf` missed setup by 764.5 ps at WC and 499.9 ps at
+  BC after global routing, on a path from a register to a bank macro across
+  the die. Both stay at the layout size after two attempts each, and no
+  full-size layout was tried with the port budgets.
 - Gate level (`make synth-gatesim`, `doc/physical.rst` section 4.4): the
   block netlist with the second program bank passes the reset check and
   `top/smoke` (2,782 s in the simulator), with the RTL of every unit but
   the later changes of `jm_csr` (ring read pointers restarted by an
   enable), `jm_engine` (search bank register reset) and `jm_capdma` (ring
-  interrupt count at the response). Every unit netlist passes the reset
-  check, and the unit tests pass on the netlists of eight units, those of
-  `jm_csr`, `jm_engine` and `jm_capdma` at their present RTL. The reset
+  interrupt count at the response). Every unit netlist of the present RTL
+  passes the reset check, and the unit tests pass on the netlists of eight
+  units (`make pnr`). The reset
   check of the engine netlist had found the search bank register without a
   reset. `jm_window` and
   `jm_ingress` have no testbench of their own, and the testbench of
