@@ -287,8 +287,8 @@ Port clock            ports counted from a register of the unit before
                       the repair after the clock tree
                       (``syn/jm_port_clock.tcl``, section 2.1)
 Hold repair margin    5 ps (``HOLD_SLACK_MARGIN``), 20 ps for
-                      ``jm_verdict``, ``jm_parse``, ``jm_flowctx`` and
-                      ``jm_engine``
+                      ``jm_verdict``, ``jm_flowctx`` and ``jm_engine``,
+                      30 ps for ``jm_parse``
 Pin placement         ``-min_distance 1 -min_distance_in_tracks``
 GDS of macros         left empty (``GDS_ALLOW_EMPTY = fake.*``)
 Threads               4 (``PNR_CORES``), 2 for the figures of section 5
@@ -322,14 +322,14 @@ for ``jm_dispatch``. With the port clock neither is set.
 
 The hold repair margin is 20 ps for ``jm_verdict``, ``jm_parse``,
 ``jm_flowctx`` and ``jm_engine`` (``HOLD_MARGIN_UNITS`` in
-``syn/config.mk``). It stays for the first three, because their paths lie
-inside the unit and do not depend on the port clock. With the port budgets
-of section 2.2, the first layout of ``jm_engine`` missed hold at BC by
-4.0 ps on its path through logic alone, from ``search_hold`` through one
-input buffer, a NOR gate and one hold buffer to ``search_valid``. Such a
-path needs 20 ps plus the uncertainty at the fast corner, because the
-input may change 20 ps after the edge and the output must hold until 20 ps
-after it. With 5 ps the
+``syn/config.mk``), and 30 ps for ``jm_parse``. It stays for the first
+three, because their paths lie inside the unit and do not depend on the
+port clock. With the port budgets of section 2.2, the first layout of
+``jm_engine`` missed hold at BC by 4.0 ps on its path through logic alone,
+from ``search_hold`` to ``search_valid``, and the margin of 20 ps did not
+close it (section 5.1). Such a path needs 20 ps plus the uncertainty at
+the fast corner, because the input may change 20 ps after the edge and the
+output must hold until 20 ps after it. With 5 ps the
 layout of ``jm_verdict`` missed hold at BC by 5.1 ps, from the table write
 register ``g_port[1].write_entry_q[256]`` through one inverter to
 ``wdata_in[0]`` of a ``fakeregfile_128x64``, whose hold time is 50 ps.
@@ -352,74 +352,59 @@ size, are not run on them.
 4.1 Units
 ---------
 
-The table below was measured by the steps of ``make synth`` on the RTL of
-commit 2336a2c, in a build folder of their own (``PNR_BUILD``), three units
-at a time on two threads each (``SYNTH_JOBS=3``). The rows of ``jm_csr`` and
-``jm_capdma`` were measured by the same step, run alone, after the register
-block was split into one more submodule and its ring read pointers made
-to restart with an enable (commit 3c318bf), and after the capture unit's
-fix of two races (commit ce8cd2a), and that of ``jm_capdma`` again after
-its ring interrupt count moved to the write response (commit 857c000). The
-row of ``jm_engine`` was measured the same way after its search bank
-register was given a reset (commit 0cec314). Slack is in ps. The *estimate*
-column is the synthesis tool's slack with an estimate of the layout (wires
-by placement, clock tree and port buffers). The group columns take ideal
-clocks, wires by fan-out and the port budgets of section 2, and count the
-wide nets left to layout as buffered. An empty group has no path. Time is
-the wall time of the run, and memory its peak, on a machine shared with
-other runs.
+The table below was measured by the unit synthesis steps of ``make synth``
+(``build/pnr/synth/<unit>/status``) on the RTL of commit 4e2cbee with the
+port budgets of section 2.2, as ``make pnr`` ran them for the netlist
+checks of section 5.1, each beside two layouts on three threads
+(``SYNTH_THREADS=3``). Slack is in ps. The *estimate* column is the
+synthesis tool's slack with an estimate of the layout (wires by placement,
+clock tree and port buffers). The group columns take ideal clocks, wires
+by fan-out and the port budgets, and count the wide nets left to layout as
+buffered. An empty group has no path. Time is the wall time of the run,
+and memory its peak, on a machine shared with other runs.
 
 ===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 Unit             Cells      Registers  Area (um2)  Macros  Estimate  in2reg  reg2reg  reg2out  in2out  Time (s)  Memory (MB)
 ===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
-``jm_csr``          55,530     12,661       8,998       0         6      67      -87      791                12          462
-``jm_verdict``      53,231     14,903      30,292      80        23   1,100      289      964                20          469
-``jm_parse``       157,280     45,009     114,309     376         9     397     -122      394                57        1,234
-``jm_tcam``      1,263,074    238,055     204,386      64       206     762      534      714               366        5,309
-``jm_window``       18,763      3,665       4,800       8         2      23      -35      980                13          212
-``jm_engine``      113,152     25,836      20,695      19        13      73      -92       42     744        23          803
-``jm_dispatch``    241,420     65,508     132,934     408         7     321   -1,340      293     158        89        1,503
-``jm_ingress``      99,629     26,871      39,133     108         5     472      -68      411                40          674
-``jm_capdma``      173,372     44,959     100,670     296         3     344     -276      423               188        1,380
-``jm_flowctx``     494,883    128,206     255,114     852        69    -920   -1,966       64     583       201        2,774
-``jm_pktbuf``      174,689     30,894     784,234     576       112     657   -1,608      904     106        99        1,428
+``jm_csr``          55,884     12,661       9,020       0         3     -15      117      502                 7          501
+``jm_verdict``      53,602     14,903      30,318      80        31     562      267      448                 8          495
+``jm_parse``       156,820     45,009     114,303     376         8     330       88      322                31        1,353
+``jm_tcam``      1,262,489    238,055     204,237      64         1     251      534      428               138        5,532
+``jm_window``       18,766      3,665       4,801       8        10      16      -33      980                 4          204
+``jm_engine``      112,475     25,836      20,694      19        -5      58      -64      -40      90        15          795
+``jm_dispatch``    245,022     65,508     132,987     408         9     229   -1,238      358     108        31        1,667
+``jm_ingress``      99,850     26,871      39,172     108         6      61     -177      202                20          742
+``jm_capdma``      174,289     44,959     100,726     296         7     324     -216      457                40        1,540
+``jm_flowctx``     499,847    129,491     273,232     858        84  -1,104   -1,586      -41     175        51        3,116
+``jm_pktbuf``      174,946     30,894     784,207     576        99     318   -1,507      572      81        36        1,634
 ===============  =========  =========  ==========  ======  ========  ======  =======  =======  ======  ========  ===========
 
-Every unit meets the clock by the estimate, which is the figure that layout
-follows. The reg2reg paths that miss lie inside their units, and the block
-timing of section 4.2 times them again without buffers on wide nets. Those
-of ``jm_pktbuf`` and ``jm_dispatch`` end in one gate that drives the address
-pins of 64 and 16 RAM tiles. ``jm_tcam`` holds two program banks and has
-twice the cells of its netlist before them.
-
-The eight other units gave the cells, area and slacks that they gave at
-commit 2d76979, and so did ``jm_engine`` at commit 2336a2c. At commit 2336a2c ``jm_capdma`` had 174,427 cells, an
-estimate of 45 ps and a reg2reg slack of -423 ps, from the count of records
-lost at its input (commit ba85311). The race fix of commit ce8cd2a gave
-176,910 cells, an estimate of 41 ps and a reg2reg slack of -180 ps, and
-the count of interrupt descriptors at the write response brings it to the
-row above. The split of ``jm_csr`` alone (commit 7356592) changes no
-behaviour, and gave 55,176 cells, an estimate of 17 ps and a reg2reg slack
-of 64 ps. With the restart of the ring read pointers the reg2reg group
-misses by 87 ps, from the bus write slice (``u_bus.u_w_slice.out_data_q``)
-through 23 cells into the class table (``u_programs.class_q``), which the
-change does not touch. The estimate meets by 6 ps and the layout meets
-(section 5.1).
+Every unit but ``jm_engine`` meets the clock by the estimate, which is the
+figure that layout follows. ``jm_engine`` misses by 5 ps by the estimate,
+and its layout meets setup by 29.0 ps at WC (section 5.1). The reg2reg
+paths that miss lie inside their units, and the block timing of section 4.2
+times them without buffers on wide nets. Those of ``jm_pktbuf`` and
+``jm_dispatch`` end in one gate that drives the address pins of 64 and 16
+RAM tiles. ``jm_tcam`` holds two program banks and has twice the cells of
+its netlist before them. The layout-size netlists of ``jm_tcam``,
+``jm_dispatch``, ``jm_flowctx`` and ``jm_pktbuf`` are synthesized by the
+same steps into ``build/pnr/synth_layout`` and are not listed.
 
 4.2 Block
 ---------
 
 The figures of this section and of section 4.3 were measured by the steps
-of ``make synth`` on the block netlist of commit 2d76979. Its units are
-those of section 4.1, but for ``jm_csr`` (55,096 cells) and ``jm_capdma``
-(171,586 cells), which have changed since. The block timing of the later
+of ``make synth`` on the block netlist of commit 2d76979, with the even
+port budgets of 625 ps of that commit, whose ``jm_csr`` had 55,096 cells
+and ``jm_capdma`` 171,586. Every unit has changed since. The block timing of the later
 netlists was started four times by the target ``block/timing.status``,
 once on the netlist of commit 2336a2c, once on that of commit ce8cd2a and
 twice on that of commit 3c318bf. The kernel's out-of-memory killer ended
 each run, at 15.2, 13.5, 15.2 and 18.3 GB, while other runs held the rest
 of the machine's memory. None of them wrote more than the list of reset
 paths' heading. The block figures below are therefore not of the present
-RTL.
+RTL, and the block timing was not run with the port budgets of section
+2.2, which leave the block's own ports at 625 ps as before.
 
 The table below was measured by the steps of ``make synth``
 (``summary.txt`` of the block folder). It gives the block netlist, in which
@@ -556,7 +541,10 @@ earlier block netlist ``m_host_wlast`` was unknown in reset. It was the
 ``jm_capdma``, which has no reset, and is now that field gated by
 ``m_host_wvalid``.
 
-The results on the unit netlists are given in the table below. The rows of
+The unit netlists of the present RTL, synthesized with the port budgets,
+pass the reset check and their unit tests by the unit steps of ``make pnr``
+(section 5.1). The results on the earlier unit netlists are given in the
+table below. The rows of
 ``jm_csr`` and ``jm_capdma`` are of the netlists of commits 3c318bf and
 857c000, checked by the unit steps of ``make pnr`` (section 5.1), the row
 of ``jm_engine`` of commit 0cec314, and the others of commit 2336a2c. The netlists of ``jm_csr`` at commit 7356592 and
@@ -650,22 +638,23 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst 
 ``jm_csr``       full       153.2      30.9     508.8      13.7      462.0       29.2    0         0  proved             1
 ``jm_verdict``   full       219.6      32.8     296.7       1.3      219.6       23.3    0         0  proved             5
 ``jm_window``    full       449.7      19.2     917.5       7.7      800.4       23.9    0         0  proved             1
-``jm_engine``    full      ENGROW
+``jm_engine``    full        29.0      17.8      75.9      -4.0      255.2       67.2    0         0  proved             4
 ``jm_ingress``   full       107.2      28.0     243.6      10.0      216.0       85.1    0         0  proved             6
 ``jm_parse``     full       291.1      24.2     576.4       4.2      345.7      115.9    0         0  proved             9
 ``jm_capdma``    full       355.7      22.4     472.0       5.9      402.9       70.1    0         0  proved             9
 ``jm_tcam``      layout     551.1      26.6     634.0       7.3      948.4       44.9    0         0  proved             2
-``jm_dispatch``  layout    DISROW
+``jm_dispatch``  layout      52.9      24.7     146.3       8.2      179.4       38.5    0         0  proved             2
 ``jm_pktbuf``    layout      84.9      20.7     254.4       8.8       96.1       73.2    0         0  proved             6
-``jm_flowctx``   layout    FLOROW
+``jm_flowctx``   layout      96.2      27.5     192.9       4.2      220.4       46.9    0         0  proved             4
 ===============  ======  ========  ========  ========  ========  =========  =========  ===  ========  ===========  =======
 
 The next table gives the hold buffers that repair inserted after the clock
 tree and after global routing, the arrival of the clock at the reference
 pin of section 2.1 in the routed layout, in ps, and the unit netlist checks
 of ``make pnr`` on the full-size netlist of the same RTL (section 4.4).
-Every layout is of the RTL of commit COMMIT, which holds the changes of the
-flow cache, the parser and the ingress.
+Every layout is of the RTL of commit 4e2cbee, that of ``main`` at commit
+53e0def, which holds the changes of the flow cache, the parser and the
+ingress.
 
 ===============  =========  =========  =======  =======  ===========  =====================
 Unit             After CTS  After GRT  Port BC  Port WC  Reset check  Unit test
@@ -673,19 +662,28 @@ Unit             After CTS  After GRT  Port BC  Port WC  Reset check  Unit test
 ``jm_csr``             116        531    134.6    238.5  pass         ``unit/csr`` passes
 ``jm_verdict``       3,794      2,531    161.2    295.2  pass         ``unit/verdict`` passes
 ``jm_window``          162        456    160.4    299.6  pass         none
-``jm_engine``    ENGBUF
+``jm_engine``          2,191      1,552    208.9    393.3  pass         ``unit/engine`` passes
 ``jm_ingress``       4,115      3,094    255.9    467.8  pass         none
 ``jm_parse``        40,515      8,765    365.4    676.4  pass         ``unit/parse`` passes
 ``jm_capdma``       27,557      8,011    332.2    601.2  pass         ``unit/capdma`` passes
 ``jm_tcam``            125        355    152.9    273.7  pass         ``unit/tcam`` passes
-``jm_dispatch``  DISBUF
+``jm_dispatch``        1,794      1,229    210.2    402.9  pass         ``unit/dispatch`` passes
 ``jm_pktbuf``          493        732    252.8    432.9  pass         ``unit/pktbuf`` passes
-``jm_flowctx``   FLOBUF
+``jm_flowctx``        14,508      3,648    211.1    379.7  pass         none
 ===============  =========  =========  =======  =======  ===========  =====================
 
-Every unit meets setup, hold, recovery and removal at both corners, with
-the paths from ``rst_n`` timed, and the unit sign-offs bound every path
-between units by the rule of section 2.2. The reset is the worst setup path
+Every unit but ``jm_engine`` meets setup, hold, recovery and removal at
+both corners, with the paths from ``rst_n`` timed, and the unit sign-offs
+bound every path between units by the rule of section 2.2. ``jm_engine``
+misses hold at BC by 4.0 ps on its path through logic alone, from the
+input ``search_hold`` through an input buffer, a NOR gate and an output
+buffer to ``search_valid``, 31.6 ps in all. The path must take 20 ps for
+the two minimum delays, 20 ps of uncertainty and the 15.6 ps by which the
+reference pin's late arrival at BC exceeds its early one, since launch and
+capture both count from that pin without common path credit (section
+2.1). Repair inserted a hold buffer on it in the first layout, with a
+margin of 5 ps, and none in the second, with 20 ps, and both missed by
+4.0 ps. It is listed in section 6 after two layouts. The reset is the worst setup path
 of ``jm_verdict``, from ``rst_n`` through the buffered reset net to
 ``verdict_ready[3]`` (219.6 ps at WC), and of ``jm_pktbuf`` among the port
 paths, from ``rst_n`` to ``read_ready[0]`` (96.1 ps). The worst removal
@@ -704,10 +702,8 @@ position register, as before. The worst setup path of ``jm_pktbuf`` runs
 from ``u_capture.first_q[3]`` to ``u_capture.issued_q[12]`` (84.9 ps), and
 that of ``jm_tcam`` from ``hold_q`` to the output ``search_hold``.
 
-Three units were laid out twice. The first layout of ``jm_engine`` missed
-hold at BC by 4.0 ps on its path through logic alone from ``search_hold``
-to ``search_valid`` (section 3.3), and met setup at WC by 25.9 ps on the
-same path. The first layout of ``jm_parse`` missed hold at BC by 1.2 ps
+Four units were laid out twice. The first layout of ``jm_engine`` met
+setup at WC by 25.9 ps on the same path. The first layout of ``jm_parse`` missed hold at BC by 1.2 ps
 from ``g_port[2].u_parser.s6_desc_q[387]`` through one inverter to
 ``wdata_in[3]`` of a ``fakeregfile_128x64`` of the port's table, whose
 clock arrives 56 ps after the register's, and met setup by 292.2 ps at WC.
@@ -719,7 +715,14 @@ valid input to a ready output were widened (section 2.2), at the expense of
 the flow cache's ``line_event_valid`` and ``result_valid`` and the engines'
 ``retire_valid``, so ``jm_flowctx`` and ``jm_engine`` were laid out again
 with the new table. The first layout of ``jm_flowctx`` met (110.7 ps setup
-at WC and 9.4 ps hold at BC).
+at WC and 9.4 ps hold at BC). The second layout of ``jm_dispatch`` meets,
+with its worst setup path at WC through logic alone from
+``lookup_valid[0]`` to ``lookup_ready[0]`` (52.9 ps) and its worst hold
+path at BC from ``g_slice[0].u_slice.p1_q[551]`` to ``p2_write_entry_q[551]``
+(8.2 ps). In the second layout of ``jm_flowctx`` the worst setup path runs
+through logic alone from the block input ``m_mem_bvalid`` to ``stats[1]``
+(96.2 ps), and its worst hold path at BC from ``u_data.d_wdata_q[173]`` of
+slice 0 to a ``fakeregfile_128x64`` (4.2 ps).
 
 The other eight layouts were made before that change of the table, which
 leaves their own rows as they are. ``jm_pktbuf`` was laid out twice from
@@ -1254,8 +1257,10 @@ No.   Issue                                        Best figure and reason
                                                    of ``jm_pktbuf`` (section 5.1). The block
                                                    timing before buffering gave -237,058 ps
                                                    into ``u_parse`` (section 4.3)
-3     Negative path-group slack inside nine        See section 4.1. The estimate meets the
-      units                                        clock on every unit, by 2 to 206 ps
+3     Negative path-group slack inside eight       See section 4.1. The estimate meets the
+      units                                        clock on every unit but ``jm_engine``
+                                                   (-5 ps), by 1 to 99 ps, and the layout
+                                                   of ``jm_engine`` meets setup
 4     Paths inside units miss the clock in the     -6,975 ps in ``u_capdma`` and -5,423 ps
       block timing                                 in ``u_flowctx`` (section 4.2), on nets
                                                    that synthesis leaves to layout. An
@@ -1279,8 +1284,18 @@ No.   Issue                                        Best figure and reason
 11    ``jm_capdma`` layout, met                    Setup 355.7 ps and hold 22.4 ps at WC,
                                                    setup 472.0 ps and hold 5.9 ps at BC
                                                    (section 5.1)
-12    ``jm_flowctx`` at the layout size, met       FLOISSUE
-13    ``jm_dispatch`` at the layout size, met      DISISSUE
+12    ``jm_flowctx`` at the layout size, met       Setup 96.2 ps and hold 27.5 ps at WC,
+                                                   setup 192.9 ps and hold 4.2 ps at BC
+                                                   (section 5.1), the worst setup path from
+                                                   ``m_mem_bvalid`` through logic alone to
+                                                   ``stats[1]``. The earlier layouts met as
+                                                   well
+13    ``jm_dispatch`` at the layout size, met      Setup 52.9 ps and hold 24.7 ps at WC,
+      after a second layout with wider shares      setup 146.3 ps and hold 8.2 ps at BC
+                                                   (section 5.1). The first layout with the
+                                                   port budgets missed setup by 67.7 ps at
+                                                   WC from ``line_event_valid[0]`` through
+                                                   one AND gate to ``line_event_ready[0]``
 14    Hold at the inputs, the common cause of the  Removed by the port clock of section 2.1.
       earlier misses of items 11, 13, 17 and 18    The input minimum delay counted from the
                                                    ideal clock edge, while the registers saw
@@ -1346,8 +1361,14 @@ No.   Issue                                        Best figure and reason
                                                    reset check passes, and the unit was laid
                                                    out again with it (section 5.1). The block
                                                    checks are of the RTL before that change
-23    ``jm_engine`` hold at BC, met with a hold    ENGISSUE
-      repair margin of 20 ps
+23    ``jm_engine`` misses hold at BC on its       -4.0 ps at BC in both layouts with the
+      path through logic alone                     port budgets, with a hold repair margin
+                                                   of 5 ps and of 20 ps (section 5.1), from
+                                                   ``search_hold`` through an input buffer,
+                                                   a NOR gate and an output buffer to
+                                                   ``search_valid``. Both ends count from
+                                                   the reference pin, and the path has
+                                                   no register in the unit
 24    Top level not laid out                       The top level's shares (20 % from the
                                                    reset synchronizer's register to each
                                                    unit's ``rst_n``, 5 % through its gates)

@@ -215,10 +215,10 @@ are the requirements' figures.
 | Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit 857c000: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
 | Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 3 proved equivalent (m19, m34, m35), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 120 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
-| Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate (`doc/physical.rst`, section 4.1) | `make synth` |
+| Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit but `jm_engine` (-5 ps) meets the clock by the estimate, on the present RTL with the port budgets; the layout of `jm_engine` meets setup (`doc/physical.rst`, section 4.1) | `make synth` (unit steps, run by `make pnr`) |
 | Paths between units, bounded by the unit layouts through port budgets that add up to the period over every connection | every connection within the period, no negative slack | 319 connections checked, the fullest at 100 %; every unit layout meets its budgets, so every path between units fits the cycle but for the wire between unit pins at the top level (`doc/physical.rst`, sections 2.2 and 5.1). The whole block was last timed before layout on the netlist of commit 2d76979 (none below 200 ps of slack) and was not timed again (sections 4.2 and 4.3) | `make pnr`, `make synth` |
 | Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed on the block netlist with the second program bank, before the last changes of the register block and the capture unit; the reset check and unit test pass on every unit netlist (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
-| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven laid out again with the port budgets and the timed reset: routed with no DRC violation and no unrouted net, meet setup, hold, recovery and removal at WC and BC, the paths from the synchronized reset included, and are proved equal to the RTL, four at the layout size; their full-size netlists pass the reset check and unit tests (`doc/physical.rst`, section 5.1). The full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) were made with the earlier even budgets and missed (section 5.3) | `make pnr` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven laid out again with the port budgets and the timed reset: routed with no DRC violation and no unrouted net, meet setup, hold, recovery and removal at WC and BC, the paths from the synchronized reset included, and are proved equal to the RTL, four at the layout size, but for a hold miss of 4.0 ps at BC in `jm_engine` on a path through logic alone after two layouts; their full-size netlists pass the reset check and unit tests (`doc/physical.rst`, section 5.1). The full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) were made with the earlier even budgets and missed (section 5.3) | `make pnr` |
 
 Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
 `jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
@@ -327,13 +327,15 @@ other known issues are:
 - Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): every unit was
   laid out again with the port budgets and the timed reset, and routes with
   no DRC violation and no unrouted net, meets setup, hold, recovery and
-  removal at WC and BC and is proved equal to its RTL, seven at full size
+  removal at WC and BC (but for `jm_engine`, below) and is proved equal to
+  its RTL, seven at full size
   and `jm_tcam`, `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced
   layout size. Hold at BC is tightest in `jm_verdict` (1.3 ps), on a
-  register file's write data. The first layouts of `jm_engine` (hold at BC
-  -4.0 ps on its path through logic alone) and `jm_parse` (hold at BC
-  -1.2 ps at a register file's write data) missed and met with a larger
-  hold repair margin. The full-size layouts, made with the earlier even
+  register file's write data. `jm_engine` misses hold at BC by 4.0 ps in
+  both of its layouts, on its path through logic alone from `search_hold`
+  to `search_valid`, with a hold repair margin of 5 ps and of 20 ps. The
+  first layout of `jm_parse` missed hold at BC by 1.2 ps at a register
+  file's write data and met with a margin of 30 ps. The full-size layouts, made with the earlier even
   budgets of 625 ps at every port, missed: `jm_dispatch` ended detailed
   routing with 346 violations and a hold miss of 13.5 ps at BC after global
   routing, and `jm_pktbuf` missed setup by 764.5 ps at WC and 499.9 ps at
