@@ -656,21 +656,21 @@ Every layout is of the RTL of commit 4e2cbee, that of ``main`` at commit
 53e0def, which holds the changes of the flow cache, the parser and the
 ingress.
 
-===============  =========  =========  =======  =======  ===========  =====================
+===============  =========  =========  =======  =======  ===========  =========================
 Unit             After CTS  After GRT  Port BC  Port WC  Reset check  Unit test
-===============  =========  =========  =======  =======  ===========  =====================
+===============  =========  =========  =======  =======  ===========  =========================
 ``jm_csr``             116        531    134.6    238.5  pass         ``unit/csr`` passes
 ``jm_verdict``       3,794      2,531    161.2    295.2  pass         ``unit/verdict`` passes
 ``jm_window``          162        456    160.4    299.6  pass         none
-``jm_engine``          2,191      1,552    208.9    393.3  pass         ``unit/engine`` passes
+``jm_engine``        2,191      1,552    208.9    393.3  pass         ``unit/engine`` passes
 ``jm_ingress``       4,115      3,094    255.9    467.8  pass         none
 ``jm_parse``        40,515      8,765    365.4    676.4  pass         ``unit/parse`` passes
 ``jm_capdma``       27,557      8,011    332.2    601.2  pass         ``unit/capdma`` passes
 ``jm_tcam``            125        355    152.9    273.7  pass         ``unit/tcam`` passes
-``jm_dispatch``        1,794      1,229    210.2    402.9  pass         ``unit/dispatch`` passes
+``jm_dispatch``      1,794      1,229    210.2    402.9  pass         ``unit/dispatch`` passes
 ``jm_pktbuf``          493        732    252.8    432.9  pass         ``unit/pktbuf`` passes
-``jm_flowctx``        14,508      3,648    211.1    379.7  pass         none
-===============  =========  =========  =======  =======  ===========  =====================
+``jm_flowctx``      14,508      3,648    211.1    379.7  pass         none
+===============  =========  =========  =======  =======  ===========  =========================
 
 Every unit but ``jm_engine`` meets setup, hold, recovery and removal at
 both corners, with the paths from ``rst_n`` timed, and the unit sign-offs
@@ -1244,14 +1244,16 @@ The table below lists what ``make synth``, ``make synth-gatesim`` and
 ====  ===========================================  ==========================================
 No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
-1     Paths between units, bounded by the port  Every connection within the period
-      budgets                                      (section 2.2), and every unit meets its
-                                                   budgets (section 5.1). The wire between
-                                                   unit pins at the top level lies in no
-                                                   budget. The block timing, last run on
-                                                   the netlist of commit 2d76979, found no
-                                                   path between units below 200 ps of slack
-                                                   (section 4.3) and was not run again
+1     Paths between units, bounded by the port     Every connection within the period
+      budgets                                      (section 2.2). Every unit meets its
+                                                   budgets at both corners, but for the
+                                                   hold miss of ``jm_engine`` (item 23).
+                                                   The wire between unit pins at the top
+                                                   level lies in no budget. The block
+                                                   timing, last run on the netlist of
+                                                   commit 2d76979, found no path between
+                                                   units below 200 ps of slack (section
+                                                   4.3) and was not run again
 2     Paths from the synchronized reset through    Timed in every unit layout and met, the
       the ready of the register slices and FIFOs   worst at 96.1 ps into ``read_ready[0]``
                                                    of ``jm_pktbuf`` (section 5.1). The block

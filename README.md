@@ -216,7 +216,7 @@ are the requirements' figures.
 | Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 3 proved equivalent (m19, m34, m35), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.1% of branches, every one of the 120 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit but `jm_engine` (-5 ps) meets the clock by the estimate, on the present RTL with the port budgets; the layout of `jm_engine` meets setup (`doc/physical.rst`, section 4.1) | `make synth` (unit steps, run by `make pnr`) |
-| Paths between units, bounded by the unit layouts through port budgets that add up to the period over every connection | every connection within the period, no negative slack | 319 connections checked, the fullest at 100 %; every unit layout meets its budgets, so every path between units fits the cycle but for the wire between unit pins at the top level (`doc/physical.rst`, sections 2.2 and 5.1). The whole block was last timed before layout on the netlist of commit 2d76979 (none below 200 ps of slack) and was not timed again (sections 4.2 and 4.3) | `make pnr`, `make synth` |
+| Paths between units, bounded by the unit layouts through port budgets that add up to the period over every connection | every connection within the period, no negative slack | 319 connections checked, the fullest at 100 %; every unit layout meets its budgets for setup, and for hold but for `jm_engine` (-4.0 ps at BC on a path through logic alone), so every path between units fits the cycle but for the wire between unit pins at the top level, which no budget holds (`doc/physical.rst`, sections 2.2 and 5.1). The whole block was last timed before layout on the netlist of commit 2d76979 (none below 200 ps of slack) and was not timed again (sections 4.2 and 4.3) | `make pnr`, `make synth` |
 | Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both passed on the block netlist with the second program bank, before the last changes of the register block and the capture unit; the reset check and unit test pass on every unit netlist (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
 | Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven laid out again with the port budgets and the timed reset: routed with no DRC violation and no unrouted net, meet setup, hold, recovery and removal at WC and BC, the paths from the synchronized reset included, and are proved equal to the RTL, four at the layout size, but for a hold miss of 4.0 ps at BC in `jm_engine` on a path through logic alone after two layouts; their full-size netlists pass the reset check and unit tests (`doc/physical.rst`, section 5.1). The full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) were made with the earlier even budgets and missed (section 5.3) | `make pnr` |
 
