@@ -509,61 +509,47 @@ the run, with compilation, and memory its peak, on a machine shared with
 other runs. The block checks and the unit checks (two at a time) were
 started as separate targets and ran side by side.
 
-The block netlist (``build/pnr/block/jm_top.v``) of the table below has
-the RTL of commit ce8cd2a. It holds the units of commit 2336a2c, the
-``jm_csr`` of commit 7356592 and the ``jm_capdma`` of commit ce8cd2a. The
-restart of the ring read pointers of ``jm_csr`` (commit 3c318bf), the
-reset of the engine's search bank register (commit 8cb02d0) and the
-capture unit's ring interrupt count at the write response (commit 857c000)
-came later, and the block checks were not run on them.
+The block netlist (``build/pnr/block/jm_top.v``) of the table below was
+built by the unit, top-level and join steps of ``make synth`` from the RTL
+of commit 53e0def, which holds every unit as ``main`` has it now. The units
+were synthesized with two jobs and with the constraints that preceded the
+port budgets of section 2.2, which change timing and not function. The
+whole-block timing step was not run.
 
 ============  ============================================  ================
 Check         Result                                        Run
 ============  ============================================  ================
-Reset         passes                                        16 s, 4,440 MB
-``smoke``     passes                                        2,782 s, 6,138 MB
+Reset         passes, 18 control outputs known              16 s, 4,499 MB
+``smoke``     passes                                        3,199 s, 6,103 MB
 ============  ============================================  ================
 
 Every control output of the block netlist is known in reset and in the
-four cycles after it. The reset check also passed on the block netlist
-with the ``jm_capdma`` of commit 2336a2c, in 38 s. ``top/smoke`` was
-started twice on that netlist and the kernel's out-of-memory killer ended
-both runs while other runs held the rest of the memory. The first was
-ended 32 s in, at 4.5 GB. In the second, after 1,488 s and cycle 50,000,
-the simulator reported that its own check against the plain run had died
-and that the run went on in the plain form, and it was then ended at
-11.6 GB. The third start, on the netlist of the table, ran as on the RTL:
-the table clear ends at cycle 132,742, the capture ring decodes and the
-test passes. The run prints a progress line every 10,000 cycles. The same
-test on the RTL passes in the simulator in 148 s (``make test``). In an
-earlier block netlist ``m_host_wlast`` was unknown in reset. It was the
-``last`` field of the head of the host writer's beat queue in
-``jm_capdma``, which has no reset, and is now that field gated by
-``m_host_wvalid``.
+four cycles after it. ``top/smoke`` runs as on the RTL: the table clear
+ends at cycle 132,742, and the capture ring decodes as the input did. The
+run prints a progress line every 10,000 cycles. The same test on the RTL
+passes in the simulator in 148 s (``make test``). In an earlier block
+netlist ``m_host_wlast`` was unknown in reset. It was the ``last`` field of
+the head of the host writer's beat queue in ``jm_capdma``, which has no
+reset, and is now that field gated by ``m_host_wvalid``.
 
-The unit netlists of the present RTL, synthesized with the port budgets,
-pass the reset check and their unit tests by the unit steps of ``make pnr``
-(section 5.1). The results on the earlier unit netlists are given in the
-table below. The rows of
-``jm_csr`` and ``jm_capdma`` are of the netlists of commits 3c318bf and
-857c000, checked by the unit steps of ``make pnr`` (section 5.1), the row
-of ``jm_engine`` of commit 0cec314, and the others of commit 2336a2c. The netlists of ``jm_csr`` at commit 7356592 and
-of ``jm_capdma`` at commits 2336a2c and ce8cd2a passed both checks as well.
+The unit netlists of the same run gave the results in the table below. The
+unit netlists synthesized with the port budgets pass the reset check and
+their unit tests as well, by the unit steps of ``make pnr`` (section 5.1).
 
 ===============  ===========  ========  ========  ========================  ========  ========
 Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
 ===============  ===========  ========  ========  ========================  ========  ========
-``jm_csr``       pass              0.5       183  ``unit/csr`` passes            1.7       237
-``jm_verdict``   pass              0.7       185  ``unit/verdict`` passes        6.3       231
-``jm_parse``     pass              1.3       349  ``unit/parse`` passes          151       458
-``jm_tcam``      pass               13     1,629  ``unit/tcam`` passes           430     2,625
-``jm_window``    pass              0.4       100  none
-``jm_engine``    pass              0.6       266  ``unit/engine`` passes          25       438
-``jm_dispatch``  pass              1.8       423  ``unit/dispatch`` passes        48       528
-``jm_ingress``   pass              0.7       238  none
-``jm_capdma``    pass              0.6       392  ``unit/capdma`` passes          70       770
-``jm_flowctx``   pass              2.8       753  not run
-``jm_pktbuf``    pass              1.4       411  ``unit/pktbuf`` passes         204       768
+``jm_csr``       pass              0.5       182  ``unit/csr`` passes            1.9       226
+``jm_verdict``   pass              0.4       166  ``unit/verdict`` passes        3.6       228
+``jm_parse``     pass              1.6       349  ``unit/parse`` passes           68       461
+``jm_tcam``      pass              5.6     1,720  ``unit/tcam`` passes           251     2,335
+``jm_window``    pass              0.3       106  none
+``jm_engine``    pass              0.7       276  ``unit/engine`` passes          27       414
+``jm_dispatch``  pass              1.3       427  ``unit/dispatch`` passes        31       508
+``jm_ingress``   pass              1.3       244  none
+``jm_capdma``    pass              1.8       385  ``unit/capdma`` passes         106       793
+``jm_flowctx``   pass              4.9       757  not run
+``jm_pktbuf``    pass              2.1       419  ``unit/pktbuf`` passes         202       864
 ===============  ===========  ========  ========  ========================  ========  ========
 
 The reset check of the ``jm_engine`` netlist of commit 2336a2c failed on

@@ -16,8 +16,10 @@ known issues hold no known data corruption or hang. The figures that it
 misses are given in the results table and under known issues with their
 best values: the full-size layouts of `jm_tcam`, `jm_flowctx`,
 `jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and
-the timing of the whole block, which was last measured before the latest
-changes of the register block and the capture unit. The parser's 24-cycle
+the timing of the whole block before layout, which was last measured
+before the latest changes of the register block and the capture unit, and a
+hold miss of 4.0 ps at the fast corner in the layout of `jm_engine`. The
+parser's 24-cycle
 bound is proved at 45 cycles, and at 24 only in a bounded form and in
 simulation.
 
@@ -348,18 +350,15 @@ other known issues are:
   the die. Both stay at the layout size after two attempts each, and no
   full-size layout was tried with the port budgets.
 - Gate level (`make synth-gatesim`, `doc/physical.rst` section 4.4): the
-  block netlist with the second program bank passes the reset check and
-  `top/smoke` (2,782 s in the simulator), with the RTL of every unit but
-  the later changes of `jm_csr` (ring read pointers restarted by an
-  enable), `jm_engine` (search bank register reset) and `jm_capdma` (ring
-  interrupt count at the response). Every unit netlist of the present RTL
-  passes the reset check, and the unit tests pass on the netlists of eight
-  units (`make pnr`). The reset
-  check of the engine netlist had found the search bank register without a
-  reset. `jm_window` and
-  `jm_ingress` have no testbench of their own, and the testbench of
-  `jm_flowctx` times its cases by registers inside the unit, so it is not
-  run on the netlist.
+  block netlist of commit 53e0def, which holds every unit of the present
+  RTL, passes the reset check and `top/smoke` (3,199 s in the simulator).
+  Its units were synthesized with the constraints before the port budgets,
+  which change timing and not function. Every unit netlist passes the reset
+  check, and the unit tests pass on the netlists of the eight units that
+  have one, both in those runs and on the netlists of the layouts
+  (`make pnr`). `jm_window` and `jm_ingress` have no testbench of their
+  own, and the testbench of `jm_flowctx` times its cases by registers
+  inside the unit, so it is not run on the netlist.
 - Second program bank: property 6 is proved in four parts on the engine,
   the register block and the program store at the proof size, and the step
   from the parts to the whole block is an argument checked by assertions in
