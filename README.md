@@ -131,25 +131,25 @@ time.
 | `formal` | 26 | 2,658 s | 14.2 to 57.0 |
 | `mutants` | 30 | 133 s | 57.3 to 59.1 |
 
-On this machine with 8 cores, `.ci/run` on a clean clone of commit 4325a26
-passed, with 2,209 s for `make ci`, while up to two unit layouts and the
-synthesis of the units ran beside it. `make test` gave 120 passed and 0
+On this machine with 8 cores, `.ci/run` on a clean clone of commit 4dc4829
+passed, with 1,414 s for `make ci`, while a unit layout and the netlist
+simulation of the block ran beside it. `make test` gave 120 passed and 0
 failed, `formal` 41 passed (34 proofs and 7 simulation checks), `mutants`
 31 killed, 3 proved equivalent and 2 waived, and coverage 98.5% of lines
 and 97.2% of branches with all 120 cover points hit but the waived one.
-The closing lines of that run give the time of each check, as the table
-below shows.
+Later commits change documents only. The closing lines of that run give the
+time of each check, as the table below shows.
 
 | Check | Jobs | Processor time | Minutes from the start |
 | --- | --- | --- | --- |
-| `lint` | 1 | 27 s | 1.9 to 2.6 |
-| `elab` | 1 | 2 s | 2.6 to 2.7 |
-| `test` | 134 | 6,843 s | 0.0 to 36.6 |
-| `coverage` | 1 | 2 s | 36.6 to 36.7 |
-| `formal` | 41 | 2,505 s | 0.0 to 32.2 |
-| `mutants` | 39 | 760 s | 26.2 to 36.8 |
+| `lint` | 1 | 31 s | 3.2 to 4.5 |
+| `elab` | 1 | 3 s | 4.5 to 4.6 |
+| `test` | 134 | 6,614 s | 0.0 to 23.5 |
+| `coverage` | 1 | 2 s | 23.5 to 23.5 |
+| `formal` | 41 | 2,018 s | 0.0 to 20.1 |
+| `mutants` | 39 | 599 s | 18.3 to 23.1 |
 
-The checks took 169 min of processor time, and half of that, 85 minutes, is
+The checks took 154 min of processor time, and half of that, 77 minutes, is
 the estimate for two cores. The two-core run above was of an earlier commit,
 and the two-core time of this one was not measured.
 
@@ -214,7 +214,7 @@ are the requirements' figures.
 | Insert failures at 12.5, 25, 37.5 and 50% of records in use | stated curve | 0.5, 2.3, 5.6 and 10.1% | `make test` (`top/insert_curve`) |
 | Packet releases, single-cell packets | 1.3 per cycle | 2.93 per cycle | `make test` (`unit/pktbuf`) |
 | Murphi models of the flow cache | no error, no deadlock | 4 runs pass, 24,118 to 2,522,966 states, 1 to 154 s, and the 6 planted faults are caught | `make model` |
-| Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit 4325a26: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
+| Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit 4dc4829: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
 | Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 3 proved equivalent (m19, m34, m35), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.2% of branches, every one of the 120 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
 | Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit but `jm_engine` (-5 ps) meets the clock by the estimate, on the present RTL with the port budgets; the layout of `jm_engine` meets setup (`doc/physical.rst`, section 4.1) | `make synth` (unit steps, run by `make pnr`) |
