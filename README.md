@@ -132,8 +132,8 @@ time.
 | `mutants` | 30 | 133 s | 57.3 to 59.1 |
 
 On this machine with 8 cores, `.ci/run` on a clean clone of commit 4dc4829
-passed, with 1,414 s for `make ci`, while a unit layout and the netlist
-simulation of the block ran beside it. `make test` gave 120 passed and 0
+passed, with 1,414 s for `make ci`, while unit layouts ran beside it for
+part of the run. `make test` gave 120 passed and 0
 failed, `formal` 41 passed (34 proofs and 7 simulation checks), `mutants`
 31 killed, 3 proved equivalent and 2 waived, and coverage 98.5% of lines
 and 97.2% of branches with all 120 cover points hit but the waived one.
