@@ -1394,6 +1394,19 @@ module tb_flowctx;
     end
   end
 
+  // Cache flush, then every live context must be in memory
+  task automatic flush_and_check_memory();
+    @(posedge clk);
+    cache_flush <= 1'b1;
+    @(posedge clk);
+    cache_flush <= 1'b0;
+    while (!flush_done) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    check_memory();
+  endtask
+
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
   endtask
@@ -2841,16 +2854,7 @@ module tb_flowctx;
     // interleaved_fills
     case_interleaved_fills();
 
-    // cache flush, then every live context must be in memory
-    @(posedge clk);
-    cache_flush <= 1'b1;
-    @(posedge clk);
-    cache_flush <= 1'b0;
-    while (!flush_done) begin
-      @(posedge clk);
-    end
-    wait_cycles(10);
-    check_memory();
+    flush_and_check_memory();
 
     case_clear_with_cached_lines();
 
@@ -3130,15 +3134,7 @@ module tb_flowctx;
     end
 
     // Only the new contexts reach memory
-    @(posedge clk);
-    cache_flush <= 1'b1;
-    @(posedge clk);
-    cache_flush <= 1'b0;
-    while (!flush_done) begin
-      @(posedge clk);
-    end
-    wait_cycles(10);
-    check_memory();
+    flush_and_check_memory();
     $display("clear with cached lines: %0d new flows after the clear", new_flows - new_before);
   endtask
 
