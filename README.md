@@ -137,7 +137,8 @@ part of the run. `make test` gave 120 passed and 0
 failed, `formal` 41 passed (34 proofs and 7 simulation checks), `mutants`
 31 killed, 3 proved equivalent and 2 waived, and coverage 98.5% of lines
 and 97.2% of branches with all 120 cover points hit but the waived one.
-Later commits change documents only. The closing lines of that run give the
+Later commits change documents and fold two identical steps of the flow
+cache unit test into one task. The closing lines of that run give the
 time of each check, as the table below shows.
 
 | Check | Jobs | Processor time | Minutes from the start |
