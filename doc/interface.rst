@@ -1260,7 +1260,9 @@ earlier one in the same packet.
    * - KEEP
      - Verdict keep. The ring is ``immediate[3:0]``, or bits ``[3:0]`` of the
        symmetric hash when ``immediate[4]`` is 1. Smaller configurations use
-       the low bits only.
+       the low bits of the hash only; an immediate that names a ring the
+       configuration does not have gives a record that is dropped as
+       ``ring_unknown`` (section 8.4).
    * - DROP
      - Verdict drop.
    * - SNAP
