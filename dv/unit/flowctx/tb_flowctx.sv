@@ -1394,15 +1394,24 @@ module tb_flowctx;
     end
   end
 
-  // Cache flush, then every live context must be in memory
-  task automatic flush_and_check_memory();
+  // Cache flush, which completes only if no line is left pending or
+  // referenced; a flush still running after STALL_LIMIT cycles fails
+  task automatic flush_cache(string name);
     @(posedge clk);
     cache_flush <= 1'b1;
     @(posedge clk);
     cache_flush <= 1'b0;
-    while (!flush_done) begin
+    for (int unsigned waited = 0; waited < STALL_LIMIT && !flush_done; waited++) begin
       @(posedge clk);
     end
+    if (!flush_done) begin
+      fail($sformatf("%s: the flush did not complete", name));
+    end
+  endtask
+
+  // Cache flush, then every live context must be in memory
+  task automatic flush_and_check_memory(string name);
+    flush_cache(name);
     wait_cycles(10);
     check_memory();
   endtask
@@ -2393,18 +2402,7 @@ module tb_flowctx;
         meet_round(meet_e'(kind), lead);
       end
     end
-    @(posedge clk);
-    cache_flush <= 1'b1;
-    @(posedge clk);
-    cache_flush <= 1'b0;
-    for (int waited = 0; waited < 20000 && !flush_done; waited++) begin
-      @(posedge clk);
-    end
-    if (!flush_done) begin
-      fail("T3: the flush after the meetings did not complete");
-    end
-    wait_cycles(10);
-    check_memory();
+    flush_and_check_memory("T3, after the meetings");
   endtask
 
   // T7: a full set, two packets of a new flow back to back, and a line
@@ -2499,13 +2497,7 @@ module tb_flowctx;
     new_packet(flow);
     wait_idle();
     if (flushed) begin
-      @(posedge clk);
-      cache_flush <= 1'b1;
-      @(posedge clk);
-      cache_flush <= 1'b0;
-      while (!flush_done) begin
-        @(posedge clk);
-      end
+      flush_cache(name);
     end
     ends_before      = flow_ends[flow];
     new_before       = new_flows;
@@ -2854,7 +2846,7 @@ module tb_flowctx;
     // interleaved_fills
     case_interleaved_fills();
 
-    flush_and_check_memory();
+    flush_and_check_memory("end of the directed cases");
 
     case_clear_with_cached_lines();
 
@@ -3134,7 +3126,7 @@ module tb_flowctx;
     end
 
     // Only the new contexts reach memory
-    flush_and_check_memory();
+    flush_and_check_memory("clear case");
     $display("clear with cached lines: %0d new flows after the clear", new_flows - new_before);
   endtask
 
