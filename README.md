@@ -154,6 +154,24 @@ The checks took 154 min of processor time, and half of that, 77 minutes, is
 the estimate for two cores. The two-core run above was of an earlier commit,
 and the two-core time of this one was not measured.
 
+`.ci/run` on a clean clone of commit 408a4ee, whose later changes are one
+sentence of the interface specification and one more flush task in the flow
+cache unit test, passed with 3,055 s for `make ci` and nothing else running.
+It gave the same counts as the run above: 120 passed and 0 failed, `formal`
+41 passed, `mutants` 31 killed, 3 proved equivalent and 2 waived, coverage
+98.5% of lines and 97.2% of branches. Its processor times, in the table
+below, are two to three times those of the same checks above; the cause was
+not looked into.
+
+| Check | Jobs | Processor time | Minutes from the start |
+| --- | --- | --- | --- |
+| `lint` | 1 | 50 s | 5.3 to 6.2 |
+| `elab` | 1 | 4 s | 6.3 to 6.3 |
+| `test` | 134 | 17,716 s | 0.0 to 50.8 |
+| `coverage` | 1 | 5 s | 50.8 to 50.9 |
+| `formal` | 41 | 4,595 s | 0.0 to 45.8 |
+| `mutants` | 39 | 1,174 s | 40.6 to 50.6 |
+
 `lint` runs Verilator `-Wall` and slang on the full-size and proof-size
 builds. `test` runs every unit and top-level test in Verilator and in the
 simulator and prints `N passed, N failed`. The Verilator builds carry line,
