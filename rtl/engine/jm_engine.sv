@@ -393,10 +393,6 @@ module jm_engine
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |=> busy[$past(start_thread)])
   else $error("%m: engine %0d thread not busy after hand-off", ENGINE);
 
-  no_search_while_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) search_hold |-> !search_valid)
-  else $error("%m: engine %0d search during hold", ENGINE);
-
   handoff_class_known :
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !$isunknown(
       handoff.packet.parse.flow_class

@@ -94,7 +94,9 @@ module jm_engine_issue
   // Output register
   // The key leaves from a register, so the thread select and key mux end
   // inside the engine. A search held back by search_hold waits here, and
-  // no new one is picked until it has gone.
+  // no new one is picked until it has gone. It stays valid under the hold,
+  // and the program store takes it only once the hold is low, so that no
+  // path runs through the engine from search_hold to search_valid.
   assign out_free     = !out_valid_q || !search_hold;
   assign issue_valid  = (grant_valid || fresh_valid) && out_free;
   assign issue_thread = fresh_first ? fresh_index : grant_index;
@@ -123,7 +125,7 @@ module jm_engine_issue
     end
   end
 
-  assign search_valid = out_valid_q && !search_hold;
+  assign search_valid = out_valid_q;
   assign search_key   = out_key_q;
   assign search_bank  = out_bank_q;
   assign search_tag   = out_tag_q;
@@ -133,10 +135,6 @@ module jm_engine_issue
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  no_search_while_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) search_hold |-> !search_valid)
-  else $error("%m: search issued during hold");
-
   issue_to_ready_thread :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid |-> ready[issue_thread] && (fresh_first || (grant == (T'(1) << grant_index))))

@@ -78,18 +78,23 @@ module jm_tcam
   logic          [   NE-1:0][BANKS-1:0] port_busy;
   logic          [BANKS-1:0]            bank_busy;
   logic          [BANKS-1:0]            bank_searched;
+  logic          [   NE-1:0]            search_take;
   logic                                 drained;
   logic                                 entry_write;
   logic          [   IW-1:0]            entry_index;
 
-  // Searches in flight per bank, and those issued this cycle
+  // An engine keeps its search valid under the hold, so a search is taken
+  // only while the hold is low
+  assign search_take = hold_q ? '0 : search_valid;
+
+  // Searches in flight per bank, and those taken this cycle
   always_comb begin
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       bank_busy[bank]     = 1'b0;
       bank_searched[bank] = 1'b0;
       for (int unsigned port = 0; port < NE; port++) begin
         bank_busy[bank] |= port_busy[port][bank];
-        bank_searched[bank] |= search_valid[port] && (search_bank[port] == bank_t'(bank));
+        bank_searched[bank] |= search_take[port] && (search_bank[port] == bank_t'(bank));
       end
     end
   end
@@ -204,7 +209,7 @@ module jm_tcam
     ) u_port (
         .clk           (clk),
         .rst_n         (rst_n),
-        .search_valid  (search_valid[port]),
+        .search_valid  (search_take[port]),
         .search_key    (search_key[port]),
         .search_bank   (search_bank[port]),
         .search_tag    (search_tag[port]),
@@ -261,10 +266,6 @@ module jm_tcam
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  no_search_under_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) search_hold |-> (search_valid == '0))
-  else $error("%m: search issued while the hold is up");
-
   ordered_write_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       entry_write && pending_q.ordered |-> !bank_busy[pending_q.bank])
@@ -313,7 +314,7 @@ module jm_tcam
     if (!rst_n) begin
       issued_q <= '0;
     end else begin
-      issued_q <= {issued_q[SEARCH_LATENCY-2:0], search_valid};
+      issued_q <= {issued_q[SEARCH_LATENCY-2:0], search_take};
     end
   end
 
