@@ -40,6 +40,15 @@ inside && /^[ \t]*(input|output)[ \t]/ {
 }
 
 END {
+  # A netlist whose module or control outputs were not found checks nothing
+  controls = 0
+  for (index_ = 1; index_ <= count; index_++)
+    if (directions[index_] == "output" && control(names[index_], widths[index_])) controls++
+  if (controls == 0) {
+    printf "reset_harness: no control output of module %s\n", top > "/dev/stderr"
+    exit 1
+  }
+
   print "// ============================================================================="
   print "// tb_reset.sv : control outputs known from reset, written by reset_harness.awk"
   print "// ============================================================================="
