@@ -8,7 +8,8 @@ LAYPNR        := /usr/local/bin/laypnr
 SYNTH_THREADS ?= 2
 SYNTH_JOBS    ?= 2
 
-.PHONY: synth synth-units synth-summary synth-block synth-block-summary pnr pnr-units pnr-summary
+.PHONY: synth synth-units synth-summary synth-block synth-block-summary pnr pnr-units pnr-layouts pnr-block \
+        pnr-summary
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -335,28 +336,31 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 BLOCK_SIM_DIR  := $(PNR_BUILD)/gatesim/jm_top
 BLOCK_TESTS    ?= smoke
 BLOCK_TIMEOUT  ?= 14400
+BLOCK_CHECKS    = reset $(BLOCK_TESTS)
+BLOCK_TB_FILES := $(shell grep -v '^[-+]' dv/top/tb.f) syn/jm_gate_progress.sv
 
-.PHONY: synth-gatesim
+.PHONY: synth-gatesim gatesim-block
 
-$(BLOCK_SIM_DIR)/netlist.f: $(BLOCK_DIR)/join.status syn/jm_gate_progress.sv
-	@mkdir -p $(dir $@); rm -f $@; \
-	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no block netlist" > $(dir $@)netlist.status; exit 0; fi; \
-	sed 's/^module \(jm_[a-z_]*\)(/module \1 #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL) (/' \
-	  $(BLOCK_DIR)/jm_top.v > $(dir $@)netlist.v; \
-	printf '%s\n' rtl/common/jm_pkg.sv $(MACRO_MODELS) $(dir $@)netlist.v $(CELL_MODELS) > $@; \
-	{ echo +define+JM_NETLIST; grep -v '^-f ' dv/top/tb.f; echo syn/jm_gate_progress.sv; } > $(dir $@)tb.f; \
-	echo ok > $(dir $@)netlist.status
+$(BLOCK_SIM_DIR)/netlist.f: $(BLOCK_DIR)/join.status dv/top/tb.f
+	@dir=$(dir $@); mkdir -p $$dir; rm -f $@; \
+	if [ "$$(cat $< 2>/dev/null)" != ok ]; then echo "FAIL: no block netlist, see $<"; \
+	elif [ ! -s $(BLOCK_DIR)/jm_top.v ]; then echo "FAIL: no block netlist, $(BLOCK_DIR)/jm_top.v missing"; \
+	elif sed 's/^module \(jm_[a-z_]*\)(/module \1 #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL) (/' \
+	       $(BLOCK_DIR)/jm_top.v > $${dir}netlist.v && \
+	     { echo +define+JM_NETLIST; grep -v '^-f ' dv/top/tb.f; echo syn/jm_gate_progress.sv; } > $${dir}tb.f && \
+	     printf '%s\n' rtl/common/jm_pkg.sv $(MACRO_MODELS) $${dir}netlist.v $(CELL_MODELS) > $@; then echo ok; \
+	else rm -f $@; echo "FAIL: copy of the block netlist not written"; fi > $${dir}netlist.status
 
 $(BLOCK_SIM_DIR)/reset.status: $(BLOCK_SIM_DIR)/netlist.f syn/reset_harness.awk
-	@echo "synth: reset of the block netlist from unknown state"; dir=$(dir $@); \
+	@echo "block: reset of the netlist from unknown state"; dir=$(dir $@); \
 	if [ "$$(cat $${dir}netlist.status)" != ok ]; then cp $${dir}netlist.status $@; exit 0; fi; \
 	awk -v top=jm_top -f syn/reset_harness.awk $${dir}netlist.v > $${dir}tb_reset.sv; \
 	$(RUN_TIMED) -o $${dir}reset_usage.txt timeout $(BLOCK_TIMEOUT) \
 	  $(GATE_SIM) -f $<  $${dir}tb_reset.sv --top tb_reset > $${dir}reset.log 2>&1; \
 	code=$$?; log=$${dir}reset.log; { $(call gate_judge,$(BLOCK_TIMEOUT)); } > $@
 
-$(BLOCK_SIM_DIR)/%.status: $(BLOCK_SIM_DIR)/netlist.f
-	@echo "synth: top/$* on the block netlist"; dir=$(dir $@); \
+$(BLOCK_SIM_DIR)/%.status: $(BLOCK_SIM_DIR)/netlist.f $(BLOCK_TB_FILES)
+	@echo "block: top/$* on the netlist"; dir=$(dir $@); \
 	if [ "$$(cat $${dir}netlist.status)" != ok ]; then cp $${dir}netlist.status $@; exit 0; fi; \
 	mkdir -p $${dir}$*; \
 	$(RUN_TIMED) -o $${dir}$*/usage.txt timeout $(BLOCK_TIMEOUT) \
@@ -364,22 +368,40 @@ $(BLOCK_SIM_DIR)/%.status: $(BLOCK_SIM_DIR)/netlist.f
 	  > $${dir}$*/run.log 2>&1; \
 	code=$$?; log=$${dir}$*/run.log; { $(call gate_judge,$(BLOCK_TIMEOUT)); } > $@
 
-# Reset check and top-level tests on the joined netlist, one at a time,
-# then the reset check and the unit test of each unit netlist. A top-level
-# test on the block netlist runs for hours, so the unit netlists are checked
-# with their own testbenches as well.
+# Reset check and top-level tests on the joined netlist, one at a time
+gatesim-block: $(BLOCK_CHECKS:%=$(BLOCK_SIM_DIR)/%.status)
+
+# One line a check of the block netlist, and the last progress line of a
+# test that did not pass. Sets status to 1 on any check that did not pass.
+# A status file older than the join belongs to an earlier netlist, which
+# happens when make synth runs after the checks, so it fails.
+define block_sim_report
+[ -n "$(strip $(BLOCK_TESTS))" ] || { echo "block: FAIL BLOCK_TESTS names no top-level test"; status=1; }; \
+printf '%-11s %-8s %8s %8s  %s\n' block check seconds peak_mb verdict; \
+for check in $(BLOCK_CHECKS); do \
+  file=$(BLOCK_SIM_DIR)/$$check.status; seconds=none; megabytes=none; \
+  if [ ! -f $$file ]; then verdict="FAIL: not run"; \
+  elif [ ! -f $(BLOCK_DIR)/join.status ]; then verdict="FAIL: no block netlist, $(BLOCK_DIR)/join.status missing"; \
+  elif [ $$file -ot $(BLOCK_DIR)/join.status ]; then verdict="FAIL: older than the block netlist"; \
+  else verdict=$$(head -n 1 $$file); \
+    read seconds kilobytes <<< "$$(cat $(BLOCK_SIM_DIR)/$$check/usage.txt $(BLOCK_SIM_DIR)/$${check}_usage.txt \
+      2>/dev/null | awk '/ s .* KB$$/ {print $$1, $$3}' | tail -n 1)"; \
+    [ -z "$$kilobytes" ] || megabytes=$$(( kilobytes / 1024 )); fi; \
+  printf '%-11s %-8s %8s %8s  %s\n' jm_top $$check "$${seconds:-none}" $$megabytes "$${verdict:-FAIL: empty status}"; \
+  [ "$$verdict" = PASS ] && continue; status=1; \
+  reached=$$(grep '^progress:' $(BLOCK_SIM_DIR)/$$check/run.log 2>/dev/null | tail -n 1); \
+  [ -z "$$reached" ] || printf '%-11s %-8s last %s\n' jm_top $$check "$$reached"; \
+done
+endef
+
+# The block netlist, then the reset check and the unit test of each unit
+# netlist. A top-level test on the block netlist runs for hours, so the
+# unit netlists are checked with their own testbenches as well.
 synth-gatesim:
-	@$(MAKE) --no-print-directory -j1 $(BLOCK_SIM_DIR)/reset.status $(BLOCK_TESTS:%=$(BLOCK_SIM_DIR)/%.status)
+	@$(MAKE) --no-print-directory -j1 gatesim-block
 	@$(MAKE) --no-print-directory -j$(SYNTH_JOBS) $(SYN_UNITS:%=$(PNR_BUILD)/gatesim/%/status)
 	@status=0; \
-	for check in reset $(BLOCK_TESTS); do \
-	  verdict=$$(cat $(BLOCK_SIM_DIR)/$$check.status 2>/dev/null || echo "FAIL: not run"); \
-	  usage=$$(cat $(BLOCK_SIM_DIR)/$$check/usage.txt $(BLOCK_SIM_DIR)/$${check}_usage.txt 2>/dev/null | tail -1); \
-	  printf 'jm_top       %-8s %-40s %s\n' $$check "$$verdict" "$$usage"; \
-	  reached=$$(grep '^progress:' $(BLOCK_SIM_DIR)/$$check/run.log 2>/dev/null | tail -n 1); \
-	  [ -z "$$reached" ] || printf 'jm_top       %-8s last %s\n' $$check "$$reached"; \
-	  [ "$$verdict" = PASS ] || status=1; \
-	done; \
+	$(block_sim_report); echo; \
 	for unit in $(SYN_UNITS); do \
 	  file=$(PNR_BUILD)/gatesim/$$unit/status; \
 	  reset=$$(sed -n 's/^reset //p' $$file 2>/dev/null); test=$$(sed -n 's/^unit //p' $$file 2>/dev/null); \
@@ -398,14 +420,28 @@ synth-gatesim:
 pnr-units: $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/layout/$(unit)/signoff.log \
              $(PNR_BUILD)/equiv/$(unit)/status $(PNR_BUILD)/gatesim/$(unit)/status)
 
-# The port budget check, then one line a unit with the worst reset path
-# slacks over both corners, and a failure for any check that did not pass
-# or run
-pnr:
-	@$(MAKE) --no-print-directory $(PNR_BUILD)/budgets.status
+# Each half of the run is forced to -j1, so that the layouts never overlap,
+# and make warns that it resets the jobserver, which is expected. The halves
+# share no file once the block netlist's copy is written.
+pnr-layouts:
 	@$(MAKE) --no-print-directory -j1 pnr-units
-	@$(MAKE) --no-print-directory pnr-summary
 
+pnr-block:
+	@$(MAKE) --no-print-directory -j1 gatesim-block
+
+# The port budgets and the copy of the block netlist come first, since
+# both halves below would otherwise synthesize the same unit at once. The
+# summary is printed even when a half stops on a make error.
+pnr:
+	@$(MAKE) --no-print-directory $(PNR_BUILD)/budgets.status $(BLOCK_SIM_DIR)/netlist.f
+	@status=0; \
+	$(MAKE) --no-print-directory -j2 pnr-layouts pnr-block || status=1; \
+	$(MAKE) --no-print-directory pnr-summary || status=1; \
+	exit $$status
+
+# The port budget check, then one line a unit with the worst reset path
+# slacks over both corners, then one line a check of the block netlist,
+# and a failure for any check that did not pass or run
 pnr-summary:
 	@status=0; summary=$(PNR_BUILD)/pnr_summary.txt; \
 	{ echo "budgets $$(cat $(PNR_BUILD)/budgets.status 2>/dev/null || echo 'FAIL: not run')"; \
@@ -432,5 +468,6 @@ pnr-summary:
 	    awk -v slack="$$value" 'BEGIN { exit !(slack == "" || slack + 0 < 0) }' && status=1; done; \
 	  [ "$$drc" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \
 	  case "$$test" in none*|*PASS) ;; *) status=1;; esac; \
-	done; } > $$summary; \
+	done; echo; \
+	$(block_sim_report); } > $$summary; \
 	cat $$summary; exit $$status
