@@ -429,9 +429,10 @@ pnr-layouts:
 pnr-block:
 	@$(MAKE) --no-print-directory -j1 gatesim-block
 
-# The port budgets and the copy of the block netlist come first, since
-# both halves below would otherwise synthesize the same unit at once. The
-# summary is printed even when a half stops on a make error.
+# The port budgets and the copy of the block netlist come first, so that a
+# unit netlist older than its sources is synthesized once and not by both
+# halves at the same time. The summary is printed even when a half stops
+# on a make error.
 pnr:
 	@$(MAKE) --no-print-directory $(PNR_BUILD)/budgets.status $(BLOCK_SIM_DIR)/netlist.f
 	@status=0; \
