@@ -61,9 +61,9 @@ export NUM_CORES        ?= 4
 # file's write data took 1.2 ps of the fast corner's margin, so repair aims
 # 5 ps past the hold time. In jm_verdict and jm_flowctx a register to that
 # write data through one inverter still missed by 5.1 ps and 3.0 ps after
-# routing, in jm_parse a register to register path by 5.0 ps, and in
-# jm_engine the path through one gate from search_hold to search_valid by
-# 4.0 ps, so repair aims 20 ps past the hold time there.
+# routing, and in jm_parse a register to register path by 5.0 ps, so repair
+# aims 20 ps past the hold time there. jm_engine's window store takes its
+# write data the same way and keeps the same margin.
 HOLD_MARGIN_UNITS := jm_verdict jm_parse jm_flowctx jm_engine
 
 # With 20 ps, jm_parse missed by 1.2 ps at BC on that kind of write data
