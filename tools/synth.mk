@@ -212,9 +212,17 @@ flow_run = cd $(PNR_BUILD)/layout/$(1) && keep=""; \
 
 PNR_CORES ?= 4
 
+# Layout and sign-off inputs besides the netlist
+PNR_SIGNOFF_INPUTS := syn/jm_port_clock.tcl syn/jm_ports.tcl syn/jm_top.sdc syn/port_budgets.txt
+PNR_LAYOUT_INPUTS  := $(PNR_CONFIG) syn/macros.mk $(wildcard syn/jm_macro_*.tcl) $(PNR_SIGNOFF_INPUTS)
+
+# The unit's folder is cleared first. A new run over an unchanged netlist
+# would otherwise keep the old copies with -o, skip every stage and mark
+# the old layout ok.
 .SECONDEXPANSION:
-$(PNR_BUILD)/layout/%/flow.status: $$(call pnr_synth,$$*)/status
+$(PNR_BUILD)/layout/%/flow.status: $$(call pnr_synth,$$*)/status $(PNR_LAYOUT_INPUTS)
 	@echo "pnr: layout of $*"; mkdir -p $(dir $@); \
+	rm -rf $(addprefix $(dir $@),results logs objects reports); \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: synthesis failed"; \
 	elif ( $(call flow_run,$*,$(PNR_TARGET)) ) > $(dir $@)flow.log 2>&1; then echo ok; \
 	else echo "FAIL: see $(dir $@)flow.log"; fi > $@
@@ -263,7 +271,7 @@ endef
 # Routed checks at both corners
 # -----------------------------------------------------------------------------
 
-$(PNR_BUILD)/layout/%/signoff.log: $(PNR_BUILD)/layout/%/flow.status syn/jm_signoff.tcl
+$(PNR_BUILD)/layout/%/signoff.log: $(PNR_BUILD)/layout/%/flow.status syn/jm_signoff.tcl $(PNR_SIGNOFF_INPUTS)
 	@echo "pnr: sign-off timing of $*"; \
 	if [ "$$(cat $<)" != ok ]; then echo "signoff: FAIL no layout" > $@; exit 0; fi; \
 	( $(call flow_run,$*,run RUN_SCRIPT=$(abspath syn/jm_signoff.tcl)) ) > $@ 2>&1 || \
