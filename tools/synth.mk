@@ -306,13 +306,18 @@ unit_entry   = $(subst :, ,$(filter $(1):%,$(PNR_UNIT_TESTS)))
 unit_test    = $(word 2,$(call unit_entry,$(1)))
 unit_files   = $(filter-out $(filter-out %_pkg.sv,$(filter rtl/$(patsubst jm_%,%,$(1))/%,$(2))),$(2))
 
+# Testbench files of a unit's netlist test, options left out
+unit_list    = $(if $(call unit_test,$(1)),$(wildcard dv/unit/$(call unit_test,$(1))/tb.f))
+unit_inputs  = $(if $(call unit_list,$(1)),$(call unit_list,$(1)) \
+                 $(filter-out +% -%,$(call expand_list,$(call unit_list,$(1)))))
+
 # Netlist checks run on the full-size unit netlists, which the unit
 # testbenches take. The RTL packages come along, since a testbench may
 # import one. The engine's index only names it in assertion messages,
 # so its netlist copy takes and ignores it.
 GATE_PARAMETERS_jm_engine := , parameter int unsigned ENGINE = 0
 
-$(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
+$(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk $$(call unit_inputs,$$*)
 	@echo "pnr: netlist simulation of $*"; dir=$(dir $@); rm -rf $$dir; mkdir -p $$dir; \
 	if [ "$$(cat $<)" != ok ]; then echo "FAIL: no netlist" > $@; exit 0; fi; \
 	sed '0,/^module $*(/s//module $* #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL$(GATE_PARAMETERS_$*)) (/' \
