@@ -323,10 +323,11 @@ $(PNR_BUILD)/gatesim/%/status: $(PNR_BUILD)/synth/%/status syn/reset_harness.awk
 	sed '0,/^module $*(/s//module $* #(parameter jm_pkg::jm_cfg_t CFG = jm_pkg::JM_CFG_FULL$(GATE_PARAMETERS_$*)) (/' \
 	  $(PNR_BUILD)/synth/$*/$*.v > $$dir/netlist.v; \
 	printf '%s\n' $(filter %_pkg.sv,$(SYN_FILES)) $(MACRO_MODELS) $$dir/netlist.v $(CELL_MODELS) > $$dir/netlist.f; \
-	awk -v top=$* -f syn/reset_harness.awk $$dir/netlist.v > $$dir/tb_reset.sv; \
-	$(RUN_TIMED) -o $$dir/reset_usage.txt timeout $(TEST_TIMEOUT) \
-	  $(GATE_SIM) -f $$dir/netlist.f $$dir/tb_reset.sv --top tb_reset > $$dir/reset.log 2>&1; \
-	code=$$?; log=$$dir/reset.log; reset=$$($(call gate_judge,$(TEST_TIMEOUT))); \
+	if awk -v top=$* -f syn/reset_harness.awk $$dir/netlist.v > $$dir/tb_reset.sv 2> $$dir/harness.log; then \
+	  $(RUN_TIMED) -o $$dir/reset_usage.txt timeout $(TEST_TIMEOUT) \
+	    $(GATE_SIM) -f $$dir/netlist.f $$dir/tb_reset.sv --top tb_reset > $$dir/reset.log 2>&1; \
+	  code=$$?; log=$$dir/reset.log; reset=$$($(call gate_judge,$(TEST_TIMEOUT))); \
+	else reset="FAIL: no reset testbench, see $${dir}harness.log"; fi; \
 	test=$(call unit_test,$*); \
 	if [ -z "$$test" ]; then unit="none: not in PNR_UNIT_TESTS"; \
 	elif [ ! -f dv/unit/$$test/tb.f ]; then unit="$$test FAIL: dv/unit/$$test/tb.f missing"; \
@@ -367,7 +368,9 @@ $(BLOCK_SIM_DIR)/netlist.f: $(BLOCK_DIR)/join.status dv/top/tb.f
 $(BLOCK_SIM_DIR)/reset.status: $(BLOCK_SIM_DIR)/netlist.f syn/reset_harness.awk
 	@echo "block: reset of the netlist from unknown state"; dir=$(dir $@); \
 	if [ "$$(cat $${dir}netlist.status)" != ok ]; then cp $${dir}netlist.status $@; exit 0; fi; \
-	awk -v top=jm_top -f syn/reset_harness.awk $${dir}netlist.v > $${dir}tb_reset.sv; \
+	rm -f $${dir}reset.log $${dir}reset_usage.txt; \
+	if ! awk -v top=jm_top -f syn/reset_harness.awk $${dir}netlist.v > $${dir}tb_reset.sv 2> $${dir}harness.log; then \
+	  echo "FAIL: no reset testbench, see $${dir}harness.log" > $@; exit 0; fi; \
 	$(RUN_TIMED) -o $${dir}reset_usage.txt timeout $(BLOCK_TIMEOUT) \
 	  $(GATE_SIM) -f $<  $${dir}tb_reset.sv --top tb_reset > $${dir}reset.log 2>&1; \
 	code=$$?; log=$${dir}reset.log; { $(call gate_judge,$(BLOCK_TIMEOUT)); } > $@
