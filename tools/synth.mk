@@ -456,35 +456,63 @@ pnr:
 	$(MAKE) --no-print-directory pnr-summary || status=1; \
 	exit $$status
 
-# The port budget check, then one line a unit with the worst reset path
-# slacks over both corners, then one line a check of the block netlist,
-# and a failure for any check that did not pass or run
+# Succeeds when a result of make pnr is up to date with its inputs. It is
+# kept out of the summary's own text, because make -n runs every recipe
+# line that names $(MAKE) directly.
+pnr_current = $(MAKE) --no-print-directory -q $(1)
+
+# The unit list and the port budget check, then one line a unit with the
+# worst reset path slacks over both corners, then one line a check of the
+# block netlist. The drc column is the sign-off's count on the final layout
+# and router the router's last count. A unit also fails, on a line of its
+# own, on a sign-off that did not reach its last line or found a fault, a
+# layout of another netlist than the one its size names, and a result that
+# make would redo. The target fails on any check that did not pass or run.
 pnr-summary:
 	@status=0; summary=$(PNR_BUILD)/pnr_summary.txt; \
-	{ echo "budgets $$(cat $(PNR_BUILD)/budgets.status 2>/dev/null || echo 'FAIL: not run')"; \
+	{ missing="$(filter-out $(PNR_UNITS),$(SYN_UNITS))"; \
+	  if [ -z "$(strip $(SYN_UNITS))" ]; then echo "units FAIL: SYN_UNITS names no unit"; status=1; \
+	  elif [ -z "$(strip $(PNR_UNITS))" ]; then echo "units FAIL: PNR_UNITS names no unit"; status=1; \
+	  elif [ -n "$$missing" ]; then echo "units FAIL: $$missing missing from PNR_UNITS"; status=1; \
+	  else echo "units ok"; fi; \
+	  echo "budgets $$(cat $(PNR_BUILD)/budgets.status 2>/dev/null || echo 'FAIL: not run')"; \
 	  [ "$$(cat $(PNR_BUILD)/budgets.status 2>/dev/null)" = ok ] || status=1; \
-	printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %-6s\n' unit size WC_setup WC_hold BC_setup BC_hold rst_setup rst_hold drc unrouted equiv min reset test; \
+	printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %6s %8s %-6s %5s %-6s %-6s\n' unit size WC_setup WC_hold BC_setup BC_hold rst_setup rst_hold drc router unrouted equiv min reset test; \
 	for unit in $(PNR_UNITS); do \
 	  layout=$(PNR_BUILD)/layout/$$unit; signoff=$$layout/signoff.log; \
+	  fail() { printf '%-11s FAIL %s\n' $$unit "$$1"; status=1; }; \
 	  slack() { sed -n "s/^signoff: corner $$1 setup \([^ ]*\) hold \([^ ]*\)$$/\1 \2/p" $$signoff 2>/dev/null | tail -1; }; \
 	  read wc_setup wc_hold <<< "$$(slack WC)"; read bc_setup bc_hold <<< "$$(slack BC)"; \
 	  read rst_setup rst_hold <<< "$$(sed -n 's/^signoff: corner [A-Z]* reset setup \([^ ]*\) hold \([^ ]*\)$$/\1 \2/p' $$signoff 2>/dev/null | \
 	    awk 'NR == 1 || $$1 < setup { setup = $$1 } NR == 1 || $$2 < hold { hold = $$2 } END { if (NR == 2) print setup, hold }')"; \
-	  drc=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' $$layout/logs/asap7/$$unit/base/5_2_route.log 2>/dev/null | tail -1); \
+	  drc=$$(sed -n 's/^signoff: drc violations //p' $$signoff 2>/dev/null | tail -1); \
+	  router=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' $$layout/logs/asap7/$$unit/base/5_2_route.log 2>/dev/null | tail -1); \
 	  unrouted=$$(sed -n 's/^signoff: unrouted nets //p' $$signoff 2>/dev/null | tail -1); \
 	  equiv=$$(head -1 $(PNR_BUILD)/equiv/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  reset=$$(sed -n 's/^reset //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  test=$$(sed -n 's/^unit //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null); \
-	  size=$$(case " $(PNR_LAYOUT_UNITS) " in *" $$unit "*) echo layout;; *) echo full;; esac); \
+	  case " $(PNR_LAYOUT_UNITS) " in *" $$unit "*) size=layout; synth=synth_layout;; *) size=full; synth=synth;; esac; \
 	  minutes=$$(awk '/^Log +Elapsed/ { table = 1; next } table && /^Total / && NF == 3 { total = $$2 } END { if (total != "") printf "%.0f", total / 60 }' $$layout/flow.log 2>/dev/null); \
-	  printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %8s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
+	  printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %6s %8s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
 	    "$${bc_setup:-none}" "$${bc_hold:-none}" "$${rst_setup:-none}" "$${rst_hold:-none}" \
-	    "$${drc:-none}" "$${unrouted:-none}" "$${equiv:-none}" \
+	    "$${drc:-none}" "$${router:-none}" "$${unrouted:-none}" "$${equiv:-none}" \
 	    "$${minutes:-none}" "$${reset:-none}" "$${test:-none}"; \
 	  for value in "$$wc_setup" "$$wc_hold" "$$bc_setup" "$$bc_hold" "$$rst_setup" "$$rst_hold"; do \
 	    awk -v slack="$$value" 'BEGIN { exit !(slack == "" || slack + 0 < 0) }' && status=1; done; \
-	  [ "$$drc" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \
+	  [ "$$drc" = 0 ] && [ "$$router" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \
 	  case "$$test" in none*|*PASS) ;; *) status=1;; esac; \
+	  grep -qx 'signoff: done' $$signoff 2>/dev/null || fail "sign-off did not finish, no 'signoff: done' in $$signoff"; \
+	  faults=$$(grep -c '^signoff: FAIL' $$signoff 2>/dev/null); \
+	  while read -r line; do fail "sign-off: $${line#signoff: FAIL }"; done < <(grep '^signoff: FAIL' $$signoff 2>/dev/null | head -3); \
+	  [ "$${faults:-0}" -le 3 ] || fail "sign-off: $$((faults - 3)) more faults in $$signoff"; \
+	  copy=$(call PNR_RESULTS,$$unit)/1_2_yosys.v; netlist=$(PNR_BUILD)/$$synth/$$unit/$$unit.v; \
+	  if [ ! -f $$copy ]; then fail "no netlist in the layout, $$copy missing"; \
+	  elif ! cmp -s $$copy $$netlist; then fail "the layout's netlist is not the $$size netlist $$netlist"; fi; \
+	  stale=""; \
+	  for file in layout/$$unit/flow.status layout/$$unit/signoff.log equiv/$$unit/status gatesim/$$unit/status; do \
+	    [ ! -f $(PNR_BUILD)/$$file ] || $(call pnr_current,$(PNR_BUILD)/$$file) || stale="$$stale $$file"; \
+	  done; \
+	  [ -z "$$stale" ] || fail "older than its inputs:$$stale"; \
 	done; echo; \
 	$(block_sim_report); } > $$summary; \
 	cat $$summary; exit $$status
