@@ -156,16 +156,20 @@ module jm_engine_m35_fv
     started_q <= 1'b1;
   end
 
-  // Results return at the program store's fixed latency with their tag. Hit,
-  // index and action are free.
+  // The store takes a search in a cycle with search_valid high and the hold
+  // low, and returns its tag at the store's fixed latency. Hit, index and
+  // action are free.
+  logic                  search_sent;
   logic    [LATENCY-1:0] line_valid_q;
   thread_t [LATENCY-1:0] line_tag_q;
+
+  assign search_sent = gold.search_valid && !search_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_q <= '0;
     end else begin
-      line_valid_q <= {line_valid_q[LATENCY-2:0], gold.search_valid};
+      line_valid_q <= {line_valid_q[LATENCY-2:0], search_sent};
     end
   end
 
@@ -455,8 +459,8 @@ module jm_engine_m35_fv
   // Reachability
   // ===========================================================================
 
-  // A search on bank 1, an event record and a verdict, each while a thread
-  // that has not yet started holds another bank in the copy
+  // A search sent on bank 1, an event record and a verdict, each while a
+  // thread that has not yet started holds another bank in the copy
   logic idle_bank_differs;
 
   assign idle_bank_differs = (u_gold.thread_bank_q != u_copy.thread_bank_q);
@@ -464,7 +468,7 @@ module jm_engine_m35_fv
   always_comb begin
     if (rst_n) begin
       search_beside_other_idle_bank :
-      cover (gold.search_valid && (gold.search_bank == 1'b1) && idle_bank_differs);
+      cover (search_sent && (gold.search_bank == 1'b1) && idle_bank_differs);
       event_beside_other_idle_bank : cover (gold.event_valid && idle_bank_differs);
       verdict_beside_other_idle_bank : cover (gold.verdict_valid && idle_bank_differs);
     end

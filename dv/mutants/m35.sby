@@ -15,11 +15,12 @@
 # it is offered, because the capture path queues it only with event_valid
 # and event_ready, and a thread's bank while the thread is busy, because
 # the swap's completion check reads it only then. The proof assumes reset in
-# the first cycle, results returned five cycles after their search with its
-# tag (the program store's fixed latency, proved by bank.tcam), and equal
+# the first cycle, results returned with their tag five cycles after the
+# program store takes the search, in a cycle with search_valid high and
+# search_hold low (the store's fixed latency, proved by bank.tcam), and equal
 # power-up values of the flops without a reset in the two engines. Every
-# other input is free. The cover task shows a search on bank 1, an event
-# record and a verdict, each while an idle thread's bank differs.
+# other input is free. The cover task shows a search sent on bank 1, an
+# event record and a verdict, each while an idle thread's bank differs.
 
 [tasks]
 prove

@@ -40,7 +40,7 @@ csr_unit: read_slang -D FORMAL jm_pkg.sv jm_reg_slice.sv jm_fifo.sv jm_csr_time.
 csr_unit: prep -top jm_bank_csr_fv
 tcam_unit: read_slang -D FORMAL fakeregfile_128x64.sv fakeregfile_32x46.sv fakeregfile_64x64.sv jm_pkg.sv jm_ram_pkg.sv jm_ram_1r1w.sv jm_tcam_port.sv jm_tcam.sv jm_bank_update_shadow.sv jm_bank_store_shadow.sv jm_bank_tcam_fv.sv --top jm_bank_tcam_fv
 tcam_unit: prep -top jm_bank_tcam_fv
-timing: chformal -remove c:*no_search_under_hold c:*update_index_in_range c:*search_sees_whole_entries c:*ordered_update_after_searches_of_its_bank c:*store_matches_reference c:*actions_match_reference
+timing: chformal -remove c:*update_index_in_range c:*search_sees_whole_entries c:*ordered_update_after_searches_of_its_bank c:*store_matches_reference c:*actions_match_reference
 flatten
 cover: chformal -remove -assert
 memory_map

@@ -107,16 +107,20 @@ module jm_bank_engine_fv
     started_q <= 1'b1;
   end
 
-  // Results return at the program store's fixed latency with their tag. Hit
-  // and action are free.
+  // The store takes a search in a cycle with search_valid high and the hold
+  // low, and returns its tag at the store's fixed latency. Hit and action
+  // are free.
+  logic                  search_sent;
   logic    [LATENCY-1:0] line_valid_q;
   thread_t [LATENCY-1:0] line_tag_q;
+
+  assign search_sent = search_valid && !search_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_q <= '0;
     end else begin
-      line_valid_q <= {line_valid_q[LATENCY-2:0], search_valid};
+      line_valid_q <= {line_valid_q[LATENCY-2:0], search_sent};
     end
   end
 
@@ -139,6 +143,7 @@ module jm_bank_engine_fv
       .search_valid(search_valid),
       .search_tag  (search_tag),
       .search_bank (search_bank),
+      .search_hold (search_hold),
       .result_valid(result_valid),
       .result_tag  (result_tag),
       .in_flight   (in_flight),
@@ -271,7 +276,6 @@ module jm_bank_engine_fv
     if (!rst_n) begin
       reset_idle_on_bank_0 : assert ((thread_busy == '0) && (engine_bank == 1'b0));
     end else begin
-      no_search_under_hold : assert (!search_hold || !search_valid);
       search_names_thread_bank :
       assert (!search_valid || ((32'(search_tag) < T) && thread_busy[search_tag[TW-1:0]]
               && (search_bank == thread_bank[search_tag[TW-1:0]])));
@@ -279,6 +283,11 @@ module jm_bank_engine_fv
   end
 
   always_ff @(posedge clk) begin
+    if (started_q && rst_n && $past(rst_n) && $past(search_valid && search_hold)) begin
+      held_search_kept :
+      assert (search_valid && (search_key == $past(search_key)) && (search_bank == $past(search_bank))
+              && (search_tag == $past(search_tag)));
+    end
     if (started_q && rst_n) begin
       engine_bank_follows_active :
       assert ((engine_bank == $past(engine_bank)) || (engine_bank == $past(active_bank)));
@@ -310,8 +319,18 @@ module jm_bank_engine_fv
   // Reachability
   // ===========================================================================
 
-  // Threads of both banks busy at once, and a search in flight on a bank the
-  // engine has already left
+  // Threads of both banks busy at once, a search sent on a bank the engine
+  // has already left, and a search sent after waiting under the hold
+  logic held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else begin
+      held_q <= search_valid && search_hold;
+    end
+  end
+
   logic [PROGRAM_BANKS-1:0] bank_busy;
 
   always_comb begin
@@ -326,7 +345,8 @@ module jm_bank_engine_fv
   always_comb begin
     if (rst_n) begin
       both_banks_busy : cover (&bank_busy);
-      search_on_left_bank : cover (search_valid && (search_bank != engine_bank));
+      search_on_left_bank : cover (search_sent && (search_bank != engine_bank));
+      held_search_sent : cover (held_q && search_sent);
     end
   end
 

@@ -17,6 +17,7 @@ module jm_bank_engine_sva
     input logic  [CFG.threads_per_engine-1:0]       thread_busy,
     input bank_t [CFG.threads_per_engine-1:0]       thread_bank,
     input logic                                     search_valid,
+    input search_key_t                              search_key,
     input bank_t                                    search_bank,
     input thread_t                                  search_tag,
     input logic                                     search_hold,
@@ -39,6 +40,7 @@ module jm_bank_engine_sva
       .search_valid(search_valid),
       .search_tag  (search_tag),
       .search_bank (search_bank),
+      .search_hold (search_hold),
       .result_valid(result_valid),
       .result_tag  (result_tag),
       .in_flight   (in_flight),
@@ -57,7 +59,7 @@ module jm_bank_engine_sva
     if (!rst_n) begin
       sent_q <= '0;
     end else begin
-      sent_q <= {sent_q[LATENCY-2:0], search_valid};
+      sent_q <= {sent_q[LATENCY-2:0], search_valid && !search_hold};
     end
   end
 
@@ -82,9 +84,11 @@ module jm_bank_engine_sva
   assert property (@(posedge clk) !rst_n |-> (thread_busy == '0) && (engine_bank == 1'b0))
   else $error("%m: busy threads or bank %0d in reset", engine_bank);
 
-  no_search_under_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) search_hold |-> !search_valid)
-  else $error("%m: search sent under the hold");
+  held_search_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_valid && search_hold |=> search_valid && $stable(search_key) && $stable(search_bank)
+      && $stable(search_tag))
+  else $error("%m: search dropped or changed under the hold");
 
   search_names_thread_bank :
   assert property (@(posedge clk) disable iff (!rst_n)

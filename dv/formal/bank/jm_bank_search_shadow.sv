@@ -14,6 +14,7 @@ module jm_bank_search_shadow
     input logic    search_valid,
     input thread_t search_tag,
     input bank_t   search_bank,
+    input logic    search_hold,
     input logic    result_valid,
     input thread_t result_tag,
 
@@ -27,13 +28,17 @@ module jm_bank_search_shadow
 
   logic  [THREADS-1:0] in_flight_q;
   bank_t [THREADS-1:0] flight_bank_q;
+  logic                sent;
+
+  // Sent only while the hold is low
+  assign sent = search_valid && !search_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight_q <= '0;
     end else begin
       for (int unsigned thread = 0; thread < THREADS; thread++) begin
-        if (search_valid && (search_tag == thread_t'(thread))) begin
+        if (sent && (search_tag == thread_t'(thread))) begin
           in_flight_q[thread] <= 1'b1;
         end else if (result_valid && (result_tag == thread_t'(thread))) begin
           in_flight_q[thread] <= 1'b0;
@@ -44,7 +49,7 @@ module jm_bank_search_shadow
 
   always_ff @(posedge clk) begin
     for (int unsigned thread = 0; thread < THREADS; thread++) begin
-      if (search_valid && (search_tag == thread_t'(thread))) begin
+      if (sent && (search_tag == thread_t'(thread))) begin
         flight_bank_q[thread] <= search_bank;
       end
     end

@@ -17,6 +17,7 @@ module jm_bank_store_shadow
     input search_key_t [CFG.num_engines-1:0] search_key,
     input bank_t       [CFG.num_engines-1:0] search_bank,
     input thread_t     [CFG.num_engines-1:0] search_tag,
+    input logic                              search_hold,
 
     // Results
     input logic    [CFG.num_engines-1:0]              result_valid,
@@ -46,7 +47,7 @@ module jm_bank_store_shadow
     output logic [CFG.num_engines-1:0] result_checked,
     output logic [CFG.num_engines-1:0] result_whole,
 
-    // Per bank, a search of the bank issued in the last LATENCY cycles
+    // Per bank, a search of the bank taken in the last LATENCY cycles
     output logic [PROGRAM_BANKS-1:0] bank_in_flight
 );
 
@@ -124,9 +125,11 @@ module jm_bank_store_shadow
   // Searches in flight
   // ===========================================================================
 
-  // Stage k holds the search issued k + 1 cycles ago. A search is set apart
-  // when an unordered update of its own bank was in progress in any cycle
-  // from its issue to its result.
+  // Stage k holds the search taken k + 1 cycles ago. A search is taken in a
+  // cycle with its valid high and the hold low, and one that waits under the
+  // hold is not in flight. A search is set apart when an unordered update of
+  // its own bank was in progress in any cycle from the one it was taken in
+  // to its result.
   logic        [NE-1:0][LATENCY-1:0] stage_valid_q;
   search_key_t [NE-1:0][LATENCY-1:0] stage_key_q;
   bank_t       [NE-1:0][LATENCY-1:0] stage_bank_q;
@@ -138,7 +141,9 @@ module jm_bank_store_shadow
       stage_valid_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NE; port++) begin
-        stage_valid_q[port] <= {stage_valid_q[port][LATENCY-2:0], search_valid[port]};
+        stage_valid_q[port] <= {
+          stage_valid_q[port][LATENCY-2:0], search_valid[port] && !search_hold
+        };
       end
     end
   end

@@ -117,6 +117,7 @@ module jm_bank_tcam_fv
       .search_key           (search_key),
       .search_bank          (search_bank),
       .search_tag           (search_tag),
+      .search_hold          (search_hold),
       .result_valid         (result_valid),
       .result_tag           (result_tag),
       .result_hit           (result_hit),
@@ -151,14 +152,11 @@ module jm_bank_tcam_fv
     end
   end
 
-  // The engines send no search under the hold, and the register block
-  // names only entries that exist
+  // The register block names only entries that exist. The searches are
+  // free, under the hold too.
   always_comb begin
-    if (rst_n) begin
-      no_search_under_hold : assume (!search_hold || (search_valid == '0));
-      if (update_valid) begin
-        update_index_in_range : assume (32'(update.index) < ENTRIES);
-      end
+    if (rst_n && update_valid) begin
+      update_index_in_range : assume (32'(update.index) < ENTRIES);
     end
   end
 
@@ -264,10 +262,32 @@ module jm_bank_tcam_fv
   // Reachability
   // ===========================================================================
 
-  // An ordered update that waits for a search of its bank, an unordered
-  // update taken while a search of the other bank runs, and checked hits of
-  // both banks
+  // An ordered update that waits for a search of its bank, one done with a
+  // search of its bank valid in every cycle of its hold, an unordered update
+  // taken while a search of the other bank runs, and checked hits of both
+  // banks
   logic [BANKS-1:0] hit_checked;
+  logic             held_throughout_q;
+  logic             bank_search_valid;
+
+  always_comb begin
+    bank_search_valid = 1'b0;
+    for (int unsigned port = 0; port < NE; port++) begin
+      if (search_valid[port] && (search_bank[port] == taken.bank)) begin
+        bank_search_valid = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_throughout_q <= 1'b0;
+    end else if (update_taken) begin
+      held_throughout_q <= 1'b1;
+    end else if (search_hold && !bank_search_valid) begin
+      held_throughout_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     hit_checked = '0;
@@ -281,6 +301,8 @@ module jm_bank_tcam_fv
   always_comb begin
     if (rst_n) begin
       ordered_update_drains : cover (busy_state && taken.ordered && bank_in_flight[taken.bank]);
+      ordered_update_past_held_search :
+      cover (update_done && taken.ordered && held_throughout_q);
       unordered_update_beside_search :
       cover (update_taken && !update.ordered && bank_in_flight[!update.bank]);
       bank0_hit_checked : cover (hit_checked[0]);

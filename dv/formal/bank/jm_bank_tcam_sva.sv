@@ -2,8 +2,9 @@
 // jm_bank_tcam_sva.sv : program store bank update properties as assertions
 // =============================================================================
 
-// Bound into jm_tcam. The engine and register block behaviour that the proof
-// assumes is checked here as assertions on the searches and updates.
+// Bound into jm_tcam. The register block behaviour that the proof assumes,
+// and the composition of the engine and register block properties, are
+// checked here as assertions on the searches and updates.
 // FULL_LOOKUP 0 checks each hit against its own entry only, without the
 // search for a lower match, which keeps a full-size store fast.
 module jm_bank_tcam_sva
@@ -79,6 +80,7 @@ module jm_bank_tcam_sva
       .search_key           (search_key),
       .search_bank          (search_bank),
       .search_tag           (search_tag),
+      .search_hold          (search_hold),
       .result_valid         (result_valid),
       .result_tag           (result_tag),
       .result_hit           (result_hit),
@@ -104,10 +106,6 @@ module jm_bank_tcam_sva
   // ===========================================================================
   // Engine and register block contract
   // ===========================================================================
-
-  no_search_under_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) search_hold |-> (search_valid == '0))
-  else $error("%m: search sent under the hold");
 
   update_index_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

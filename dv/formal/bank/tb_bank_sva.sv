@@ -421,9 +421,11 @@ module tb_bank_sva;
   int unsigned ordered_updates;
   int unsigned old_bank_invalidates;
   int unsigned packets;
+  int unsigned held_searches;
   int unsigned hits_checked [PROGRAM_BANKS];
   bit          old_thread_seen;
   bit          flip_delayed;
+  bit          search_waited;
   bank_t       active_before;
   logic        done_before;
 
@@ -433,6 +435,7 @@ module tb_bank_sva;
       done_before     <= 1'b0;
       old_thread_seen <= 1'b0;
       flip_delayed    <= 1'b0;
+      search_waited   <= 1'b0;
     end else begin
       active_before <= active_bank;
       done_before   <= u_csr.swap_done_flag;
@@ -460,6 +463,8 @@ module tb_bank_sva;
         if (update.ordered && (update.bank != active_bank)) old_bank_invalidates++;
       end
       if (verdict_valid && verdict_ready) packets++;
+      search_waited <= search_valid[0] && search_hold;
+      if (search_waited && search_valid[0] && !search_hold) held_searches++;
       if (result_valid[0] && result_hit[0] && u_tcam.u_bank_tcam_sva.result_checked[0]) begin
         hits_checked[u_tcam.u_bank_tcam_sva.u_store.stage_bank_q[0][4]]++;
       end
@@ -483,6 +488,7 @@ module tb_bank_sva;
     ordered_updates       = 0;
     old_bank_invalidates  = 0;
     packets               = 0;
+    held_searches         = 0;
     hits_checked          = '{default: 0};
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
@@ -502,11 +508,12 @@ module tb_bank_sva;
              flips_after_update, ordered_updates, old_bank_invalidates, unordered_updates);
     $display("entry commands %0d, %0d refused, checked hits bank 0 %0d, bank 1 %0d",
              entry_writes, entries_refused, hits_checked[0], hits_checked[1]);
+    $display("searches sent after waiting under the hold %0d", held_searches);
     if (waited >= DRAIN_LIMIT) begin
       $display("FAIL: threads, swap or update still busy after the drain");
     end else if ((swaps_with_old_thread == 0) || (flips_after_update == 0)
                  || (unordered_updates == 0) || (old_bank_invalidates == 0)
-                 || (hits_checked[0] == 0) || (hits_checked[1] == 0)) begin
+                 || (hits_checked[0] == 0) || (hits_checked[1] == 0) || (held_searches == 0)) begin
       $display("FAIL: traffic did not reach every case of the properties");
     end else begin
       $display("PASS");
