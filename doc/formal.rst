@@ -648,6 +648,12 @@ needs of its neighbours as assumptions, and each of these is a property of
 another part, as the table at the end of this section gives. Every part is
 an unbounded proof by induction.
 
+A search is sent, and taken by the program store, in a cycle with
+``search_valid`` high and ``search_hold`` low. An engine keeps a search that
+meets the hold valid, with its key, bank and tag unchanged, until the hold
+drops. Every harness, shadow and checker of the ``bank`` proof counts a
+search from the cycle it is taken.
+
 ``bank.engine`` proves the following properties of ``jm_engine``. The
 hand-offs, the hit and action of each result, the read data, every ready
 input, the active bank, the programs and the class tables are free.
@@ -660,16 +666,19 @@ input, the active bank, the programs and the class tables are free.
 - The engine's bank is the active bank of the cycle before
   (``engine_bank_one_cycle_behind``), so it only ever moves to the active
   bank (``engine_bank_follows_active``).
-- From the cycle after a search to the cycle of its result, the thread of
-  the search is busy on the search's bank
+- From the cycle after a search is sent to the cycle of its result, the
+  thread of the search is busy on the search's bank
   (``thread_holds_bank_in_flight``).
-- No search is sent under the hold (``no_search_under_hold``), and in reset
-  no thread is busy and the engine's bank is 0 (``reset_idle_on_bank_0``).
+- A search that is valid while the hold is high is still valid in the next
+  cycle, with the same key, bank and tag (``held_search_kept``).
+- In reset no thread is busy and the engine's bank is 0
+  (``reset_idle_on_bank_0``).
 
-The program store is modelled by a line of five stages that returns each
-search's tag at the store's fixed latency. The invariants place the search
-of each searching thread in exactly one place: the issue register, a stage
-of that line, or the result, operand or write-back register. A searching
+The program store is modelled by a line of five stages that takes each
+search sent and returns its tag at the store's fixed latency, and the hold
+is a free input. The invariants place the search of each searching thread
+in exactly one place: the issue register, a stage of that line, or the
+result, operand or write-back register. A searching
 thread is busy and not done, a done thread is busy, and the retirement
 pick and output stages hold done threads, never the same one, in one-hot
 masks that match them. The induction has two steps, because the clocked
@@ -712,17 +721,19 @@ WRITE names the active bank. The induction has two steps, as in
 ``bank.engine``.
 
 ``bank.tcam`` proves the following properties of ``jm_tcam``, with the
-searches (key, bank and tag) and the updates free.
+searches (valid, key, bank and tag) and the updates free. A search may be
+valid under the hold.
 
-- Every result comes five cycles after its search, with its tag
+- Every result comes five cycles after its search is taken, with its tag,
+  and a search that is valid under the hold gets no result
   (``result_at_fixed_latency``).
 - Every search returns the lowest valid entry of its bank that matches its
   key in a reference store, with that entry's index and action, or a miss
   when none matches (``search_sees_whole_entries``). The reference applies
   each update whole, in the cycle of its done pulse. A search is set apart,
   and not checked, when an unordered update of its own bank is offered or
-  in progress in any cycle from the search to its result.
-- An ordered update ends only when no search of its bank has been issued in
+  in progress in any cycle from the one it is taken in to its result.
+- An ordered update ends only when no search of its bank has been taken in
   the five cycles before its done pulse
   (``ordered_update_after_searches_of_its_bank``). With the property above,
   every search sees each entry wholly before or wholly after an ordered
@@ -737,14 +748,14 @@ sequence on the update taken, the row select decoded in the write cycle, and
 the hold up exactly while an ordered update runs. The search pipeline needs
 no invariant, because the induction length of six covers its five stages.
 ``bank.timing`` proves the first and the last of these properties again with
-no assumption, so that the engine proof, which takes them, does not rest on
-an engine property that ``bank.tcam`` assumes.
+no assumption. ``bank.engine`` takes the first from there and ``bank.csr``
+the last, so that ``bank.csr`` does not rest on its own
+``update_index_in_range`` through the assumption of ``bank.tcam``.
 
 The assumptions of each part and the properties that discharge them are
 given in the following table. No chain of assumptions leads back to the
 proof that takes it: ``bank.timing`` assumes nothing, ``bank.engine`` rests
-on it, ``bank.csr`` on both, and ``bank.tcam`` on ``bank.engine`` and
-``bank.csr``.
+on it, ``bank.csr`` on both, and ``bank.tcam`` on ``bank.csr``.
 
 .. list-table::
    :header-rows: 1
@@ -753,8 +764,8 @@ on it, ``bank.csr`` on both, and ``bank.tcam`` on ``bank.engine`` and
    * - Assumption
      - Taken by
      - Proved by
-   * - Results return five cycles after their search, with its tag (the
-       program store model of the harness)
+   * - Results return five cycles after their search is sent, with its tag
+       (the program store model of the harness)
      - ``bank.engine``
      - ``result_at_fixed_latency`` in ``bank.timing``
    * - ``engines_reset_idle``
@@ -773,9 +784,6 @@ on it, ``bank.csr`` on both, and ``bank.tcam`` on ``bank.engine`` and
    * - ``done_for_taken_update``
      - ``bank.csr``
      - ``update_done_for_taken_update`` in ``bank.timing``
-   * - ``no_search_under_hold``
-     - ``bank.tcam``
-     - ``no_search_under_hold`` in ``bank.engine``
    * - ``update_index_in_range``
      - ``bank.tcam``
      - ``update_index_in_range`` in ``bank.csr``
@@ -876,8 +884,9 @@ gives each depth and what it covers.
        on the cut.
    * - ``bank.enginecover``
      - 16
-     - Busy threads on both banks at once, and a search on the bank that
-       the engine has left.
+     - Busy threads on both banks at once, a search sent on the bank that
+       the engine has left, and a search sent in the cycle after it was
+       valid under the hold.
    * - ``bank.csrcover``
      - 24
      - A flip held back by an entry update, a swap done after a thread on
@@ -885,9 +894,11 @@ gives each depth and what it covers.
        ordered update of the old bank after the flip.
    * - ``bank.tcamcover``
      - 16
-     - An ordered update waiting for a search of its bank, an unordered
-       update taken beside a search of the other bank, checked hits on both
-       banks, and a checked hit in the done cycle of an unordered update.
+     - An ordered update waiting for a search of its bank, an ordered
+       update done while a search of its bank was valid in every cycle of
+       its hold, an unordered update taken beside a search of the other
+       bank, checked hits on both banks, and a checked hit in the done cycle
+       of an unordered update.
 
 6 Results
 =========
@@ -949,12 +960,12 @@ The four flow cache rows come from one run of ``make ci`` with eight jobs,
 after the memory reader came to gather the beats of each read by its ID and
 the harnesses to interleave read data.
 
-The bank rows come from one run of their seven targets with two jobs
-(``make -j2 build/formal/results/proof/bank.engine.result`` and the same for
-the other bank tasks), after the last change to the logic of the bank harnesses, while
-other work held the load average of the machine between 36 and 50. They
-took the processor seconds in the following table, summed over each proof's
-model build and solvers.
+The bank rows come from one run of their seven targets with three jobs
+(``make -j3 build/formal/results/proof/bank.engine.result`` and the same for
+the other bank tasks), after the last change to the logic of the bank
+harnesses, while the load average of the machine stayed between 3.5 and
+5.0. They took the processor seconds in the following table, summed over
+each proof's model build and solvers.
 
 .. list-table::
    :header-rows: 1
@@ -963,19 +974,19 @@ model build and solvers.
    * - Proof
      - Processor time (s)
    * - ``bank.engine``
-     - 35
+     - 36
    * - ``bank.csr``
      - 7
    * - ``bank.tcam``
-     - 153
+     - 106
    * - ``bank.timing``
-     - 5
+     - 7
    * - ``bank.enginecover``
-     - 142
+     - 218
    * - ``bank.csrcover``
-     - 13
+     - 15
    * - ``bank.tcamcover``
-     - 54
+     - 64
 
 The next table gives each proof's result and its wall-clock time.
 
@@ -1127,37 +1138,37 @@ The next table gives each proof's result and its wall-clock time.
      - ``smtbmc bitwuzla``
      - 2
      - Proved
-     - 51
+     - 34
    * - ``bank.csr``
      - ``smtbmc bitwuzla``
      - 2
      - Proved
-     - 11
+     - 7
    * - ``bank.tcam``
      - ``smtbmc bitwuzla``
      - 6
      - Proved
-     - 220
+     - 105
    * - ``bank.timing``
      - ``smtbmc bitwuzla``
      - 6
      - Proved
-     - 8
+     - 6
    * - ``bank.enginecover``
      - ``smtbmc bitwuzla``
      - 16
      - Every cover reached
-     - 178
+     - 196
    * - ``bank.csrcover``
      - ``smtbmc bitwuzla``
      - 24
      - Every cover reached
-     - 19
+     - 14
    * - ``bank.tcamcover``
      - ``smtbmc bitwuzla``
      - 16
      - Every cover reached
-     - 75
+     - 59
 
 7 Assertion checks in simulation
 ================================
@@ -1184,8 +1195,8 @@ buffer answers reads in order after 2 to 6 cycles. The search budgets stay
 between 2 and 6, so every packet ends whatever its program does. It fails
 unless the threads, the swap and the updates drain, and unless it saw a swap
 with a thread on the old bank after the flip, a flip after an update, an
-unordered update, an ordered update of the old bank and checked hits on
-both banks.
+unordered update, an ordered update of the old bank, checked hits on both
+banks and a search sent after it was valid under the hold.
 
 The same run of ``make formal`` ran every testbench with seed 1, with the
 traffic and results in the following table.
@@ -1216,7 +1227,8 @@ traffic and results in the following table.
      - 1,734 packets, 73 swaps done, each with a thread on the old bank
        after the flip, 41 flips after an update, 213 ordered updates (4 of
        the old bank) and 190 unordered, 819 and 1,212 checked hits on banks
-       0 and 1 (own target, seed 1)
+       0 and 1, 84 searches sent after they were valid under the hold (own
+       target, seed 1)
      - PASS
    * - ``tb_flowctx_sva``
      - 2,690 results, 1,097 fills, 1,093 of them of a fill ID read before,
