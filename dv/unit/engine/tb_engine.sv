@@ -276,7 +276,8 @@ module tb_engine;
     return 1'b0;
   endfunction
 
-  // Fixed-latency pipeline answering searches from the bank each names
+  // Fixed-latency pipeline answering searches from the bank each names. A
+  // search is taken only in a cycle without the hold.
   logic        store_valid[STORE_LATENCY];
   thread_t     store_tag  [STORE_LATENCY];
   bank_t       store_bank [STORE_LATENCY];
@@ -294,7 +295,7 @@ module tb_engine;
       store_index[stage] <= store_index[stage-1];
     end
     hit = lookup(search_bank, search_key, index);
-    store_valid[0] <= rst_n && search_valid;
+    store_valid[0] <= rst_n && search_valid && !search_hold;
     store_tag[0]   <= search_tag;
     store_bank[0]  <= search_bank;
     store_hit[0]   <= hit;
@@ -390,6 +391,8 @@ module tb_engine;
   int unsigned         cover_flow_call_active = 0;
   int unsigned         cover_flow_leave_no_context = 0;
   int unsigned         cover_stack_discard = 0;
+  int unsigned         cover_search_held_one = 0;
+  int unsigned         cover_search_held_several = 0;
   int unsigned         cover_restart_new               [PROGRAM_BANKS];
   int unsigned         cover_new_same_number           [PROGRAM_BANKS];
   int unsigned         cover_restart_program           [PROGRAM_BANKS];
@@ -1105,6 +1108,34 @@ module tb_engine;
 
   assign search_hold = (hold_left != 0);
 
+  // A search offered under the hold is held, unchanged, until it is taken
+  logic        search_waiting = 1'b0;
+  search_key_t search_waiting_key;
+  bank_t       search_waiting_bank;
+  thread_t     search_waiting_tag;
+  int unsigned search_waiting_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && search_waiting && (search_valid !== 1'b1)) begin
+      $fatal(1, "FAIL: search of thread %0d withdrawn under the hold before it was taken",
+             search_waiting_tag);
+    end
+    if (rst_n && search_waiting && ((search_key !== search_waiting_key)
+        || (search_bank !== search_waiting_bank) || (search_tag !== search_waiting_tag))) begin
+      $fatal(1, "FAIL: search of thread %0d changed under the hold before it was taken",
+             search_waiting_tag);
+    end
+    if (rst_n && search_valid && !search_hold && search_waiting) begin
+      if (search_waiting_cycles == 1) cover_search_held_one++;
+      else cover_search_held_several++;
+    end
+    search_waiting <= rst_n && search_valid && search_hold;
+    search_waiting_key <= search_key;
+    search_waiting_bank <= search_bank;
+    search_waiting_tag <= search_tag;
+    search_waiting_cycles <= (rst_n && search_valid && search_hold) ? search_waiting_cycles + 1 : 0;
+  end
+
   typedef struct {
     longint            due;
     logic [BEAT_W-1:0] data;
@@ -1225,15 +1256,14 @@ module tb_engine;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Searches against the interpreter's keys
-      if (search_valid) begin
+      // Searches against the interpreter's keys, once each when taken
+      if (search_valid && !search_hold) begin
         int          id;
         int unsigned tag;
         search_key_t expected;
         offset_t     offset;
         tag = search_tag;
         id  = thread_packet[tag];
-        if (search_hold) $fatal(1, "FAIL: search during hold");
         if (expect_keys[id].size() == 0) begin
           $fatal(1, "FAIL: packet %0d searched more often than the interpreter", id);
         end
@@ -1372,7 +1402,7 @@ module tb_engine;
         if (thread_busy[thread]) busy_banks[thread_bank[thread]] = 1'b1;
       end
       if (busy_banks == '1) mixed_busy_cycles++;
-      if (search_valid) begin
+      if (search_valid && !search_hold) begin
         search_run++;
         search_run_banks[search_bank] = 1'b1;
         if (search_before && (search_bank != search_bank_before)) bank_switches++;
@@ -1381,7 +1411,7 @@ module tb_engine;
         search_run       = 0;
         search_run_banks = '0;
       end
-      search_before      <= search_valid;
+      search_before      <= search_valid && !search_hold;
       search_bank_before <= search_bank;
     end else begin
       search_run       = 0;
@@ -1411,7 +1441,8 @@ module tb_engine;
       end
 `endif
       for (int thread = 0; thread < T; thread++) begin
-        if (!thread_busy[thread] || (search_valid && (search_tag == thread_t'(thread)))) begin
+        if (!thread_busy[thread]
+            || (search_valid && !search_hold && (search_tag == thread_t'(thread)))) begin
           last_progress[thread] = cycle;
         end else if (cycle - last_progress[thread] > HANG_LIMIT) begin
           $fatal(1, "FAIL: thread %0d made no progress for %0d cycles on packet %0d", thread,
@@ -2544,6 +2575,8 @@ module tb_engine;
     if (cover_flow_call_active == 0) missing = {missing, " flow_call_while_active"};
     if (cover_flow_leave_no_context == 0) missing = {missing, " flow_leave_without_flow"};
     if (cover_stack_discard == 0) missing = {missing, " stack_error_discard"};
+    if (cover_search_held_one == 0) missing = {missing, " search_held_one_hold_cycle"};
+    if (cover_search_held_several == 0) missing = {missing, " search_held_several_hold_cycles"};
 `ifndef JM_NETLIST
     if (same_cycle_merges == 0) missing = {missing, " same_cycle_merge"};
 `endif
@@ -2590,6 +2623,8 @@ module tb_engine;
              searches_seen, events_seen, event_stalls);
     $display("reasons: finish %0d, no match %0d, budget %0d, stack %0d", cover_reason[0],
              cover_reason[1], cover_reason[2], cover_reason[3]);
+    $display("searches held under the hold: %0d for one cycle, %0d for several",
+             cover_search_held_one, cover_search_held_several);
     $display("loop, one thread: in cell or prefetched max %0d cycles over %0d searches",
              loop_cell_max, loop_cell_count);
     $display("loop, one thread: far seek max %0d cycles over %0d searches", loop_far_max,
