@@ -30,8 +30,13 @@ module tb_tcam;
   localparam int unsigned MIN_ORDERED = 400;
   localparam int unsigned MIN_STANDBY = 2000;
   localparam int unsigned MIN_BARRIERS = 50;
+  localparam int unsigned EVERY_PORT_CYCLES = 4000;
+  localparam int unsigned MIN_HELD_ONE = 100;
+  localparam int unsigned MIN_HELD_SEVERAL = 2000;
+  localparam int unsigned MIN_EVERY_PORT_HOLDS = 100;
 
   typedef logic [KEY_W-1:0] key_bits_t;
+  typedef logic [SEARCH_LATENCY:0] hold_history_t;
 
   typedef enum logic [2:0] {
     MODE_IDLE,
@@ -223,6 +228,18 @@ module tb_tcam;
   logic                          update_taken;
   entry_update_t                 load_queue           [    $];
 
+  // Searches offered under the hold, and how long each has waited
+  logic                          hold_every;
+  logic            [     NE-1:0] search_waiting;
+  search_key_t     [     NE-1:0] waiting_key;
+  bank_t           [     NE-1:0] waiting_bank;
+  thread_t         [     NE-1:0] waiting_tag;
+  int unsigned                   waiting_cycles       [   NE];
+  hold_history_t                 under_hold           [   NE];
+  int unsigned                   held_one;
+  int unsigned                   held_several;
+  int unsigned                   every_port_holds;
+
   // Update in progress, from acceptance to done
   logic                          update_open;
   entry_update_t                 update_open_item;
@@ -233,6 +250,14 @@ module tb_tcam;
   logic                          barrier_open;
   logic            [THREADS-1:0] barrier_waiting;
   int unsigned                   barrier_clear_cycles;
+
+  function automatic void clear_waiting();
+    search_waiting = '0;
+    for (int unsigned port = 0; port < NE; port++) begin
+      waiting_cycles[port] = 0;
+      under_hold[port]     = '0;
+    end
+  endfunction
 
   function automatic logic results_pending();
     for (int unsigned port = 0; port < NE; port++) begin
@@ -254,20 +279,50 @@ module tb_tcam;
       if (search_hold && !(update_open && update_open_item.ordered)) begin
         $fatal(1, "FAIL: hold up without an ordered update");
       end
-      if (search_hold && (search_valid != '0)) begin
-        $fatal(1, "FAIL: testbench searched under hold");
+
+      // A search offered under the hold stays, unchanged, until it is taken
+      for (int unsigned port = 0; port < NE; port++) begin
+        if (search_waiting[port] && (search_valid[port] !== 1'b1)) begin
+          $fatal(1, "FAIL: testbench withdrew the search of port %0d under the hold", port);
+        end
+        if (search_waiting[port] && (search_key[port] !== waiting_key[port]
+            || search_bank[port] !== waiting_bank[port] || search_tag[port] !== waiting_tag[port])) begin
+          $fatal(1, "FAIL: testbench changed the search of port %0d under the hold", port);
+        end
       end
 
-      // Searches of this cycle see the model before a same-cycle update
+      // Every port kept the search it offered in the first cycle of the hold
+      if (!search_hold && (hold_cycles != 0)) begin
+        logic every;
+        every = 1'b1;
+        for (int unsigned port = 0; port < NE; port++) begin
+          if (!search_valid[port] || (waiting_cycles[port] != hold_cycles)) every = 1'b0;
+        end
+        if (every) every_port_holds++;
+      end
+
+      // Searches of this cycle see the model before a same-cycle update.
+      // The store takes a search only while its hold is low.
       for (int unsigned port = 0; port < NE; port++) begin
+        under_hold[port] = {
+          under_hold[port][SEARCH_LATENCY-1:0], search_valid[port] && search_hold
+        };
         if (search_valid[port]) begin
-          expect_t item;
-          logic hit;
-          int unsigned index;
           if (update_open && !update_open_item.ordered && (search_bank[port] == update_open_item.bank)) begin
             $fatal(1, "FAIL: testbench searched bank %0d during its standby update",
                    search_bank[port]);
           end
+          last_search[search_bank[port]] = cycle;
+        end
+        if (search_valid[port] && search_hold) begin
+          waiting_cycles[port]++;
+        end else if (search_valid[port]) begin
+          expect_t item;
+          logic hit;
+          int unsigned index;
+          if (waiting_cycles[port] == 1) held_one++;
+          if (waiting_cycles[port] > 1) held_several++;
+          waiting_cycles[port] = 0;
           model_search(search_bank[port], KEY_W'(search_key[port]), hit, index);
           item.cycle  = cycle;
           item.tag    = search_tag[port];
@@ -276,9 +331,12 @@ module tb_tcam;
           item.index  = index;
           item.action = hit ? model_action[search_bank[port]][index] : action_t'('0);
           expected[port].push_back(item);
-          last_search[search_bank[port]] = cycle;
           searches[search_bank[port]]++;
         end
+        search_waiting[port] = search_valid[port] && search_hold;
+        waiting_key[port]    = search_key[port];
+        waiting_bank[port]   = search_bank[port];
+        waiting_tag[port]    = search_tag[port];
       end
 
       // Update done closes the open update
@@ -321,6 +379,10 @@ module tb_tcam;
       for (int unsigned port = 0; port < NE; port++) begin
         if (result_valid[port]) begin
           expect_t item;
+          if (under_hold[port][SEARCH_LATENCY]) begin
+            $fatal(1, "FAIL: port %0d result for the search offered under the hold at cycle %0d",
+                   port, cycle - SEARCH_LATENCY);
+          end
           if (expected[port].size() == 0) begin
             $fatal(1, "FAIL: port %0d result without a search", port);
           end
@@ -382,6 +444,8 @@ module tb_tcam;
         barrier_open         = 1'b1;
         barrier_clear_cycles = 0;
       end
+    end else begin
+      clear_waiting();
     end
   end
 
@@ -392,6 +456,9 @@ module tb_tcam;
   // Mixed: every port searches a random bank, ordered updates of either bank.
   // Standby: every port searches the active bank, ordered updates of it and
   // standby updates of the other bank. Check: random banks, no updates.
+  // Under the hold a port offers a search at random, or with hold_every set,
+  // every port offers one in the first cycle of the hold. A search offered
+  // under the hold is kept until the store takes it.
   always @(negedge clk) begin
     if (!rst_n) begin
       search_valid    <= '0;
@@ -401,12 +468,16 @@ module tb_tcam;
       update_taken = 1'b0;
     end else begin
       for (int unsigned port = 0; port < NE; port++) begin
-        search_valid[port] <= (mode != MODE_IDLE) && !search_hold;
-        search_bank[port] <= (mode == MODE_STANDBY) ? active : bank_t'($urandom_range(0, 1));
-        search_key[port] <= search_key_t'(($urandom_range(
-            0, 5
-        ) == 0) ? random_key_bits() : key_near_entry());
-        search_tag[port] <= thread_t'($urandom);
+        if (!search_waiting[port]) begin
+          logic offer;
+          offer = !search_hold || (hold_every ? (hold_cycles == 0) : ($urandom_range(0, 2) == 0));
+          search_valid[port] <= (mode != MODE_IDLE) && offer;
+          search_bank[port] <= (mode == MODE_STANDBY) ? active : bank_t'($urandom_range(0, 1));
+          search_key[port] <= search_key_t'(($urandom_range(
+              0, 5
+          ) == 0) ? random_key_bits() : key_near_entry());
+          search_tag[port] <= thread_t'($urandom);
+        end
       end
       if (update_taken) begin
         update_valid <= 1'b0;
@@ -469,6 +540,7 @@ module tb_tcam;
     update_open  = 1'b0;
     barrier_open = 1'b0;
     hold_cycles  = 0;
+    clear_waiting();
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -497,6 +569,11 @@ module tb_tcam;
     barrier_open         = 1'b0;
     barrier_waiting      = '0;
     barrier_clear_cycles = 0;
+    hold_every           = 1'b0;
+    held_one             = 0;
+    held_several         = 0;
+    every_port_holds     = 0;
+    clear_waiting();
     for (int unsigned bank = 0; bank < BANKS; bank++) begin
       searches[bank]    = 0;
       hits[bank]        = 0;
@@ -541,6 +618,11 @@ module tb_tcam;
     end
     run(MODE_MIXED, MIXED_CYCLES / 2);
 
+    // Every port offers a search in the first cycle of each hold
+    hold_every = 1'b1;
+    run(MODE_MIXED, EVERY_PORT_CYCLES);
+    hold_every = 1'b0;
+
     // Bank 0 searched while bank 1 is rewritten, then both checked, then the
     // roles swapped
     for (int unsigned round = 0; round < BANKS; round++) begin
@@ -576,10 +658,20 @@ module tb_tcam;
     if (barriers < MIN_BARRIERS) begin
       $fatal(1, "FAIL: only %0d barriers completed", barriers);
     end
+    if (held_one < MIN_HELD_ONE || held_several < MIN_HELD_SEVERAL) begin
+      $fatal(1, "FAIL: only %0d searches held for one hold cycle and %0d for several", held_one,
+             held_several);
+    end
+    if (every_port_holds < MIN_EVERY_PORT_HOLDS) begin
+      $fatal(1, "FAIL: only %0d holds with a search kept on every port", every_port_holds);
+    end
     $display("tb_tcam: searches %0d/%0d, hits %0d/%0d by bank", searches[0], searches[1], hits[0],
              hits[1]);
     $display("tb_tcam: %0d ordered updates, %0d standby updates (%0d under searches), %0d barriers",
              ordered_updates, standby_updates, standby_under_search, barriers);
+    $display(
+        "tb_tcam: searches held %0d for one hold cycle, %0d for several, %0d holds on every port",
+        held_one, held_several, every_port_holds);
     $display("PASS");
     $finish;
   end
