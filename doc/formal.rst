@@ -1357,6 +1357,12 @@ the units not named in section 2 are not proved. In particular:
 - That a thread takes its class entry, new-flow state, default verdict,
   search budget and program number from its own bank is not proved. The
   engine proof covers the bank of its searches only.
+- That an ordered update ends is not proved. ``bank.tcam`` proves what an
+  update that ends has done, and a store that waited for a search held
+  valid under its own hold would stall with every property proved. Only the
+  cover of ``bank.tcamcover`` for an update done while a search of its bank
+  stayed valid through the hold, and the watchdogs of the simulation
+  checks, would find that.
 - At full size the program store checker does not check misses (section
   7.2).
 - Reset is applied only at the start. Resets in mid-traffic are not

@@ -390,8 +390,8 @@ other known issues are:
   equivalent by a miter proof of the engine and its copy at the proof size
   (`dv/mutants/m35.sby`). The proof compares `thread_bank` only for busy
   threads and `event_record` only while `event_valid`, as their receivers
-  read them, and takes the program store's result five cycles after its
-  search, as `bank.tcam` proves.
+  read them, and takes the program store's result five cycles after the
+  store takes its search, as `bank.timing` proves.
 - The pre-repair register-to-register slack of `jm_ingress` is -183 ps, on a
   path in the cell pool from the rotation counter through the refill slot
   search into a class FIFO. The synthesis estimate meets the clock by 7 ps.
