@@ -266,6 +266,15 @@ module jm_tcam
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  held_search_not_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) search_hold |-> (bank_searched == '0))
+  else $error("%m: search under the hold counted as taken");
+
+  ordered_update_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == UPDATE_IDLE) && update_valid && update.ordered |-> ##[2:SEARCH_LATENCY+1] entry_write)
+  else $error("%m: ordered update not written %0d cycles after it was taken", SEARCH_LATENCY + 1);
+
   ordered_write_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       entry_write && pending_q.ordered |-> !bank_busy[pending_q.bank])
@@ -314,7 +323,7 @@ module jm_tcam
     if (!rst_n) begin
       issued_q <= '0;
     end else begin
-      issued_q <= {issued_q[SEARCH_LATENCY-2:0], search_take};
+      issued_q <= {issued_q[SEARCH_LATENCY-2:0], search_hold ? '0 : search_valid};
     end
   end
 
