@@ -71,7 +71,14 @@ foreach line [split $annotation "\n"] {
     dict set counted $section $count
     continue
   }
+  # Ports are listed by bare name
   set pin [get_pins -quiet $line]
+  if {$pin eq ""} {
+    set port [get_ports -quiet $line]
+    if {$port ne ""} {
+      set pin [sta::get_port_pin $port]
+    }
+  }
   if {$section eq "" || $pin eq ""} {
     jm_fault "unparsed line of the parasitic annotation report: $line"
     continue
@@ -114,6 +121,9 @@ puts [format "signoff: ports count from %s at %.1f ps (BC) and %.1f ps (WC)" \
 # Constraints
 # -----------------------------------------------------------------------------
 
+# Specified clock, 480 MHz
+set specified_period 2083.3
+
 # Clock of the layout against the period that jm_top.sdc states
 set sdc_file [open [file join $syn_dir jm_top.sdc]]
 set stated_text [read $sdc_file]
@@ -127,9 +137,13 @@ if {$clock eq ""} {
 } else {
   set period  [get_property $clock period]
   set sources [lmap source [get_property $clock sources] {get_full_name $source}]
-  puts [format "signoff: clock clk period %.1f ps from %s, stated %.1f ps" $period $sources $stated]
+  puts [format "signoff: clock clk period %.1f ps from %s, stated %.1f ps, specified at most %.1f ps" \
+          $period $sources $stated $specified_period]
   if {abs($period - $stated) > 0.001} {
     jm_fault [format "clock clk has a period of %.1f ps, not %.1f ps" $period $stated]
+  }
+  if {$period > $specified_period} {
+    jm_fault [format "clock clk has a period of %.1f ps, over the specified %.1f ps" $period $specified_period]
   }
   if {$sources ne "clk"} {
     jm_fault "clock clk comes from $sources, not the port clk"
