@@ -6,10 +6,13 @@
 # tb_reset, which holds every input at zero, starts the netlist from unknown
 # state, and checks that each control output is known in reset and after
 # it. Control outputs are those of one bit and those named as handshakes,
-# interrupts or status.
+# requests, interrupts, status, banks or configuration.
 
 function control(name, width) {
-  return width == 1 || name ~ /(valid|ready|irq|busy|done|request|clear|flush|error|status|idle)/
+  return width == 1 ||
+         name ~ /(valid|ready|req|irq|busy|done|clear|flush|error|stat|idle|quiet|fresh|bank)/ ||
+         name ~ /(^|_)[br]resp$/ ||
+         name ~ /(cfg|programs|class_start|globals|block_time)/
 }
 
 $1 == "module" {
@@ -22,6 +25,15 @@ $1 == "endmodule" {
 
 inside && /^[ \t]*(input|output)[ \t]/ {
   line = $0
+
+  # A declaration of several names or over several lines is refused, since
+  # only its last name would be read
+  if (line !~ /;/ || line ~ /,[^;]*;/) {
+    printf "reset_harness: declaration not of one name on one line: %s\n", line > "/dev/stderr"
+    unparsed++
+    next
+  }
+
   sub(/;.*/, "", line)
   direction = $1
   width = 1
@@ -40,6 +52,9 @@ inside && /^[ \t]*(input|output)[ \t]/ {
 }
 
 END {
+  if (unparsed > 0)
+    exit 1
+
   # A netlist whose module or control outputs were not found checks nothing
   controls = 0
   for (index_ = 1; index_ <= count; index_++)
