@@ -28,6 +28,9 @@ export JM_SYN_DIR       = $(PROJECT_ROOT)/syn
 include $(PROJECT_ROOT)/syn/macros.mk
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(JM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+
+# Each macro, the register files included, has one timing library, typical
+# at 0.7 V and 25 C, so both corners read the same file
 export ADDITIONAL_LIBS  = $(foreach macro,$(JM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
