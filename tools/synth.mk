@@ -271,11 +271,16 @@ endef
 # Routed checks at both corners
 # -----------------------------------------------------------------------------
 
-$(PNR_BUILD)/layout/%/signoff.log: $(PNR_BUILD)/layout/%/flow.status syn/jm_signoff.tcl $(PNR_SIGNOFF_INPUTS)
+# The wiring check follows on the same database. It finds wires that leave
+# a pin open or end dead, which the design rule check passes.
+$(PNR_BUILD)/layout/%/signoff.log: $(PNR_BUILD)/layout/%/flow.status syn/jm_signoff.tcl $(PNR_SIGNOFF_INPUTS) \
+                                   tools/wiring.tcl
 	@echo "pnr: sign-off timing of $*"; \
 	if [ "$$(cat $<)" != ok ]; then echo "signoff: FAIL no layout" > $@; exit 0; fi; \
 	( $(call flow_run,$*,run RUN_SCRIPT=$(abspath syn/jm_signoff.tcl)) ) > $@ 2>&1 || \
-	echo "signoff: FAIL exit $$?" >> $@
+	echo "signoff: FAIL exit $$?" >> $@; \
+	WIRING_DB=$(call PNR_RESULTS,$*)/6_final.odb $(LAYPNR) -no_init -no_splash -exit tools/wiring.tcl >> $@ 2>&1 || \
+	echo "signoff: FAIL wiring check exit $$?" >> $@
 
 # -----------------------------------------------------------------------------
 # Netlist simulation
@@ -463,8 +468,8 @@ pnr_current = $(MAKE) --no-print-directory -q $(1)
 
 # The unit list and the port budget check, then one line a unit with the
 # worst reset path slacks over both corners, then one line a check of the
-# block netlist. The drc column is the sign-off's count on the final layout
-# and router the router's last count. A unit also fails, on a line of its
+# block netlist. The drc column is the sign-off's count on the final layout,
+# router the router's last count and wiring the faults of the wiring check. A unit also fails, on a line of its
 # own, on a sign-off that did not reach its last line or found a fault, a
 # layout of another netlist than the one its size names, and a result that
 # make would redo. The target fails on any check that did not pass or run.
@@ -477,7 +482,7 @@ pnr-summary:
 	  else echo "units ok"; fi; \
 	  echo "budgets $$(cat $(PNR_BUILD)/budgets.status 2>/dev/null || echo 'FAIL: not run')"; \
 	  [ "$$(cat $(PNR_BUILD)/budgets.status 2>/dev/null)" = ok ] || status=1; \
-	printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %6s %8s %-6s %5s %-6s %-6s\n' unit size WC_setup WC_hold BC_setup BC_hold rst_setup rst_hold drc router unrouted equiv min reset test; \
+	printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %6s %8s %6s %-6s %5s %-6s %-6s\n' unit size WC_setup WC_hold BC_setup BC_hold rst_setup rst_hold drc router unrouted wiring equiv min reset test; \
 	for unit in $(PNR_UNITS); do \
 	  layout=$(PNR_BUILD)/layout/$$unit; signoff=$$layout/signoff.log; \
 	  fail() { printf '%-11s FAIL %s\n' $$unit "$$1"; status=1; }; \
@@ -488,18 +493,19 @@ pnr-summary:
 	  drc=$$(sed -n 's/^signoff: drc violations //p' $$signoff 2>/dev/null | tail -1); \
 	  router=$$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' $$layout/logs/asap7/$$unit/base/5_2_route.log 2>/dev/null | tail -1); \
 	  unrouted=$$(sed -n 's/^signoff: unrouted nets //p' $$signoff 2>/dev/null | tail -1); \
+	  wiring=$$(sed -n 's/^signoff: wiring faults //p' $$signoff 2>/dev/null | tail -1); \
 	  equiv=$$(head -1 $(PNR_BUILD)/equiv/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  reset=$$(sed -n 's/^reset //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null | cut -d: -f1); \
 	  test=$$(sed -n 's/^unit //p' $(PNR_BUILD)/gatesim/$$unit/status 2>/dev/null); \
 	  case " $(PNR_LAYOUT_UNITS) " in *" $$unit "*) size=layout; synth=synth_layout;; *) size=full; synth=synth;; esac; \
 	  minutes=$$(awk '/^Log +Elapsed/ { table = 1; next } table && /^Total / && NF == 3 { total = $$2 } END { if (total != "") printf "%.0f", total / 60 }' $$layout/flow.log 2>/dev/null); \
-	  printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %6s %8s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
+	  printf '%-11s %-6s %8s %8s %8s %8s %8s %8s %5s %6s %8s %6s %-6s %5s %-6s %s\n' $$unit $$size "$${wc_setup:-none}" "$${wc_hold:-none}" \
 	    "$${bc_setup:-none}" "$${bc_hold:-none}" "$${rst_setup:-none}" "$${rst_hold:-none}" \
-	    "$${drc:-none}" "$${router:-none}" "$${unrouted:-none}" "$${equiv:-none}" \
+	    "$${drc:-none}" "$${router:-none}" "$${unrouted:-none}" "$${wiring:-none}" "$${equiv:-none}" \
 	    "$${minutes:-none}" "$${reset:-none}" "$${test:-none}"; \
 	  for value in "$$wc_setup" "$$wc_hold" "$$bc_setup" "$$bc_hold" "$$rst_setup" "$$rst_hold"; do \
 	    awk -v slack="$$value" 'BEGIN { exit !(slack == "" || slack + 0 < 0) }' && status=1; done; \
-	  [ "$$drc" = 0 ] && [ "$$router" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \
+	  [ "$$drc" = 0 ] && [ "$$router" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$wiring" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \
 	  case "$$test" in none*|*PASS) ;; *) status=1;; esac; \
 	  grep -qx 'signoff: done' $$signoff 2>/dev/null || fail "sign-off did not finish, no 'signoff: done' in $$signoff"; \
 	  faults=$$(grep -c '^signoff: FAIL' $$signoff 2>/dev/null); \
