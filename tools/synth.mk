@@ -356,7 +356,8 @@ BLOCK_SIM_DIR  := $(PNR_BUILD)/gatesim/jm_top
 BLOCK_TESTS    ?= smoke
 BLOCK_TIMEOUT  ?= 14400
 BLOCK_CHECKS    = reset $(BLOCK_TESTS)
-BLOCK_TB_FILES := $(shell grep -v '^[-+]' dv/top/tb.f) syn/jm_gate_progress.sv
+BLOCK_TB_FILES := $(shell grep -v '^[-+]' dv/top/tb.f) syn/jm_gate_progress.sv \
+                  $(foreach folder,$(shell sed -n 's/^+incdir+//p' dv/top/tb.f),$(wildcard $(folder)/*.svh))
 
 .PHONY: synth-gatesim gatesim-block
 
@@ -404,6 +405,7 @@ for check in $(BLOCK_CHECKS); do \
   if [ ! -f $$file ]; then verdict="FAIL: not run"; \
   elif [ ! -f $(BLOCK_DIR)/join.status ]; then verdict="FAIL: no block netlist, $(BLOCK_DIR)/join.status missing"; \
   elif [ $$file -ot $(BLOCK_DIR)/join.status ]; then verdict="FAIL: older than the block netlist"; \
+  elif ! $(call pnr_current,$$file); then verdict="FAIL: older than its inputs"; \
   else verdict=$$(head -n 1 $$file); \
     read seconds kilobytes <<< "$$(cat $(BLOCK_SIM_DIR)/$$check/usage.txt $(BLOCK_SIM_DIR)/$${check}_usage.txt \
       2>/dev/null | awk '/ s .* KB$$/ {print $$1, $$3}' | tail -n 1)"; \
@@ -413,6 +415,13 @@ for check in $(BLOCK_CHECKS); do \
   reached=$$(grep '^progress:' $(BLOCK_SIM_DIR)/$$check/run.log 2>/dev/null | tail -n 1); \
   [ -z "$$reached" ] || printf '%-11s %-8s last %s\n' jm_top $$check "$$reached"; \
 done
+endef
+
+# Verdict of a unit netlist's test, exactly its test and PASS, or none for
+# a unit without one. Reads the shell's unit and test.
+define unit_test_passed
+expected=$$(printf '%s\n' $(PNR_UNIT_TESTS) | sed -n "s/^$$unit://p"); \
+if [ -n "$$expected" ]; then [ "$$test" = "$$expected PASS" ]; else [ "$$test" = "none: not in PNR_UNIT_TESTS" ]; fi
 endef
 
 # The block netlist, then the reset check and the unit test of each unit
@@ -430,7 +439,7 @@ synth-gatesim:
 	  printf '%-12s %-8s %-40s %s\n' $$unit reset "$${reset:-FAIL: not run}" "$$(usage reset)" \
 	    $$unit unit "$${test:-FAIL: not run}" "$$(usage unit)"; \
 	  [ "$$reset" = PASS ] || status=1; \
-	  case "$$test" in none*|*PASS) ;; *) status=1;; esac; \
+	  { $(unit_test_passed); } || status=1; \
 	done; exit $$status
 
 # -----------------------------------------------------------------------------
@@ -461,6 +470,14 @@ pnr:
 	$(MAKE) --no-print-directory pnr-summary || status=1; \
 	exit $$status
 
+# Unit modules of the RTL, those instantiated in the top level or in a unit
+# that have a folder of their own under rtl/. A unit left out of SYN_UNITS
+# would be synthesized into the top level's logic and never laid out.
+RTL_UNIT_FILES = rtl/jm_top.sv $(foreach folder,$(patsubst %/,%,$(wildcard rtl/*/)),$(wildcard $(folder)/jm_$(notdir $(folder)).sv))
+RTL_UNITS      = $(sort $(foreach module, \
+                   $(shell awk '$$1 ~ /^jm_[a-z0-9_]+$$/ {print $$1}' $(RTL_UNIT_FILES)), \
+                   $(if $(wildcard rtl/$(module:jm_%=%)/$(module).sv),$(module))))
+
 # Succeeds when a result of make pnr is up to date with its inputs. It is
 # kept out of the summary's own text, because make -n runs every recipe
 # line that names $(MAKE) directly.
@@ -475,10 +492,12 @@ pnr_current = $(MAKE) --no-print-directory -q $(1)
 # make would redo. The target fails on any check that did not pass or run.
 pnr-summary:
 	@status=0; summary=$(PNR_BUILD)/pnr_summary.txt; \
-	{ missing="$(filter-out $(PNR_UNITS),$(SYN_UNITS))"; \
+	{ missing="$(filter-out $(PNR_UNITS),$(SYN_UNITS))"; unlaid="$(filter-out $(PNR_UNITS),$(RTL_UNITS))"; \
 	  if [ -z "$(strip $(SYN_UNITS))" ]; then echo "units FAIL: SYN_UNITS names no unit"; status=1; \
 	  elif [ -z "$(strip $(PNR_UNITS))" ]; then echo "units FAIL: PNR_UNITS names no unit"; status=1; \
+	  elif [ -z "$(strip $(RTL_UNITS))" ]; then echo "units FAIL: no unit instance found in $(RTL_UNIT_FILES)"; status=1; \
 	  elif [ -n "$$missing" ]; then echo "units FAIL: $$missing missing from PNR_UNITS"; status=1; \
+	  elif [ -n "$$unlaid" ]; then echo "units FAIL: $$unlaid of the RTL missing from PNR_UNITS"; status=1; \
 	  else echo "units ok"; fi; \
 	  echo "budgets $$(cat $(PNR_BUILD)/budgets.status 2>/dev/null || echo 'FAIL: not run')"; \
 	  [ "$$(cat $(PNR_BUILD)/budgets.status 2>/dev/null)" = ok ] || status=1; \
@@ -506,7 +525,7 @@ pnr-summary:
 	  for value in "$$wc_setup" "$$wc_hold" "$$bc_setup" "$$bc_hold" "$$rst_setup" "$$rst_hold"; do \
 	    awk -v slack="$$value" 'BEGIN { exit !(slack == "" || slack + 0 < 0) }' && status=1; done; \
 	  [ "$$drc" = 0 ] && [ "$$router" = 0 ] && [ "$$unrouted" = 0 ] && [ "$$wiring" = 0 ] && [ "$$equiv" = ok ] && [ "$$reset" = PASS ] || status=1; \
-	  case "$$test" in none*|*PASS) ;; *) status=1;; esac; \
+	  { $(unit_test_passed); } || status=1; \
 	  grep -qx 'signoff: done' $$signoff 2>/dev/null || fail "sign-off did not finish, no 'signoff: done' in $$signoff"; \
 	  faults=$$(grep -c '^signoff: FAIL' $$signoff 2>/dev/null); \
 	  while read -r line; do fail "sign-off: $${line#signoff: FAIL }"; done < <(grep '^signoff: FAIL' $$signoff 2>/dev/null | head -3); \
@@ -520,5 +539,5 @@ pnr-summary:
 	  done; \
 	  [ -z "$$stale" ] || fail "older than its inputs:$$stale"; \
 	done; echo; \
-	$(block_sim_report); } > $$summary; \
+	$(block_sim_report); } > $$summary || status=1; \
 	cat $$summary; exit $$status
