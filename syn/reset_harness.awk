@@ -6,11 +6,12 @@
 # tb_reset, which holds every input at zero, starts the netlist from unknown
 # state, and checks that each control output is known in reset and after
 # it. Control outputs are those of one bit and those named as handshakes,
-# requests, interrupts, status, banks or configuration.
+# requests, interrupts, status, banks or configuration. A request payload
+# (read_req, context_req) is data that its valid qualifies, and is not one.
 
 function control(name, width) {
   return width == 1 ||
-         name ~ /(valid|ready|req|irq|busy|done|clear|flush|error|stat|idle|quiet|fresh|bank)/ ||
+         name ~ /(valid|ready|request|irq|busy|done|clear|flush|error|stat|idle|quiet|fresh|bank)/ ||
          name ~ /(^|_)[br]resp$/ ||
          name ~ /(cfg|programs|class_start|globals|block_time)/
 }
