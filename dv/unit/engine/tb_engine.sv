@@ -17,7 +17,7 @@ module tb_engine;
   // ===========================================================================
 
   localparam int unsigned T = CFG.threads_per_engine;
-  localparam int unsigned STORE_LATENCY = 6;
+  localparam int unsigned STORE_LATENCY = 5;
   localparam int unsigned BUFFER_LATENCY = 8;
   localparam int unsigned ENTRIES = 256;
   localparam int unsigned IDS = 2048;
