@@ -739,18 +739,27 @@ valid under the hold.
   every search sees each entry wholly before or wholly after an ordered
   update. An unordered update of the other bank changes nothing that a
   search sees, because the reference of the searched bank stays as it was.
+- An ordered update is written at most six cycles after it is taken, one
+  cycle more than the search latency, so its done pulse comes at most
+  seven cycles after it is taken, whatever searches are valid under the
+  hold (``ordered_update_ends_in_time``).
 - The done pulse comes only for an update taken
   (``update_done_for_taken_update``).
 
 The invariants hold the stored entries and the action copy of every search
 port equal to the reference with the update of the cycle applied, the update
 sequence on the update taken, the row select decoded in the write cycle, and
-the hold up exactly while an ordered update runs. The search pipeline needs
-no invariant, because the induction length of six covers its five stages.
-``bank.timing`` proves the first and the last of these properties again with
-no assumption. ``bank.engine`` takes the first from there and ``bank.csr``
-the last, so that ``bank.csr`` does not rest on its own
-``update_index_in_range`` through the assumption of ``bank.tcam``.
+the hold up exactly while an ordered update runs. The harness counts the
+cycles since the last update was taken, and under the hold the first four
+stages of every search port are empty once the searches taken before the
+hold have passed them (``held_stages_drain``). Without this invariant the
+induction starts from a pipeline that still holds searches late in the
+drain. The search pipeline needs no other invariant, because the induction
+length of six covers its five stages. ``bank.timing`` proves the first, the
+fourth and the last of these properties again with no assumption.
+``bank.engine`` takes the first from there and ``bank.csr`` the last, so
+that ``bank.csr`` does not rest on its own ``update_index_in_range``
+through the assumption of ``bank.tcam``.
 
 The assumptions of each part and the properties that discharge them are
 given in the following table. No chain of assumptions leads back to the
@@ -896,9 +905,10 @@ gives each depth and what it covers.
      - 16
      - An ordered update waiting for a search of its bank, an ordered
        update done while a search of its bank was valid in every cycle of
-       its hold, an unordered update taken beside a search of the other
-       bank, checked hits on both banks, and a checked hit in the done cycle
-       of an unordered update.
+       its hold, an ordered update done seven cycles after it was taken,
+       the latest that ``ordered_update_ends_in_time`` allows, an unordered
+       update taken beside a search of the other bank, checked hits on both
+       banks, and a checked hit in the done cycle of an unordered update.
 
 6 Results
 =========
@@ -964,8 +974,12 @@ The bank rows come from one run of their seven targets with three jobs
 (``make -j3 build/formal/results/proof/bank.engine.result`` and the same for
 the other bank tasks), after the last change to the logic of the bank
 harnesses, while the load average of the machine stayed between 3.5 and
-5.0. They took the processor seconds in the following table, summed over
-each proof's model build and solvers.
+5.0. The ``bank.tcam``, ``bank.timing`` and ``bank.tcamcover`` rows come
+from a later run of those three targets and of the ``bank`` testbench with
+three jobs, after the time limit of an ordered update was added to the
+program store harness. The load averages read at the start and end of that
+run lay between 5.5 and 8.1. The bank proofs took the processor seconds in
+the following table, summed over each proof's model build and solvers.
 
 .. list-table::
    :header-rows: 1
@@ -978,7 +992,7 @@ each proof's model build and solvers.
    * - ``bank.csr``
      - 7
    * - ``bank.tcam``
-     - 106
+     - 200
    * - ``bank.timing``
      - 7
    * - ``bank.enginecover``
@@ -986,7 +1000,7 @@ each proof's model build and solvers.
    * - ``bank.csrcover``
      - 15
    * - ``bank.tcamcover``
-     - 64
+     - 103
 
 The next table gives each proof's result and its wall-clock time.
 
@@ -1148,12 +1162,12 @@ The next table gives each proof's result and its wall-clock time.
      - ``smtbmc bitwuzla``
      - 6
      - Proved
-     - 105
+     - 183
    * - ``bank.timing``
      - ``smtbmc bitwuzla``
      - 6
      - Proved
-     - 6
+     - 7
    * - ``bank.enginecover``
      - ``smtbmc bitwuzla``
      - 16
@@ -1168,7 +1182,7 @@ The next table gives each proof's result and its wall-clock time.
      - ``smtbmc bitwuzla``
      - 16
      - Every cover reached
-     - 59
+     - 100
 
 7 Assertion checks in simulation
 ================================
@@ -1357,12 +1371,10 @@ the units not named in section 2 are not proved. In particular:
 - That a thread takes its class entry, new-flow state, default verdict,
   search budget and program number from its own bank is not proved. The
   engine proof covers the bank of its searches only.
-- That an ordered update ends is not proved. ``bank.tcam`` proves what an
-  update that ends has done, and a store that waited for a search held
-  valid under its own hold would stall with every property proved. Only the
-  cover of ``bank.tcamcover`` for an update done while a search of its bank
-  stayed valid through the hold, and the watchdogs of the simulation
-  checks, would find that.
+- The time limit of an update is proved for ordered updates only. That an
+  unordered update is done three cycles after it is taken is checked only
+  in simulation, by an assertion of ``jm_tcam``
+  (``standby_update_time``) that the proofs do not read.
 - At full size the program store checker does not check misses (section
   7.2).
 - Reset is applied only at the start. Resets in mid-traffic are not

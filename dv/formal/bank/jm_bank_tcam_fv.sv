@@ -140,6 +140,23 @@ module jm_bank_tcam_fv
       .bank_in_flight       (bank_in_flight)
   );
 
+  // Cycles since the last update was taken, held at the first value past
+  // the limit of an ordered update, which is written within WRITE_LIMIT
+  // cycles of being taken and done one cycle later
+  localparam int unsigned WRITE_LIMIT = 6;
+
+  logic [2:0] update_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_age_q <= '0;
+    end else if (update_taken) begin
+      update_age_q <= 3'd1;
+    end else if (update_age_q <= 3'(WRITE_LIMIT)) begin
+      update_age_q <= update_age_q + 3'd1;
+    end
+  end
+
   // ===========================================================================
   // Environment
   // ===========================================================================
@@ -176,6 +193,7 @@ module jm_bank_tcam_fv
 
   logic store_ok;
   logic actions_ok;
+  logic drain_ok;
 
   action_t [NE-1:0][BANKS*ENTRIES-1:0] port_actions;
 
@@ -220,6 +238,30 @@ module jm_bank_tcam_fv
     end
   end
 
+  // The hold stops new searches from the cycle after the update is taken,
+  // so stage k of every search port is empty from age k + 2
+  logic [NE-1:0][3:0] stage_busy;
+
+  for (genvar port = 0; port < NE; port++) begin : g_stage
+    assign stage_busy[port] = {
+      u_tcam.g_port[port].u_port.encode_valid_q,
+      u_tcam.g_port[port].u_port.group_valid_q,
+      |u_tcam.g_port[port].u_port.match_select_q,
+      |u_tcam.g_port[port].u_port.key_select_q
+    };
+  end
+
+  always_comb begin
+    drain_ok = 1'b1;
+    for (int unsigned port = 0; port < NE; port++) begin
+      for (int unsigned stage = 0; stage < 4; stage++) begin
+        if (search_hold && (32'(update_age_q) >= stage + 2) && stage_busy[port][stage]) begin
+          drain_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       store_matches_reference : assert (store_ok);
@@ -234,6 +276,7 @@ module jm_bank_tcam_fv
                   + 32'(u_tcam.pending_q.index[IW-1:0])))));
       hold_while_ordered_update : assert (search_hold == (busy_state && u_tcam.pending_q.ordered));
       state_known : assert (state != 2'd3);
+      held_stages_drain : assert (drain_ok);
     end
   end
 
@@ -244,6 +287,8 @@ module jm_bank_tcam_fv
   always_ff @(posedge clk) begin
     if (rst_n) begin
       update_done_for_taken_update : assert (done_known);
+      ordered_update_ends_in_time :
+      assert (!(outstanding && taken.ordered && !update_done) || (update_age_q <= 3'(WRITE_LIMIT)));
       ordered_update_after_searches_of_its_bank :
       assert (!(applying && taken.ordered) || !bank_in_flight[taken.bank]);
     end
@@ -263,9 +308,9 @@ module jm_bank_tcam_fv
   // ===========================================================================
 
   // An ordered update that waits for a search of its bank, one done with a
-  // search of its bank valid in every cycle of its hold, an unordered update
-  // taken while a search of the other bank runs, and checked hits of both
-  // banks
+  // search of its bank valid in every cycle of its hold, one done in the
+  // last cycle that its time limit allows, an unordered update taken while
+  // a search of the other bank runs, and checked hits of both banks
   logic [BANKS-1:0] hit_checked;
   logic             held_throughout_q;
   logic             bank_search_valid;
@@ -303,6 +348,8 @@ module jm_bank_tcam_fv
       ordered_update_drains : cover (busy_state && taken.ordered && bank_in_flight[taken.bank]);
       ordered_update_past_held_search :
       cover (update_done && taken.ordered && held_throughout_q);
+      ordered_update_done_at_limit :
+      cover (update_done && taken.ordered && (update_age_q == 3'(WRITE_LIMIT + 1)));
       unordered_update_beside_search :
       cover (update_taken && !update.ordered && bank_in_flight[!update.bank]);
       bank0_hit_checked : cover (hit_checked[0]);

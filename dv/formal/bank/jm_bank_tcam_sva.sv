@@ -128,6 +128,12 @@ module jm_bank_tcam_sva
   assert property (@(posedge clk) disable iff (!rst_n) done_known)
   else $error("%m: update done without an update taken");
 
+  // Written by the sixth cycle after it is taken, so done by the seventh
+  ordered_update_ends_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_taken && update.ordered |-> ##[1:LATENCY+2] update_done)
+  else $error("%m: ordered update not done %0d cycles after it was taken", LATENCY + 2);
+
   ordered_update_after_searches_of_its_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       applying && taken.ordered |-> !bank_in_flight[taken.bank])
