@@ -106,8 +106,8 @@ The table below holds the findings of the first review.
        at hand-off. A window there or in the prefetched beats closes the loop
        in 12 cycles. Other seeks read the packet buffer, and their latency is
        measured and stated (section 12.1).
-     - Unit test of ``jm_engine`` (12 cycles in the first cell or prefetch,
-       24 cycles after a far seek, passes), ``top/search_loop`` (passes),
+     - Unit test of ``jm_engine`` (11 cycles in the first cell or prefetch,
+       23 cycles after a far seek, passes), ``top/search_loop`` (passes),
        ``top/far_seek`` (passes).
    * - R7
      - Admission checked ring room only. A keep-all program at 64-byte line
@@ -380,7 +380,7 @@ its five cases, each with the fix adopted. Property 6 is given in
      - medium
      - The search keeps five cycles. The bank select is an and-or in the
        stage after the match lines, the shortest of the search pipeline.
-     - ``unit/engine`` (12 cycles at most in both banks, passes) and
+     - ``unit/engine`` (11 cycles at most in both banks, passes) and
        ``top/search_loop`` (11.00 cycles at most, each bank alone and both
        busy across a swap, passes), ``unit/tcam`` (latency of 5 cycles with
        mixed banks, passes).

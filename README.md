@@ -221,9 +221,9 @@ are the requirements' figures.
 | Kept 1,500-byte frames at 200 Gb/s on the wire, two ports | no drop | no drop, 197.22 Gb/s of frame bytes delivered | `make test` (`top/capture_200g`) |
 | Capture unit alone, 400 Gb/s of kept 1,500-byte frames offered into four rings | 90% write-data utilization | 100.0%, 236.9 Gb/s delivered | `make test` (`unit/capdma`) |
 | Capture reads of the packet buffer with ingress at line rate | 0.95 beat pairs per cycle | 0.981 (simulator), 0.974 (Verilator) | `make test` (`unit/pktbuf`) |
-| Search to the same thread's next search, window in the first cell or prefetch | at most 12 cycles | 12 cycles at most in each bank and with both banks busy (unit), 11.00 cycles, the worst of each bank alone and both banks busy across a swap (top, both simulators) | `make test` (`unit/engine`, `top/search_loop`) |
+| Search to the same thread's next search, window in the first cell or prefetch | at most 12 cycles | 11 cycles at most in each bank and with both banks busy (unit), 11.00 cycles, the worst of each bank alone and both banks busy across a swap (top, both simulators) | `make test` (`unit/engine`, `top/search_loop`) |
 | The same under full ingress and capture load | at most 12 cycles | 11 cycles at most (simulator and Verilator) | `make test` (`top/far_seek_load`) |
-| Search to next search after a far seek, unit packet-buffer model | stated | 24 cycles | `make test` (`unit/engine`) |
+| Search to next search after a far seek, unit packet-buffer model | stated | 23 cycles | `make test` (`unit/engine`) |
 | The same under full ingress and capture load | stated | 19.96 cycles mean, 34 at most (simulator), 19.94 and 36 (Verilator) | `make test` (`top/far_seek_load`) |
 | Window read latency of the packet buffer, stated bound 5 to 47 cycles | at most 47 cycles | 17 cycles at most (simulator), 18 (Verilator) | `make test` (`unit/pktbuf`) |
 | Bank wait and write runs with returned cells of few start banks and frames back to back on four ports | bank wait at most 24 cycles | longest run of writes to one bank 4 cycles, read latency at most 27 cycles over 5,282 reads, no drop (both simulators) | `make test` (`top/bank_run`) |
