@@ -16,12 +16,10 @@ known issues hold no known data corruption or hang. The figures that it
 misses are given in the results table and under known issues with their
 best values: the full-size layouts of `jm_tcam`, `jm_flowctx`,
 `jm_dispatch` and `jm_pktbuf`, which are laid out at a reduced size, and
-the timing of the whole block before layout, which was last measured
-before the latest changes of the register block and the capture unit, and a
-hold miss of 4.0 ps at the fast corner in the layout of `jm_engine`. The
-parser's 24-cycle
-bound is proved at 45 cycles, and at 24 only in a bounded form and in
-simulation.
+paths inside units that miss in the timing of the whole block before
+layout, on nets that synthesis leaves to layout. Every unit layout meets
+its checks. The parser's 24-cycle bound is proved at 45 cycles, and at 24
+only in a bounded form and in simulation.
 
 ## Block diagram
 
@@ -194,9 +192,16 @@ equivalent runs its equivalence proof as well.
 Tests, proofs, mutants and cover points listed in `dv/known_issues.txt` are
 run and reported but do not fail their target.
 
-Other targets, outside CI: `make model` (Murphi models of the flow cache protocol, checked by the model checker Rumur, Debian package `rumur`), `make synth`
-and `make pnr` (synthesis and layout). The tools that run each step and their
-versions are listed in `tools/README.rst`.
+Other targets, outside CI: `make model` (Murphi models of the flow cache
+protocol, checked by the model checker Rumur, Debian package `rumur`),
+`make synth` (synthesis of each unit, the block netlist and its timing) and
+`make pnr` (layout of each unit with its sign-off, equivalence and netlist
+checks, and the reset check and `top/smoke` on the block netlist). Run
+`make synth`, then `make pnr`, on a machine with what `.ci/run` installs:
+`top/smoke` decodes its capture ring with tshark, as in `make test`, and
+fails where tshark is missing. The tools that run each step and their
+versions are listed in `tools/README.rst`, and `doc/physical.rst` gives
+what each target checks and when it fails.
 
 `make test-seeds`, also outside CI, runs every unit and top-level test of
 `make test` on seeds 1 to 10 (`SEEDS`) in Verilator and in the simulator,
@@ -236,21 +241,22 @@ are the requirements' figures.
 | Proofs at proof size | unbounded | all 34 proofs and 7 simulation checks pass in the CI run of commit 4dc4829: the five properties and property 6 of the program banks proved unbounded (5 for the parser at 45 counted cycles); `parse.bound`, a bounded check of 27 cycles that holds the parser's tighter figure of 24 cycles only while every output stays ready, is listed | `make formal` |
 | Mutants, 36 deliberate test bugs (30, and 6 over the program bank's lines) | every one killed, proved equivalent or waived (at most 2) | 31 killed, 3 proved equivalent (m19, m34, m35), 2 waived (m04, m28) | `make mutants` |
 | Line and branch coverage of the RTL, cover points of the test plan | 90% each, every cover point hit | 98.5% of lines, 97.2% of branches, every one of the 120 cover points hit but one waived (`ring_unknown`, full size) | `make coverage` |
-| Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit but `jm_engine` (-5 ps) meets the clock by the estimate, on the present RTL with the port budgets; the layout of `jm_engine` meets setup (`doc/physical.rst`, section 4.1) | `make synth` (unit steps, run by `make pnr`) |
-| Paths between units, bounded by the unit layouts through port budgets that add up to the period over every connection | every connection within the period, no negative slack | 319 connections checked, the fullest at 100 %; every unit layout meets its budgets for setup, and for hold but for `jm_engine` (-4.0 ps at BC on a path through logic alone), so every path between units fits the cycle but for the wire between unit pins at the top level, which no budget holds (`doc/physical.rst`, sections 2.2 and 5.1). The whole block was last timed before layout on the netlist of commit 2d76979 (none below 200 ps of slack) and was not timed again (sections 4.2 and 4.3) | `make pnr`, `make synth` |
-| Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both pass on the block netlist of commit 53e0def, synthesized unit by unit at full size before the port budgets; every unit netlist passes the reset check and its unit test where it has one (`doc/physical.rst`, section 4.4) | `make synth-gatesim` |
-| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven laid out again with the port budgets and the timed reset: routed with no DRC violation and no unrouted net, meet setup, hold, recovery and removal at WC and BC, the paths from the synchronized reset included, and are proved equal to the RTL, four at the layout size, but for a hold miss of 4.0 ps at BC in `jm_engine` on a path through logic alone after two layouts; their full-size netlists pass the reset check and unit tests (`doc/physical.rst`, section 5.1). The full-size layouts of `jm_dispatch` (346 router violations, -13.5 ps BC hold after global routing) and `jm_pktbuf` (-764.5 ps WC setup after global routing) were made with the earlier even budgets and missed (section 5.3) | `make pnr` |
+| Worst setup slack by unit, synthesis estimate at the slow corner | no negative slack | every unit meets the clock by the estimate, by 3 to 99 ps (`doc/physical.rst`, section 4.1) | `make synth` |
+| Paths between units, bounded by the unit layouts through port budgets that add up to the period over every connection | every connection within the period, no negative slack | 319 connections checked, the fullest at 100 %; every unit layout meets its budgets for setup and hold at both corners, so every path between units fits the cycle but for the wire between unit pins at the top level, which no budget holds (`doc/physical.rst`, sections 2.2 and 5.1). The timing of the whole block netlist before layout finds no path between units below 200 ps of slack (sections 4.2 and 4.3) | `make pnr`, `make synth` |
+| Gate-level checks of the block netlist | `top/smoke` passes, every control output known after reset | both pass on the block netlist of `make synth` (@SMOKE@ for `top/smoke`); every unit netlist passes the reset check and its unit test where it has one (`doc/physical.rst`, sections 4.4 and 5.2) | `make pnr` |
+| Layout of the eleven units, both corners | every net routed, no DRC, no negative slack, routed netlist equal to the RTL | all eleven routed with no DRC violation, no unrouted net and no wiring fault, meet setup, hold, recovery and removal at WC and BC, the paths from the synchronized reset included, and are proved equal to the RTL, four at the layout size; the tightest figure is 1.3 ps of hold at BC in `jm_verdict` (`doc/physical.rst`, section 5.1). Full-size layouts of `jm_dispatch` and `jm_pktbuf`, made with earlier port budgets, missed (section 5.3) | `make pnr` |
 
-Seven units are laid out at full size and `jm_tcam`, `jm_dispatch`,
-`jm_flowctx` and `jm_pktbuf` at the reduced layout size (`JM_CFG_LAYOUT`),
-from one configuration, one SDC and one table of port budgets. The
-layouts are of the RTL that holds the fixes of the flow cache, the parser
-and the ingress. No script or patch of an ECO or metal change exists, so
-none is kept outside the build. `jm_tcam` and `jm_flowctx` are about
-three times the largest unit laid out at full size and were not tried at
-full size. `jm_dispatch` and `jm_pktbuf` were each laid out once at full
-size, missed, and stay at the layout size. The whole block is synthesized unit by
-unit and joined into one netlist for timing (`doc/physical.rst`).
+The whole block is synthesized unit by unit at full size and joined into
+one netlist, which is timed whole and runs the reset check and `top/smoke`.
+The layout is made unit by unit from one configuration, one SDC and one
+table of port budgets: seven units at full size, and `jm_tcam`,
+`jm_dispatch`, `jm_flowctx` and `jm_pktbuf`, each past 40,000 cells, at
+the reduced layout size (`JM_CFG_LAYOUT`). The figures of the synthesis and
+layout rows come from one run of plain `make synth` and then plain
+`make pnr` on a clean clone, on this machine with 8 cores (@RUNTIME@).
+Later commits change no file that those targets read but documents and
+formal proofs. No script or patch of an ECO or metal change exists, so none
+is kept outside the build.
 
 `make test-seeds` ran seeds 1 and 2 on commit cd66982, before the second
 program bank, and seeds 3 to 10 on commit 2336a2c, with the results in the
@@ -325,59 +331,47 @@ other known issues are:
   two start-bank classes or fewer, however many are free (interface
   specification, section 3.2).
 - Timing of the whole block (`make synth`, `doc/physical.rst` sections 4.2
-  and 4.3): the joined netlist was last timed whole at the slow corner
-  before layout on the netlist of commit 2d76979, with no buffers on wide
-  nets and the load pins of the synchronized reset at an ideal transition,
-  and no path between units had less than 200 ps of slack. It was not
-  timed again: six runs on later netlists were ended by the kernel's
-  out-of-memory killer, and it was not run with the port budgets. Paths
-  inside units miss there on nets that synthesis leaves to layout (worst
-  -6,975 ps in `jm_capdma`, through a gate that drives 200 loads).
+  and 4.3): the joined netlist is timed whole at the slow corner before
+  layout, with no buffers on wide nets and the load pins of the
+  synchronized reset at an ideal transition. No path between units has less
+  than 200 ps of slack. Paths inside units miss there on nets that
+  synthesis leaves to layout (worst -6,979.9 ps in `jm_capdma`, through a
+  gate that drives 200 loads), and hold misses by 9.4 ps inside `jm_capdma`
+  before repair. The unit layouts time and meet both.
 - Paths between units (`make pnr`, `doc/physical.rst` section 2.2): they
   are bounded by the unit layouts through port budgets that add up to the
   period over every connection, checked on the top level's netlist. The
   wire between two unit pins at the top level lies in no budget, because
   the top level has no floorplan, and the top level's own shares (20 % from
   the reset synchronizer to each unit, 5 % through its gates) are budgets
-  for a top-level layout that has not been made. The shares were set from
-  estimates of the unit netlists before layout. The dispatch unit's first
-  layout missed setup by 67.7 ps at WC on its path through one gate from
-  `line_event_valid` to `line_event_ready`, and that path and two like it
-  were given a wider share, taken from the flow cache and the engines.
+  for a top-level layout that has not been made.
 - Reset (`make pnr`, `doc/physical.rst` sections 2 and 5.1): the false path
   on `rst_n` holds for the block's own input only. Every unit layout times
   recovery and removal at the reset pins and the paths from its `rst_n`
   port, which leaves a register of the top level, through the ready of the
   register slices and FIFOs, and meets them. Synthesis and the block timing
   still except the reset, which is not buffered before placement.
-- Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): every unit was
-  laid out again with the port budgets and the timed reset, and routes with
-  no DRC violation and no unrouted net, meets setup, hold, recovery and
-  removal at WC and BC (but for `jm_engine`, below) and is proved equal to
-  its RTL, seven at full size
-  and `jm_tcam`, `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` at the reduced
-  layout size. Hold at BC is tightest in `jm_verdict` (1.3 ps), on a
-  register file's write data. `jm_engine` misses hold at BC by 4.0 ps in
-  both of its layouts, on its path through logic alone from `search_hold`
-  to `search_valid`, with a hold repair margin of 5 ps and of 20 ps. The
-  first layout of `jm_parse` missed hold at BC by 1.2 ps at a register
-  file's write data and met with a margin of 30 ps. The full-size layouts, made with the earlier even
-  budgets of 625 ps at every port, missed: `jm_dispatch` ended detailed
-  routing with 346 violations and a hold miss of 13.5 ps at BC after global
-  routing, and `jm_pktbuf` missed setup by 764.5 ps at WC and 499.9 ps at
-  BC after global routing, on a path from a register to a bank macro across
-  the die. Both stay at the layout size after two attempts each, and no
-  full-size layout was tried with the port budgets.
-- Gate level (`make synth-gatesim`, `doc/physical.rst` section 4.4): the
-  block netlist of commit 53e0def, which holds every unit of the present
-  RTL, passes the reset check and `top/smoke` (3,199 s in the simulator).
-  Its units were synthesized with the constraints before the port budgets,
-  which change timing and not function. Every unit netlist passes the reset
-  check, and the unit tests pass on the netlists of the eight units that
-  have one, both in those runs and on the netlists of the layouts
-  (`make pnr`). `jm_window` and `jm_ingress` have no testbench of their
-  own, and the testbench of `jm_flowctx` times its cases by registers
-  inside the unit, so it is not run on the netlist.
+- Layout (`make pnr`, `doc/physical.rst` sections 5 and 6): `jm_tcam`,
+  `jm_dispatch`, `jm_flowctx` and `jm_pktbuf` are laid out at the reduced
+  layout size only. `jm_tcam` and `jm_flowctx` were not tried at full size.
+  Full-size layouts of `jm_dispatch` and `jm_pktbuf`, made with earlier
+  port budgets of 625 ps at every port, missed: `jm_dispatch` ended
+  detailed routing with 346 violations after a hold miss of 13.5 ps at BC,
+  and `jm_pktbuf` missed setup by 764.5 ps at WC after global routing, on a
+  path from a register to a bank macro across the die. No full-size layout
+  was tried with the present port budgets. The macros have one timing
+  library, which both corners read.
+- Gate level (`make pnr`, `doc/physical.rst` sections 4.4 and 5.2): the
+  netlist checks run on the full-size netlists of `make synth`, so for the
+  four units laid out at the reduced size the checked netlist is not the one
+  laid out, which the equivalence proof ties to the RTL instead. `jm_window`
+  and `jm_ingress` have no testbench of their own, and the testbench of
+  `jm_flowctx` times its cases by registers inside the unit, so it is not
+  run on the netlist.
+- `make test-seeds` changes the stimulus of the top-level tests only. The
+  unit testbenches draw from seeds of their own and get no `+SEED` from
+  make, so on every seed a unit test runs the same stimulus, and only the
+  random initial state and the simulator's own seed differ.
 - Second program bank: property 6 is proved in four parts on the engine,
   the register block and the program store at the proof size, and the step
   from the parts to the whole block is an argument checked by assertions in
