@@ -397,9 +397,10 @@ the netlist checks of ``make pnr`` run on the full-size netlists of
 
 The results of sections 4 and 5 come from one run. A clean clone of
 ``main`` at commit dbdb71e ran plain ``make synth`` and then plain
-``make pnr`` on a machine of 8 cores and 23 GB. Each figure names the
-target that measured it. Time is the wall time of a step, and memory its
-peak.
+``make pnr`` on a machine of 8 cores and 23 GB. The later changes of
+``main`` touch only documents and formal proofs, which neither target
+reads. Each figure names the target that measured it. Time is the wall time
+of a step, and memory its peak.
 
 4.1 Units
 ---------
@@ -543,7 +544,12 @@ of section 4.4. Slack is from the routed layout with extracted parasitics,
 in ps, and the setup and hold columns include recovery and removal. The
 reset columns give the worst path from ``rst_n`` over both corners, into
 logic and through the ready outputs (setup) and into the reset pins and
-logic (hold). The layouts and checks of ``jm_window``, ``jm_engine``, ``jm_ingress``, ``jm_parse``, ``jm_capdma``, ``jm_tcam``, ``jm_dispatch``, ``jm_pktbuf``, ``jm_flowctx`` had not finished when this document was written, and their figures are marked missing. The table below gives the slacks of each unit.
+logic (hold). The table below gives the slacks of each unit.
+
+The layouts of ``jm_ingress``, ``jm_capdma``, ``jm_pktbuf`` and
+``jm_flowctx``, and the unit netlist checks of ``jm_ingress``,
+``jm_capdma``, ``jm_pktbuf`` and ``jm_flowctx`` had not finished when this
+document was written, and their figures are marked missing.
 
 ===============  ======  ========  ========  ========  ========  =========  ========
 Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst hold
@@ -551,12 +557,12 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst 
 ``jm_csr``       full       153.2      30.9     508.8      13.7      462.0      29.2
 ``jm_verdict``   full       219.6      32.8     296.7       1.3      219.6      23.3
 ``jm_window``    full       449.7      19.2     917.5       7.7      800.4      23.9
-``jm_engine``    full     missing   missing   missing   missing    missing   missing
+``jm_engine``    full       137.5      34.8     252.7      14.5      192.0      86.9
 ``jm_ingress``   full     missing   missing   missing   missing    missing   missing
-``jm_parse``     full     missing   missing   missing   missing    missing   missing
+``jm_parse``     full       291.1      24.2     576.4       4.2      345.7     115.9
 ``jm_capdma``    full     missing   missing   missing   missing    missing   missing
-``jm_tcam``      layout   missing   missing   missing   missing    missing   missing
-``jm_dispatch``  layout   missing   missing   missing   missing    missing   missing
+``jm_tcam``      layout     537.9      25.5     624.9       4.8    1,211.0      43.7
+``jm_dispatch``  layout      52.9      24.7     146.3       8.2      179.4      38.5
 ``jm_pktbuf``    layout   missing   missing   missing   missing    missing   missing
 ``jm_flowctx``   layout   missing   missing   missing   missing    missing   missing
 ===============  ======  ========  ========  ========  ========  =========  ========
@@ -576,12 +582,12 @@ Unit             DRC      Router   Unrouted  Wiring   Equivalence  Minutes  Memo
 ``jm_csr``             0        0         0        0  proved             2        1,334
 ``jm_verdict``         0        0         0        0  proved             5        2,166
 ``jm_window``          0        0         0        0  proved             1          625
-``jm_engine``    missing  missing   missing  missing  missing      missing      missing
+``jm_engine``          0        0         0        0  proved             4        2,367
 ``jm_ingress``   missing  missing   missing  missing  missing      missing      missing
-``jm_parse``     missing  missing   missing  missing  missing      missing      missing
+``jm_parse``           0        0         0        0  proved             9        4,776
 ``jm_capdma``    missing  missing   missing  missing  missing      missing      missing
-``jm_tcam``      missing  missing   missing  missing  missing      missing      missing
-``jm_dispatch``  missing  missing   missing  missing  missing      missing      missing
+``jm_tcam``            0        0         0        0  proved             2        1,790
+``jm_dispatch``        0        0         0        0  proved             2        1,455
 ``jm_pktbuf``    missing  missing   missing  missing  missing      missing      missing
 ``jm_flowctx``   missing  missing   missing  missing  missing      missing      missing
 ===============  =======  =======  ========  =======  ===========  =======  ===========
@@ -597,17 +603,43 @@ Unit             After CTS  After GRT  Port BC  Port WC
 ``jm_csr``             116        531    134.6    238.5
 ``jm_verdict``       3,794      2,531    161.2    295.2
 ``jm_window``          162        456    160.4    299.6
-``jm_engine``      missing    missing  missing  missing
+``jm_engine``        2,573      2,009    208.0    386.9
 ``jm_ingress``     missing    missing  missing  missing
-``jm_parse``       missing    missing  missing  missing
+``jm_parse``        40,515      8,765    365.4    676.4
 ``jm_capdma``      missing    missing  missing  missing
-``jm_tcam``        missing    missing  missing  missing
-``jm_dispatch``    missing    missing  missing  missing
+``jm_tcam``            423        349    143.8    260.8
+``jm_dispatch``      1,794      1,229    210.2    402.9
 ``jm_pktbuf``      missing    missing  missing  missing
 ``jm_flowctx``     missing    missing  missing  missing
 ===============  =========  =========  =======  =======
 
-The worst paths of the finished layouts are given in section 5.1 once every layout of the run has finished.
+Every finished layout meets setup, hold, recovery and removal at both
+corners, with the paths from ``rst_n`` timed, routes with no design rule
+violation, no unrouted net and no wiring fault, and is proved equal to its
+RTL. The unit sign-offs therefore bound every path between those units by
+the rule of section 2.2. Hold at BC is tightest where a register drives the
+write data of a register file with no logic between, in ``jm_verdict``
+(1.3 ps, from the table write register ``g_port[1].write_entry_q[162]``),
+``jm_parse`` (4.2 ps, from the stage 6 descriptor ``s6_desc_q[165]``) and
+``jm_tcam`` (4.8 ps, from ``pending_q[3]`` into an action RAM), each to a
+``fakeregfile_128x64``. These paths are the reason for the hold repair
+margins of section 3.3.
+
+The reset is the worst setup path of ``jm_verdict``, from ``rst_n`` through
+the buffered reset net to ``verdict_ready[3]`` (219.6 ps at WC). In
+``jm_engine`` the worst setup path at WC is the output path from
+``u_retire.retire_q[427]`` to ``retire[427]`` (137.5 ps), and the worst hold
+path at BC runs from the window's response data register to a
+``fakeregfile_128x64`` of its store (14.5 ps). The engine keeps its search
+valid under the program store's hold, and the store takes a search only
+while its hold is low, so no path runs through the engine from
+``search_hold`` to ``search_valid`` by logic alone. In ``jm_csr`` the worst
+setup path at WC runs from the input ``misc_stats[6]`` into an event counter
+(``u_counters.count_q[5215]``), in ``jm_parse`` from the level of a slice
+output queue to ``lookup_valid[2]``, and in ``jm_tcam`` from ``hold_q`` to
+the output ``search_hold``. The tightest setup margin is that of
+``jm_dispatch``, whose worst setup path at WC runs through logic alone from
+``lookup_valid[0]`` to ``lookup_ready[0]`` (52.9 ps).
 
 5.2 Unit netlist checks
 -----------------------
@@ -620,15 +652,15 @@ to the RTL by the equivalence proof of section 5.1.
 ===============  ===========  ========  ========  ========================  ========  ========
 Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time (s)  Mem (MB)
 ===============  ===========  ========  ========  ========================  ========  ========
-``jm_csr``       pass             0.41       190  ``unit/csr`` passes           1.22       234
-``jm_verdict``   pass             0.26       187  ``unit/verdict`` passes       2.61       232
-``jm_window``    missing                          missing
-``jm_engine``    missing                          missing
+``jm_csr``       pass              0.4       190  ``unit/csr`` passes            1.2       234
+``jm_verdict``   pass              0.3       187  ``unit/verdict`` passes        2.6       232
+``jm_window``    pass              0.1       106  none
+``jm_engine``    pass              0.3       262  ``unit/engine`` passes          26       411
 ``jm_ingress``   missing                          missing
-``jm_parse``     missing                          missing
+``jm_parse``     pass              0.5       341  ``unit/parse`` passes           64       469
 ``jm_capdma``    missing                          missing
-``jm_tcam``      missing                          missing
-``jm_dispatch``  missing                          missing
+``jm_tcam``      pass              3.1     1,648  ``unit/tcam`` passes           301     2,639
+``jm_dispatch``  pass              1.0       436  ``unit/dispatch`` passes        29       505
 ``jm_pktbuf``    missing                          missing
 ``jm_flowctx``   missing                          missing
 ===============  ===========  ========  ========  ========================  ========  ========
@@ -683,14 +715,14 @@ No.   Issue                                        Best figure and reason
 ====  ===========================================  ==========================================
 1     Full-size layouts of ``jm_tcam``,            Laid out at the layout size only (section
       ``jm_flowctx``, ``jm_dispatch`` and          5.3). ``jm_tcam`` and ``jm_flowctx`` were
-      ``jm_pktbuf``                                not tried at full size. The full-size
-                                                   layouts of ``jm_dispatch`` and
-                                                   ``jm_pktbuf`` were made with the earlier
-                                                   even port budgets and missed, with 346
-                                                   router violations and -13.5 ps BC hold
-                                                   after global routing, and -764.5 ps WC
-                                                   setup after global routing. None was tried
-                                                   with the present port budgets
+      ``jm_pktbuf``                                not tried at full size. With the earlier
+                                                   even port budgets, ``jm_dispatch`` missed
+                                                   hold at BC by 13.5 ps after global routing
+                                                   and ended detailed routing with 346
+                                                   violations, and ``jm_pktbuf`` missed setup
+                                                   at WC by 764.5 ps after global routing. No
+                                                   full-size layout was tried with the
+                                                   present port budgets
 2     Top level not laid out                       The top level's shares (20 % from the
                                                    reset synchronizer's register to each
                                                    unit's ``rst_n``, 5 % through its gates)
@@ -706,14 +738,14 @@ No.   Issue                                        Best figure and reason
                                                    hold in ``u_capdma`` at the slow corner
                                                    (section 4.2), on nets that synthesis
                                                    leaves to layout and without buffers on
-                                                   wide nets. The unit layouts time these paths with buffered nets (section 5.1)
+                                                   wide nets. The finished unit layouts meet setup and hold with buffered nets (section 5.1)
 5     Paths between units seen only where they     None below 200 ps of slack in the block
       are an endpoint's worst path                 timing (section 4.3). A path between units
                                                    that ends where a worse path from inside
                                                    the unit ends is not listed
 6     Paths from the synchronized reset excepted   -249,825.3 ps into ``u_parse`` before the
       in the block timing                          reset net is buffered (section 4.3).
-                                                   Each unit layout times the reset paths from its ``rst_n`` with the buffered net (section 5.1)
+                                                   Each unit layout times the reset paths from its ``rst_n`` with the buffered net, and the finished layouts meet them, the worst at 179.4 ps setup in ``jm_dispatch`` and 23.3 ps hold in ``jm_verdict`` (section 5.1)
 7     Negative path-group slack inside eight       Down to -1,586 ps (``jm_flowctx`` reg2reg)
       units in synthesis                           with ideal clocks and wires by fan-out
                                                    (section 4.1). The estimate of the layout
