@@ -374,11 +374,11 @@ Hold is repaired with wires estimated from placement, and the routed wire
 at a register file's write data pin takes part of the margin at the fast
 corner, so repair aims 5 ps past the hold time. In ``jm_verdict``,
 ``jm_flowctx`` and the window store of ``jm_engine`` a register drives the
-write data of a register file through one inverter, and in ``jm_parse``
-short register to register paths end close to the hold time, so repair aims
-20 ps past it there. ``jm_parse`` takes 30 ps, because the register files
-of its port tables see the clock up to 56 ps after the registers that drive
-their write data.
+write data of a register file through one inverter, and repair aims 20 ps
+past the hold time there. In ``jm_parse`` it aims 30 ps past, because short
+register to register paths end close to the hold time and the register
+files of its port tables see the clock up to 56 ps after the registers
+that drive their write data.
 
 The tie cells of the register files' write mask pins, which the RAM
 wrappers tie high, are left as one net for repair to buffer, because one
@@ -496,8 +496,8 @@ and the layout of ``jm_capdma`` times it at both corners (section 5.1).
 
 The block timing of section 4.2 finds no path between units below 200 ps
 of slack (``BLOCK_SLACK_MAX``). No endpoint within that limit has its worst
-path from another unit, the top level or a port, so no path between units
-misses the clock in the block netlist. A path between units that ends at an
+path from another unit, the top level or a port, so the search lists no
+path between units. A path between units that ends at an
 endpoint whose worst path lies inside its unit is not seen by this search
 (section 3.2).
 
@@ -508,8 +508,7 @@ and section 5.1 gives their slacks.
 
 * The worst runs from ``u_rst_sync.stage_q[1]`` into
   ``slice_pending_time_q[253]`` of ``u_parse``, with a slack of
-  -249,825.3 ps and 4 levels, almost all of it the delay of the unbuffered
-  reset net.
+  -249,825.3 ps and 4 levels, on the unbuffered reset net.
 * Each of the 2,000 worst reset endpoints lies in ``u_parse`` and misses,
   from -249,825.3 to -247,909.8 ps, so the reset paths into the other units
   are not listed.
@@ -604,7 +603,7 @@ Unit             After CTS  After GRT  Port BC  Port WC
 ``jm_verdict``       3,794      2,531    161.2    295.2
 ``jm_window``          162        456    160.4    299.6
 ``jm_engine``        2,573      2,009    208.0    386.9
-``jm_ingress``     missing    missing  missing  missing
+``jm_ingress``       4,115      3,094  missing  missing
 ``jm_parse``        40,515      8,765    365.4    676.4
 ``jm_capdma``      missing    missing  missing  missing
 ``jm_tcam``            423        349    143.8    260.8
@@ -617,8 +616,9 @@ Every finished layout meets setup, hold, recovery and removal at both
 corners, with the paths from ``rst_n`` timed, routes with no design rule
 violation, no unrouted net and no wiring fault, and is proved equal to its
 RTL. The unit sign-offs therefore bound every path between those units by
-the rule of section 2.2. Hold at BC is tightest where a register drives the
-write data of a register file with no logic between, in ``jm_verdict``
+the rule of section 2.2, but for the wire between unit pins at the top
+level. Hold at BC is tightest where a register drives the write data of a
+register file through at most one inverter, in ``jm_verdict``
 (1.3 ps, from the table write register ``g_port[1].write_entry_q[162]``),
 ``jm_parse`` (4.2 ps, from the stage 6 descriptor ``s6_desc_q[165]``) and
 ``jm_tcam`` (4.8 ps, from ``pending_q[3]`` into an action RAM), each to a
@@ -637,8 +637,8 @@ while its hold is low, so no path runs through the engine from
 setup path at WC runs from the input ``misc_stats[6]`` into an event counter
 (``u_counters.count_q[5215]``), in ``jm_parse`` from the level of a slice
 output queue to ``lookup_valid[2]``, and in ``jm_tcam`` from ``hold_q`` to
-the output ``search_hold``. The tightest setup margin is that of
-``jm_dispatch``, whose worst setup path at WC runs through logic alone from
+the output ``search_hold``. Among the finished layouts the tightest setup
+margin is that of ``jm_dispatch``, whose worst setup path at WC runs through logic alone from
 ``lookup_valid[0]`` to ``lookup_ready[0]`` (52.9 ps).
 
 5.2 Unit netlist checks
@@ -694,8 +694,9 @@ are laid out at ``JM_CFG_LAYOUT`` (section 3.3), because a full-size layout
 of each is not expected to meet on this machine. ``jm_tcam`` (1,263,101
 cells) and ``jm_flowctx`` (499,847 cells and 858 macros) are about seven
 and three times the largest unit laid out at full size (``jm_capdma``,
-174,289 cells), and were not tried at full size. A full-size layout of ``jm_dispatch``, made with the earlier
-even port budgets of 625 ps at every port, ended detailed routing with 346
+174,289 cells), and were not tried at full size. A full-size layout of
+``jm_dispatch``, made with the earlier even port budgets of 625 ps at every
+port, ended detailed routing with 346
 violations, 155 of them open nets, over the register file macros of a
 slice's link RAM, after hold had missed at BC by 13.5 ps and setup met by
 148.5 ps at WC after global routing. A full-size layout of ``jm_pktbuf``,
@@ -729,23 +730,31 @@ No.   Issue                                        Best figure and reason
                                                    are budgets for a top-level layout that
                                                    has not been made (section 2.2)
 3     Wire between unit pins in no budget          All 319 connections fit the period, the
-                                                   fullest at 100 % (section 2.2), and
-                                                   each finished unit layout meets its budgets at both corners (section 5.1). The wire between two unit
-                                                   pins at the top level lies in no share,
-                                                   because the top level has no floorplan
+                                                   fullest at 100 % (section 2.2), and each
+                                                   finished unit layout meets its budgets at
+                                                   both corners (section 5.1). The wire
+                                                   between two unit pins at the top level
+                                                   lies in no share, because the top level
+                                                   has no floorplan
 4     Paths inside units miss in the block timing  -6,979.9 ps setup in ``u_capdma`` and
                                                    -5,439.5 ps in ``u_flowctx``, and -9.4 ps
                                                    hold in ``u_capdma`` at the slow corner
                                                    (section 4.2), on nets that synthesis
                                                    leaves to layout and without buffers on
-                                                   wide nets. The finished unit layouts meet setup and hold with buffered nets (section 5.1)
+                                                   wide nets. The finished unit layouts meet
+                                                   setup and hold with buffered nets (section
+                                                   5.1)
 5     Paths between units seen only where they     None below 200 ps of slack in the block
       are an endpoint's worst path                 timing (section 4.3). A path between units
                                                    that ends where a worse path from inside
                                                    the unit ends is not listed
 6     Paths from the synchronized reset excepted   -249,825.3 ps into ``u_parse`` before the
-      in the block timing                          reset net is buffered (section 4.3).
-                                                   Each unit layout times the reset paths from its ``rst_n`` with the buffered net, and the finished layouts meet them, the worst at 179.4 ps setup in ``jm_dispatch`` and 23.3 ps hold in ``jm_verdict`` (section 5.1)
+      in the block timing                          reset net is buffered (section 4.3). Each
+                                                   unit layout times the reset paths from its
+                                                   ``rst_n`` with the buffered net, and the
+                                                   finished layouts meet them, the worst at
+                                                   179.4 ps setup in ``jm_dispatch`` and 23.3
+                                                   ps hold in ``jm_verdict`` (section 5.1)
 7     Negative path-group slack inside eight       Down to -1,586 ps (``jm_flowctx`` reg2reg)
       units in synthesis                           with ideal clocks and wires by fan-out
                                                    (section 4.1). The estimate of the layout
@@ -762,7 +771,9 @@ No.   Issue                                        Best figure and reason
                                                    netlists. The routed layout-size netlists
                                                    are proved equal to the RTL at that size
                                                    (section 5.1)
-10    One top-level test on the block netlist      ``BLOCK_TESTS`` holds ``smoke`` alone.
-                                                   Its run on the block netlist had not finished when this document was written (section 4.4). The other top-level tests run
-                                                   on the RTL only
+10    One top-level test on the block netlist      ``BLOCK_TESTS`` holds ``smoke`` alone. Its
+                                                   run on the block netlist had not finished
+                                                   when this document was written (section
+                                                   4.4). The other top-level tests run on the
+                                                   RTL only
 ====  ===========================================  ==========================================
