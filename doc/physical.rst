@@ -359,6 +359,9 @@ Threads               4 (``PNR_CORES``)
 Size                  full, or ``JM_CFG_LAYOUT`` for ``PNR_LAYOUT_UNITS``
 ====================  ===================================================
 
+Each macro, the register files included, has one timing library, typical
+at 0.7 V and 25 C, which both corners read.
+
 The register file macros (``fakeregfile_128x64``, ``fakeregfile_64x64`` and
 ``fakeregfile_32x46``) have their M4 signal pins in one column at the macro
 edge, 0.024 um wide. The macro's M4 supply straps start 0.024 um inside the
@@ -545,10 +548,10 @@ reset columns give the worst path from ``rst_n`` over both corners, into
 logic and through the ready outputs (setup) and into the reset pins and
 logic (hold). The table below gives the slacks of each unit.
 
-The layouts of ``jm_ingress``, ``jm_capdma``, ``jm_pktbuf`` and
-``jm_flowctx``, and the unit netlist checks of ``jm_ingress``,
-``jm_capdma``, ``jm_pktbuf`` and ``jm_flowctx`` had not finished when this
-document was written, and their figures are marked missing.
+The layouts of ``jm_capdma``, ``jm_pktbuf`` and ``jm_flowctx``, and the unit
+netlist checks of ``jm_capdma``, ``jm_pktbuf`` and ``jm_flowctx`` had not
+finished when this document was written, and their figures are marked
+missing.
 
 ===============  ======  ========  ========  ========  ========  =========  ========
 Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst hold
@@ -557,7 +560,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst 
 ``jm_verdict``   full       219.6      32.8     296.7       1.3      219.6      23.3
 ``jm_window``    full       449.7      19.2     917.5       7.7      800.4      23.9
 ``jm_engine``    full       137.5      34.8     252.7      14.5      192.0      86.9
-``jm_ingress``   full     missing   missing   missing   missing    missing   missing
+``jm_ingress``   full       107.2      28.0     243.6      10.0      216.0      85.1
 ``jm_parse``     full       291.1      24.2     576.4       4.2      345.7     115.9
 ``jm_capdma``    full     missing   missing   missing   missing    missing   missing
 ``jm_tcam``      layout     537.9      25.5     624.9       4.8    1,211.0      43.7
@@ -582,7 +585,7 @@ Unit             DRC      Router   Unrouted  Wiring   Equivalence  Minutes  Memo
 ``jm_verdict``         0        0         0        0  proved             5        2,166
 ``jm_window``          0        0         0        0  proved             1          625
 ``jm_engine``          0        0         0        0  proved             4        2,367
-``jm_ingress``   missing  missing   missing  missing  missing      missing      missing
+``jm_ingress``         0        0         0        0  proved             3        2,511
 ``jm_parse``           0        0         0        0  proved             9        4,776
 ``jm_capdma``    missing  missing   missing  missing  missing      missing      missing
 ``jm_tcam``            0        0         0        0  proved             2        1,790
@@ -603,7 +606,7 @@ Unit             After CTS  After GRT  Port BC  Port WC
 ``jm_verdict``       3,794      2,531    161.2    295.2
 ``jm_window``          162        456    160.4    299.6
 ``jm_engine``        2,573      2,009    208.0    386.9
-``jm_ingress``       4,115      3,094  missing  missing
+``jm_ingress``       4,115      3,094    255.9    467.8
 ``jm_parse``        40,515      8,765    365.4    676.4
 ``jm_capdma``      missing    missing  missing  missing
 ``jm_tcam``            423        349    143.8    260.8
@@ -636,8 +639,9 @@ while its hold is low, so no path runs through the engine from
 ``search_hold`` to ``search_valid`` by logic alone. In ``jm_csr`` the worst
 setup path at WC runs from the input ``misc_stats[6]`` into an event counter
 (``u_counters.count_q[5215]``), in ``jm_parse`` from the level of a slice
-output queue to ``lookup_valid[2]``, and in ``jm_tcam`` from ``hold_q`` to
-the output ``search_hold``. Among the finished layouts the tightest setup
+output queue to ``lookup_valid[2]``, in ``jm_tcam`` from ``hold_q`` to the
+output ``search_hold``, and in ``jm_ingress`` from ``write_q[949]`` to the
+output ``write_data[949]`` (107.2 ps), whose share is 18 %. Among the finished layouts the tightest setup
 margin is that of ``jm_dispatch``, whose worst setup path at WC runs through logic alone from
 ``lookup_valid[0]`` to ``lookup_ready[0]`` (52.9 ps).
 
@@ -656,7 +660,7 @@ Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time
 ``jm_verdict``   pass              0.3       187  ``unit/verdict`` passes        2.6       232
 ``jm_window``    pass              0.1       106  none
 ``jm_engine``    pass              0.3       262  ``unit/engine`` passes          26       411
-``jm_ingress``   missing                          missing
+``jm_ingress``   pass              0.3       241  none
 ``jm_parse``     pass              0.5       341  ``unit/parse`` passes           64       469
 ``jm_capdma``    missing                          missing
 ``jm_tcam``      pass              3.1     1,648  ``unit/tcam`` passes           301     2,639
