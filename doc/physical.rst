@@ -780,4 +780,10 @@ No.   Issue                                        Best figure and reason
                                                    when this document was written (section
                                                    4.4). The other top-level tests run on the
                                                    RTL only
+11    Results of the run not finished when         The layouts and unit netlist checks of
+      written                                      ``jm_capdma``, ``jm_pktbuf`` and
+                                                   ``jm_flowctx``, and ``top/smoke`` on the
+                                                   block netlist had not finished, so their
+                                                   figures are missing (sections 4.4 and
+                                                   5.1). No earlier figure stands in for them
 ====  ===========================================  ==========================================
