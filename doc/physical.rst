@@ -548,10 +548,9 @@ reset columns give the worst path from ``rst_n`` over both corners, into
 logic and through the ready outputs (setup) and into the reset pins and
 logic (hold). The table below gives the slacks of each unit.
 
-The layouts of ``jm_capdma``, ``jm_pktbuf`` and ``jm_flowctx``, and the unit
-netlist checks of ``jm_capdma``, ``jm_pktbuf`` and ``jm_flowctx`` had not
-finished when this document was written, and their figures are marked
-missing.
+The layouts of ``jm_pktbuf`` and ``jm_flowctx``, and the unit netlist checks
+of ``jm_capdma``, ``jm_pktbuf`` and ``jm_flowctx`` had not finished when
+this document was written, and their figures are marked missing.
 
 ===============  ======  ========  ========  ========  ========  =========  ========
 Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst hold
@@ -562,7 +561,7 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst 
 ``jm_engine``    full       137.5      34.8     252.7      14.5      192.0      86.9
 ``jm_ingress``   full       107.2      28.0     243.6      10.0      216.0      85.1
 ``jm_parse``     full       291.1      24.2     576.4       4.2      345.7     115.9
-``jm_capdma``    full     missing   missing   missing   missing    missing   missing
+``jm_capdma``    full       355.7      22.4     472.0       5.9      402.9      70.1
 ``jm_tcam``      layout     537.9      25.5     624.9       4.8    1,211.0      43.7
 ``jm_dispatch``  layout      52.9      24.7     146.3       8.2      179.4      38.5
 ``jm_pktbuf``    layout   missing   missing   missing   missing    missing   missing
@@ -587,7 +586,7 @@ Unit             DRC      Router   Unrouted  Wiring   Equivalence  Minutes  Memo
 ``jm_engine``          0        0         0        0  proved             4        2,367
 ``jm_ingress``         0        0         0        0  proved             3        2,511
 ``jm_parse``           0        0         0        0  proved             9        4,776
-``jm_capdma``    missing  missing   missing  missing  missing      missing      missing
+``jm_capdma``          0        0         0        0  proved             8        4,515
 ``jm_tcam``            0        0         0        0  proved             2        1,790
 ``jm_dispatch``        0        0         0        0  proved             2        1,455
 ``jm_pktbuf``    missing  missing   missing  missing  missing      missing      missing
@@ -608,7 +607,7 @@ Unit             After CTS  After GRT  Port BC  Port WC
 ``jm_engine``        2,573      2,009    208.0    386.9
 ``jm_ingress``       4,115      3,094    255.9    467.8
 ``jm_parse``        40,515      8,765    365.4    676.4
-``jm_capdma``      missing    missing  missing  missing
+``jm_capdma``       27,557      8,011    332.2    601.2
 ``jm_tcam``            423        349    143.8    260.8
 ``jm_dispatch``      1,794      1,229    210.2    402.9
 ``jm_pktbuf``      missing    missing  missing  missing
@@ -641,7 +640,11 @@ setup path at WC runs from the input ``misc_stats[6]`` into an event counter
 (``u_counters.count_q[5215]``), in ``jm_parse`` from the level of a slice
 output queue to ``lookup_valid[2]``, in ``jm_tcam`` from ``hold_q`` to the
 output ``search_hold``, and in ``jm_ingress`` from ``write_q[949]`` to the
-output ``write_data[949]`` (107.2 ps), whose share is 18 %. Among the finished layouts the tightest setup
+output ``write_data[949]`` (107.2 ps), whose share is 18 %. In
+``jm_capdma`` the worst setup path at WC runs from the head of the copy
+stage's order queue (``u_copy.u_order_head``) to its position register
+(355.7 ps), and the worst hold path at BC from the input ``flow_end[458]``
+into the register that takes it at the port (5.9 ps). Among the finished layouts the tightest setup
 margin is that of ``jm_dispatch``, whose worst setup path at WC runs through logic alone from
 ``lookup_valid[0]`` to ``lookup_ready[0]`` (52.9 ps).
 
@@ -662,7 +665,7 @@ Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time
 ``jm_engine``    pass              0.3       262  ``unit/engine`` passes          26       411
 ``jm_ingress``   pass              0.3       241  none
 ``jm_parse``     pass              0.5       341  ``unit/parse`` passes           64       469
-``jm_capdma``    missing                          missing
+``jm_capdma``    missing           0.6       390  missing
 ``jm_tcam``      pass              3.1     1,648  ``unit/tcam`` passes           301     2,639
 ``jm_dispatch``  pass              1.0       436  ``unit/dispatch`` passes        29       505
 ``jm_pktbuf``    missing                          missing
