@@ -492,7 +492,7 @@ a read address register of slice 0's data RAM (``u_data.d_q``) to the
 address pins of its ``fakeregfile_128x64`` tiles. Both are nets that
 synthesis leaves to layout (section 3.2). The worst hold path ends inside
 ``u_capdma`` at ``u_host.response_slot_q[4]``. Hold is repaired in layout,
-and the layout of ``jm_capdma`` times it at both corners (section 5.1).
+and the layout of ``jm_capdma`` meets hold at both corners (section 5.1).
 
 4.3 Paths between units
 -----------------------
@@ -549,8 +549,8 @@ logic and through the ready outputs (setup) and into the reset pins and
 logic (hold). The table below gives the slacks of each unit.
 
 The layouts of ``jm_pktbuf`` and ``jm_flowctx``, and the unit netlist checks
-of ``jm_capdma``, ``jm_pktbuf`` and ``jm_flowctx`` had not finished when
-this document was written, and their figures are marked missing.
+of ``jm_pktbuf`` and ``jm_flowctx`` had not finished when this document was
+written, and their figures are marked missing.
 
 ===============  ======  ========  ========  ========  ========  =========  ========
 Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst hold
@@ -665,7 +665,7 @@ Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time
 ``jm_engine``    pass              0.3       262  ``unit/engine`` passes          26       411
 ``jm_ingress``   pass              0.3       241  none
 ``jm_parse``     pass              0.5       341  ``unit/parse`` passes           64       469
-``jm_capdma``    missing           0.6       390  missing
+``jm_capdma``    pass              0.6       390  ``unit/capdma`` passes         101       790
 ``jm_tcam``      pass              3.1     1,648  ``unit/tcam`` passes           301     2,639
 ``jm_dispatch``  pass              1.0       436  ``unit/dispatch`` passes        29       505
 ``jm_pktbuf``    missing                          missing
@@ -784,9 +784,9 @@ No.   Issue                                        Best figure and reason
                                                    4.4). The other top-level tests run on the
                                                    RTL only
 11    Results of the run not finished when         The layouts and unit netlist checks of
-      written                                      ``jm_capdma``, ``jm_pktbuf`` and
-                                                   ``jm_flowctx``, and ``top/smoke`` on the
-                                                   block netlist had not finished, so their
-                                                   figures are missing (sections 4.4 and
-                                                   5.1). No earlier figure stands in for them
+      written                                      ``jm_pktbuf`` and ``jm_flowctx``, and
+                                                   ``top/smoke`` on the block netlist had not
+                                                   finished, so their figures are missing
+                                                   (sections 4.4 and 5.1). No earlier figure
+                                                   stands in for them
 ====  ===========================================  ==========================================
