@@ -548,10 +548,6 @@ reset columns give the worst path from ``rst_n`` over both corners, into
 logic and through the ready outputs (setup) and into the reset pins and
 logic (hold). The table below gives the slacks of each unit.
 
-The layouts of ``jm_pktbuf`` and ``jm_flowctx``, and the unit netlist checks
-of ``jm_pktbuf`` and ``jm_flowctx`` had not finished when this document was
-written, and their figures are marked missing.
-
 ===============  ======  ========  ========  ========  ========  =========  ========
 Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst hold
 ===============  ======  ========  ========  ========  ========  =========  ========
@@ -564,8 +560,8 @@ Unit             Size    WC setup  WC hold   BC setup  BC hold   Rst setup  Rst 
 ``jm_capdma``    full       355.7      22.4     472.0       5.9      402.9      70.1
 ``jm_tcam``      layout     537.9      25.5     624.9       4.8    1,211.0      43.7
 ``jm_dispatch``  layout      52.9      24.7     146.3       8.2      179.4      38.5
-``jm_pktbuf``    layout   missing   missing   missing   missing    missing   missing
-``jm_flowctx``   layout   missing   missing   missing   missing    missing   missing
+``jm_pktbuf``    layout      84.9      20.7     254.4       8.8       96.1      73.2
+``jm_flowctx``   layout      96.2      27.5     192.9       4.2      220.4      46.9
 ===============  ======  ========  ========  ========  ========  =========  ========
 
 The next table gives the routing checks, the equivalence proof and the run
@@ -589,8 +585,8 @@ Unit             DRC      Router   Unrouted  Wiring   Equivalence  Minutes  Memo
 ``jm_capdma``          0        0         0        0  proved             8        4,515
 ``jm_tcam``            0        0         0        0  proved             2        1,790
 ``jm_dispatch``        0        0         0        0  proved             2        1,455
-``jm_pktbuf``    missing  missing   missing  missing  missing      missing      missing
-``jm_flowctx``   missing  missing   missing  missing  missing      missing      missing
+``jm_pktbuf``          0        0         0        0  proved             6        3,233
+``jm_flowctx``         0        0         0        0  proved             5        3,402
 ===============  =======  =======  ========  =======  ===========  =======  ===========
 
 The table below gives the hold buffers that repair inserted after the
@@ -610,11 +606,11 @@ Unit             After CTS  After GRT  Port BC  Port WC
 ``jm_capdma``       27,557      8,011    332.2    601.2
 ``jm_tcam``            423        349    143.8    260.8
 ``jm_dispatch``      1,794      1,229    210.2    402.9
-``jm_pktbuf``      missing    missing  missing  missing
-``jm_flowctx``     missing    missing  missing  missing
+``jm_pktbuf``          493        732    252.8    432.9
+``jm_flowctx``      14,508      3,648    211.1    379.7
 ===============  =========  =========  =======  =======
 
-Every finished layout meets setup, hold, recovery and removal at both
+Every layout meets setup, hold, recovery and removal at both
 corners, with the paths from ``rst_n`` timed, routes with no design rule
 violation, no unrouted net and no wiring fault, and is proved equal to its
 RTL. The unit sign-offs therefore bound every path between those units by
@@ -644,9 +640,16 @@ output ``write_data[949]`` (107.2 ps), whose share is 18 %. In
 ``jm_capdma`` the worst setup path at WC runs from the head of the copy
 stage's order queue (``u_copy.u_order_head``) to its position register
 (355.7 ps), and the worst hold path at BC from the input ``flow_end[458]``
-into the register that takes it at the port (5.9 ps). Among the finished layouts the tightest setup
-margin is that of ``jm_dispatch``, whose worst setup path at WC runs through logic alone from
-``lookup_valid[0]`` to ``lookup_ready[0]`` (52.9 ps).
+into the register that takes it at the port (5.9 ps). The worst setup path
+of ``jm_pktbuf`` at WC runs from ``u_capture.first_q[3]`` to
+``u_capture.issued_q[12]`` (84.9 ps), and its reset path into
+``read_ready[0]`` is the worst reset path of any unit (96.1 ps). In
+``jm_flowctx`` the worst setup path at WC runs through logic alone from the
+input ``m_mem_bvalid`` to ``stats[1]`` (96.2 ps), and the worst hold path at
+BC from ``u_data.d_wdata_q[173]`` of slice 0 to a ``fakeregfile_128x64``
+(4.2 ps). The tightest setup margin is that of ``jm_dispatch``, whose worst
+setup path at WC runs through logic alone from ``lookup_valid[0]`` to
+``lookup_ready[0]`` (52.9 ps).
 
 5.2 Unit netlist checks
 -----------------------
@@ -668,8 +671,8 @@ Unit             Reset check  Time (s)  Mem (MB)  Unit test                 Time
 ``jm_capdma``    pass              0.6       390  ``unit/capdma`` passes         101       790
 ``jm_tcam``      pass              3.1     1,648  ``unit/tcam`` passes           301     2,639
 ``jm_dispatch``  pass              1.0       436  ``unit/dispatch`` passes        29       505
-``jm_pktbuf``    missing                          missing
-``jm_flowctx``   missing                          missing
+``jm_pktbuf``    pass              0.8       416  ``unit/pktbuf`` passes         181       796
+``jm_flowctx``   pass              1.4       824  none
 ===============  ===========  ========  ========  ========================  ========  ========
 
 The packet buffer's testbench also instantiates ``jm_ingress``, which runs
@@ -738,8 +741,8 @@ No.   Issue                                        Best figure and reason
                                                    has not been made (section 2.2)
 3     Wire between unit pins in no budget          All 319 connections fit the period, the
                                                    fullest at 100 % (section 2.2), and each
-                                                   finished unit layout meets its budgets at
-                                                   both corners (section 5.1). The wire
+                                                   unit layout meets its budgets at both
+                                                   corners (section 5.1). The wire
                                                    between two unit pins at the top level
                                                    lies in no share, because the top level
                                                    has no floorplan
@@ -748,9 +751,8 @@ No.   Issue                                        Best figure and reason
                                                    hold in ``u_capdma`` at the slow corner
                                                    (section 4.2), on nets that synthesis
                                                    leaves to layout and without buffers on
-                                                   wide nets. The finished unit layouts meet
-                                                   setup and hold with buffered nets (section
-                                                   5.1)
+                                                   wide nets. The unit layouts meet setup
+                                                   and hold with buffered nets (section 5.1)
 5     Paths between units seen only where they     None below 200 ps of slack in the block
       are an endpoint's worst path                 timing (section 4.3). A path between units
                                                    that ends where a worse path from inside
@@ -758,10 +760,10 @@ No.   Issue                                        Best figure and reason
 6     Paths from the synchronized reset excepted   -249,825.3 ps into ``u_parse`` before the
       in the block timing                          reset net is buffered (section 4.3). Each
                                                    unit layout times the reset paths from its
-                                                   ``rst_n`` with the buffered net, and the
-                                                   finished layouts meet them, the worst at
-                                                   179.4 ps setup in ``jm_dispatch`` and 23.3
-                                                   ps hold in ``jm_verdict`` (section 5.1)
+                                                   ``rst_n`` with the buffered net, and every
+                                                   layout meets them, the worst at 96.1 ps
+                                                   setup in ``jm_pktbuf`` and 23.3 ps hold in
+                                                   ``jm_verdict`` (section 5.1)
 7     Negative path-group slack inside eight       Down to -1,586 ps (``jm_flowctx`` reg2reg)
       units in synthesis                           with ideal clocks and wires by fan-out
                                                    (section 4.1). The estimate of the layout
